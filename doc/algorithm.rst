@@ -1,0 +1,221 @@
+Algorithm
+=========
+
+This chapter defines the arithmetic of the data path bit for bit. A model that follows it reproduces every output bit of the block. Integer operations are exact unless a rule below says otherwise. ``>>>`` is an arithmetic (floor) shift right, ``wrapN(v)`` reduces ``v`` modulo 2^N into the two's complement range, and ``uwrapN(v)`` reduces it into 0 .. 2^N - 1. Multiplications by constants that appear below are written in the RTL as shifts and adds.
+
+Symbols are indexed per polarization by ``k``, counted in valid beats: symbol ``k`` of beat ``n`` on lane ``j`` has ``k = LANES*n + j``. Lane 0 holds the earliest symbol. Beats are counted from the clear that starts a run (``n = 0`` is the first beat after enable in the continuous build). Every quantity in this chapter is computed separately for each polarization unless it is said to be shared.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+     - scale
+   * - input I, Q
+     - 10 bit signed
+     - full scale -512 .. 511
+   * - phase
+     - 10 bit two's complement
+     - 1024 LSB = 2π, so 256 LSB = π/2
+   * - magnitude ``rho``
+     - 9 bit unsigned
+     - 0.66900 per input LSB (converter gain included)
+   * - envelope ``ENV``
+     - 12 bit unsigned
+     - magnitude LSB with 3 fraction bits
+   * - tracker state ``W``, ``V``, ``REF``
+     - 28 bit two's complement
+     - 2^28 LSB = one cycle per symbol (Rs)
+   * - rate ``R``
+     - 28 bit two's complement
+     - same LSB per beat
+   * - applied frequency ``w``
+     - 24 bit two's complement
+     - 2^24 LSB = Rs, ``w = REF >>> 4``
+   * - ramp accumulator ``B``
+     - 24 bit, wrapping
+     - 2^24 LSB = 2π
+
+Ingress
+-------
+
+Lane alignment
+  Polarization ``p`` is delayed by ``D_p`` symbols (0 .. 47, register ``ALIGN``): the aligned stream is ``a_p(k) = x_p(k - D_p)``, and symbols with a negative index are I = Q = 0. The aligned beat is formed from the current input beat and the previous valid input beat of the same run.
+
+Flags
+  A symbol is saturated when I or Q equals -512 or 511. A symbol has zero magnitude when I = Q = 0.
+
+Magnitude estimate
+  With ``mx = max(|I|, |Q|)`` and ``mn = min(|I|, |Q|)`` (11 bit, so |-512| = 512)::
+
+    a = max(mx, (30*mx + 12*mn) >> 5, (25*mx + 20*mn) >> 5)
+
+  This rotation-invariant estimate is within 1.4 % of the true magnitude at every angle and has almost no mean bias.
+
+Envelope
+  For each valid beat ``n`` the lane sum is ``S(n) = sum over lanes of a`` and the sample is ``u(n) = (57*S(n)) >> 6``, which is the mean magnitude in converter units with 6 fraction bits for LANES = 48. For other lane counts the sample is ``(57*S(n)*48/LANES) >> 6`` with the constant folded into the shift and add (LANES = 4 uses ``(57*S(n)*12) >> 6``). The 19 bit state ``E`` has 10 fraction bits::
+
+    n = 0:        E(0) = u(0) << 4
+    1 <= n <= 5:  E(n) = E(n-1) + (((u(n) << 4) - E(n-1)) >>> 2)
+    n >= 6:       E(n) = E(n-1) + (((u(n) << 4) - E(n-1)) >>> 5)
+
+  Beat ``n`` carries ``ENV(n) = E(n) >> 7``, so the envelope applied to a beat includes that beat.
+
+Converter
+---------
+
+Each symbol is converted by a shift-add vectoring converter with a pre-rotation on 11 bits::
+
+    if I < 0:  X = (-I) << 2,  Y = (-Q) << 2,  Z = 8192
+    else:      X =   I  << 2,  Y =   Q  << 2,  Z = 0
+    for i in 0 .. 11:
+        if Y >= 0:  X, Y, Z = X + (Y >>> i), Y - (X >>> i), Z + A[i]
+        else:       X, Y, Z = X - (Y >>> i), Y + (X >>> i), Z - A[i]
+    phase = uwrap10((Z + 8) >> 4)        with Z taken modulo 16384
+    rho   = min(511, (13*X + 64) >> 7)
+
+``A = 2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5, 3, 1`` is atan(2^-i) in units of 2π/16384. X and Y need 15 bit signed registers. A symbol with zero magnitude gives phase 0, ``rho`` 0 and the zero flag, whatever the iterations produce.
+
+Tentative ring class
+  For 16-QAM, with ``T1 = (ENV*49) >> 9`` and ``T2 = (ENV*79) >> 9``, the class is inner when ``rho < T1``, outer when ``rho >= T2`` and middle otherwise. A symbol is *diagonal* when it is not zero magnitude and its class is inner or outer. For QPSK every symbol that is not zero magnitude is diagonal.
+
+Phase step
+  ``dphi(k) = wrap10(phase(k) - phase(k-1))``. Lane 0 takes ``k-1`` from lane LANES-1 of the previous valid beat. For ``k = 0`` the predecessor is treated as a zero-magnitude symbol.
+
+Frequency tracker
+-----------------
+
+The tracker is shared by both polarizations. It runs once per valid beat.
+
+Reference and applied frequency
+  The fold reference of beat ``n`` is::
+
+    REF(n) = W(n-8) + 7*R(n-8)       (wrap28)
+
+  with ``W(m) = W0`` and ``R(m) = R0`` for ``m < 0``. After a clear in the continuous build ``W0 = INIT_OFFSET << 4`` and ``R0 = 0``. The applied frequency is ``w(n) = REF(n) >>> 4``. With the bypass set, ``REF(n) = 0`` for every beat and the state below stays at zero.
+
+Detector
+  A pair is the symbol ``k`` and its predecessor on one polarization, so a beat has ``2*LANES`` pairs. A pair is masked in when both symbols are diagonal. Each masked pair contributes::
+
+    f(k) = fold14((dphi(k) << 6) - (REF(n) >>> 12))
+    fold14(v) = ((v + 8192) mod 16384) - 8192
+
+  ``e(n)`` is the sum of ``f`` over the masked pairs of both polarizations and ``N(n)`` their count. With ``N(n) > 0``, ``(m, s) = recip(N(n))`` and::
+
+    eps(n) = (e(n) * m) << (12 - s)      (28 bit)
+
+  ``recip(x)`` for ``x >= 1`` gives ``s = floor(log2 x) + 4`` and ``m = floor((2^(s+1) + x) / (2x))``, the integer in 8 .. 16 nearest to ``2^s / x``. The measurement of the absolute frequency is ``REF(n) + eps(n)``, which is unbiased whatever ``N``, so the reference delay does not enter the steady state.
+
+Update
+  The state is held relative to the reference: ``V(n) = W(n) - REF(n+1)``. With ``dref(n) = wrap28(REF(n+1) - REF(n))`` and the gain pair ``(kw, kr)`` of beat ``n``::
+
+    if N(n) > 0 and the measurement is valid:
+        R(n) = R(n-1) + (eps(n) >>> kr) - (V(n-1) >>> kr)
+        V(n) = V(n-1) - dref(n) + R(n-1) + (eps(n) >>> kw) - (V(n-1) >>> kw)
+    else:
+        R(n) = R(n-1)
+        V(n) = V(n-1) - dref(n) + R(n-1)
+    W(n) = REF(n+1) + V(n)
+
+  All sums wrap at 28 bits, and ``V(-1) = 0``. This is the alpha-beta (type 2) recursion ``W(n) = W(n-1) + R(n-1) + 2^-kw * (REF(n) + eps(n) - W(n-1))``, written so that the only quantities in the one-beat loop are small. The gain pair is the acquisition pair ``(ACQ_KW, ACQ_KR)`` for ``n < GEAR_LEN`` and the tracking pair ``(TRK_KW, TRK_KR)`` afterwards. Measurements of beats before a clear are never valid after it.
+
+Ramp and derotation
+  ``B(0) = 0`` and ``B(n+1) = uwrap24(B(n) + LANES*w(n))``. Lane ``j`` of beat ``n`` is derotated by::
+
+    theta(n, j) = uwrap24(B(n) + j*w(n))
+    rot(n, j)   = uwrap10((theta(n, j) + 8192) >> 14)
+    psi(k)      = wrap10(phase(k) - rot(n, j))
+
+  The ramp carries no rate term within a beat. The magnitude, flags and class pass through untouched.
+
+MSDD
+----
+
+``fold8(v)`` reduces ``v`` modulo 256 into -128 .. 127, so it strips the quadrant. Weights are 1, 4 and 8 for the inner, middle and outer class of 16-QAM, and 1 for every QPSK symbol. ``L`` is 1, 2, 4 or 8. The normalized correction of a weighted sum ``S`` over total weight ``Wt`` is::
+
+    corr(S, Wt) = (S * m + 2^(s-1)) >>> s       with (m, s) = recip(Wt)
+
+History before a clear consists of zero-magnitude symbols, and the anchor register starts at phase 0.
+
+Pass 1 (tentative decisions)
+  For symbol ``k``, ``base1`` is ``psi`` of the most recent diagonal symbol before ``k`` at any distance (0 when none has been seen since the clear). ``D1`` is the set of ``i`` in 1 .. L for which symbol ``k-i`` is diagonal. When ``D1`` is empty ``ref1 = base1``, otherwise::
+
+    S1   = sum over D1 of weight(class(k-i)) * fold8(psi(k-i) - base1)
+    Wt1  = sum over D1 of weight(class(k-i))
+    ref1 = wrap10(base1 + corr(S1, Wt1))
+    t1   = fold8(psi(k) - ref1)
+
+  For 16-QAM the pass-1 decision of a symbol that is not zero magnitude is the ring of (``rho``, ``t1``) by the slicer's ring rule below, and the sub-point offset ``o1`` is +76 for a middle-ring symbol with ``t1 >= 0``, -76 for one with ``t1 < 0`` and 0 otherwise. For QPSK ``o1 = 0``. The class used as a weight in pass 2 is this pass-1 ring, not the tentative class.
+
+Pass 2 (output)
+  ``x(k) = wrap10(psi(k) - o1(k))``. ``T2`` is the set of ``i`` in 1 .. L for which symbol ``k-i`` is not zero magnitude. When ``T2`` is empty ``ref2 = ref1``. Otherwise, with ``i0 = min T2``::
+
+    base2 = x(k - i0)
+    S2    = sum over T2 of weight(ring1(k-i)) * fold8(x(k-i) - base2)
+    Wt2   = sum over T2 of weight(ring1(k-i))
+    ref2  = wrap10(base2 + corr(S2, Wt2))
+    d(k)  = wrap10(psi(k) - ref2)
+
+  ``d(k)`` is the differential phase passed to the slicer: a multiple of 256 (the quadrant step) plus the within-quadrant offset of symbol ``k``.
+
+Slicer
+------
+
+``t = fold8(d)`` and ``b = min(|t| >> 4, 7)``. The ring thresholds of bin ``b`` are ``Tin = (ENV * CIN[b]) >> 9`` and ``Tout = (ENV * COUT[b]) >> 9`` with
+
+.. list-table::
+   :header-rows: 1
+
+   * - b
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - CIN
+     - 58
+     - 53
+     - 50
+     - 47
+     - 45
+     - 44
+     - 43
+     - 43
+   * - COUT
+     - 64
+     - 72
+     - 83
+     - 100
+     - 127
+     - 176
+     - 291
+     - 871
+
+The constants place the boundaries at ``|I| = 2d`` and ``|Q| = 2d`` of square 16-QAM with points at ±d and ±3d, where the mean magnitude is 2.9954 d, evaluated at the centre of each bin. Ring rule: inner when ``rho < Tin``, otherwise outer when ``rho >= Tout``, otherwise middle.
+
+Decision
+  For 16-QAM the sub-point offset ``o`` is +76 (middle+) for a middle-ring symbol with ``t >= 0``, -76 (middle-) for one with ``t < 0``, and 0 for the inner and outer rings. QPSK uses ``o = 0``. The quadrant step is ``q = uwrap10(d - o + 128) >> 8``.
+
+Bits
+  Each symbol gives a nibble ``{b3, b2, b1, b0}``. ``{b1, b0}`` is the Gray code of the quadrant step (0 → 00, 1 → 01, 2 → 11, 3 → 10). ``{b3, b2}`` is the ring (inner 00, middle+ 01, middle- 10, outer 11). QPSK sets ``b3 = b2 = 0``.
+
+Reliability
+  The phase margin is ``pm = 128 - |t|`` for QPSK and the inner and outer rings, and ``min(|t|, 128 - |t|)`` for the middle ring. The magnitude margin is ``Tin - rho`` for inner, ``rho - Tout`` for outer and ``min(rho - Tin, Tout - rho)`` for middle. With ``P = floor(log2(max(1, ENV >> 3)))`` and ``sh = max(0, P - 4)``::
+
+    rp  = min(7, pm >> 3)
+    rm  = min(7, mm >> sh)
+    rel = rp               for QPSK
+    rel = min(rp, rm)      for 16-QAM
+
+  A zero-magnitude symbol and the symbol after it get ``rel = 0``. Symbol 0 after a clear counts as following a zero-magnitude symbol.
+
+Transmitter convention
+----------------------
+
+The differential precoder, which the channel model implements, keeps a quadrant ``Q(k) = (Q(k-1) + g(b1, b0)) mod 4`` with ``Q(-1) = 0`` and ``g`` the inverse of the Gray code above. The 16-QAM point in quadrant 0 is (1, 1) for inner, (1, 3) for middle+, (3, 1) for middle- and (3, 3) for outer, and the point of quadrant ``Q`` is that point rotated by ``Q`` times 90° counter-clockwise. QPSK sends (1, 1) rotated the same way. The receiver reproduces the data bits from symbol 1 on, since symbol 0 has no predecessor.
