@@ -165,7 +165,7 @@ Register map
    * - 0x010
      - ``GAIN``
      - RW
-     - 0x0040_9441
+     - 0x0040_B551
      - both
    * - 0x014
      - ``INIT_OFFSET``
