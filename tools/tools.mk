@@ -1,0 +1,16 @@
+TEAM_TOOLS := gatesyn poppy
+
+# simulator, compile and run in one call
+# $(1) file list, $(2) top, $(3) seed, $(4) plusargs and options
+SIM_CACHE = $(BUILD)/sim-cache
+sim_run = poppy sim --cache $(SIM_CACHE) -f $(1) $(MODEL_C) --top $(2) --seed $(3) $(4)
+
+# $(1) seed of the start state, $(2) module started from random state
+sim_random_init = --two-state=random:$(1) --two-state-module $(2)
+
+# compile only, to tell a build error from a failing test
+# $(1) file list, $(2) top, $(3) extra sources
+sim_compile = poppy sim --lint-only --cache $(SIM_CACHE) -f $(1) $(MODEL_C) $(3) --top $(2)
+
+# synthesis lint of the whole design
+elab_lint = gatesyn lint --top $(1) --rules chip --no-latches --lists $(2) -f $(3)
