@@ -1,0 +1,143 @@
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+export JOBS TEST_TIMEOUT
+
+TOP := pcr_top
+RTL_F := rtl/pcr_cont.f
+LINT_LANES := 48 4
+RTL_SRC := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
+
+MODEL_C := $(filter-out %_selftest.c,$(wildcard dv/model/*.c))
+DV_SRC := $(wildcard dv/model/*.[ch] dv/tb/* dv/unit/*)
+RANDOM_INIT_SEED := 7
+, := ,
+
+include tools/tools.mk
+
+OPEN_TOOLS := verilator slang yosys gcc g++ python3 timeout shuf
+
+# test suites: top level, then the unit testbenches
+SUITES := top cfo msdd
+top_TOP := tb
+top_SIM_F := dv/tb/top_poppy.f
+top_VL_F := dv/tb/top_verilator.f
+top_LIST := dv/tb/tests.txt
+top_RANDOM_INIT_MODULE := pcr_top
+cfo_TOP := tb_pcr_cfo
+cfo_SIM_F := dv/unit/tb_pcr_cfo.f
+cfo_VL_F := dv/unit/tb_pcr_cfo.f
+cfo_LIST := dv/unit/tests_cfo.txt
+cfo_RANDOM_INIT_MODULE := pcr_cfo
+msdd_TOP := tb_pcr_msdd
+msdd_SIM_F := dv/unit/tb_pcr_msdd.f
+msdd_VL_F := dv/unit/tb_pcr_msdd.f
+msdd_LIST := dv/unit/tests_msdd.txt
+msdd_RANDOM_INIT_MODULE := pcr_msdd
+
+VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
+  -CFLAGS -O1 --build-jobs $(JOBS)
+
+.DELETE_ON_ERROR:
+.PHONY: all tools lint elab nomul test plan sim-builds mutants-draw mutants clean
+
+all: lint test elab
+
+tools:
+	@for tool in $(OPEN_TOOLS) $(TEAM_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
+	done
+
+# lint
+
+lint: tools $(RTL_F)
+	@if grep -n 'lint_off' $(filter-out %.f,$(RTL_SRC)); then \
+	  echo "error: lint waivers belong in lint/" >&2; exit 1; fi
+	@set -e; for lanes in $(LINT_LANES); do \
+	  echo "lint $(RTL_F) LANES=$$lanes"; \
+	  verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module $(TOP) -GLANES=$$lanes; \
+	  slang -f lint/slang.f -f $(RTL_F) --top $(TOP) -G LANES=$$lanes -q; \
+	done
+
+# elaboration checks
+
+elab: tools nomul $(RTL_F)
+	@mkdir -p $(BUILD)/elab
+	$(call elab_lint,$(TOP),$(BUILD)/elab/,$(RTL_F))
+
+nomul: tools $(RTL_F)
+	@mkdir -p $(BUILD)/nomul
+	@set -e; for lanes in $(LINT_LANES); do \
+	  echo "multiplier check $(RTL_F) LANES=$$lanes"; \
+	  yosys -q -l $(BUILD)/nomul/lanes$$lanes.log -p "read_slang --no-proc --keep-hierarchy \
+	    -f $(RTL_F) --top $(TOP) -G LANES=$$lanes; script syn/nomul.ys" >/dev/null; \
+	done
+
+# tests
+
+$(BUILD)/model/selftest: $(wildcard dv/model/*.[ch])
+	@mkdir -p $(@D)
+	rm -f $@
+	gcc -std=c99 -O2 -Wall -Werror -DPCR_MODEL_NO_SVDPI -Idv/model -o $@ \
+	  dv/model/pcr_model_selftest.c $(MODEL_C) -lm
+
+# the model is compiled as C, since Verilator would compile it as C++
+$(BUILD)/vl/libmodel.a: $(wildcard dv/model/*.[ch])
+	@mkdir -p $(@D)/model
+	rm -f $@
+	set -e; for source in $(MODEL_C); do \
+	  gcc -std=c99 -O2 -Wall -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd -Idv/model \
+	    -c $$source -o $(@D)/model/$$(basename $$source .c).o; \
+	done
+	ar rcs $@ $(@D)/model/*.o
+
+define verilator_build
+$(BUILD)/vl/$(1)/V$$($(1)_TOP): $$(RTL_SRC) $$(DV_SRC) $(BUILD)/vl/libmodel.a
+	@mkdir -p $$(@D)
+	rm -f $$@
+	$$(VERILATOR_BUILD) -f $$($(1)_VL_F) $(abspath $(BUILD))/vl/libmodel.a -LDFLAGS -lm --top-module $$($(1)_TOP) \
+	  -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+endef
+$(foreach suite,$(SUITES),$(eval $(call verilator_build,$(suite))))
+
+VL_BINARIES := $(foreach suite,$(SUITES),$(BUILD)/vl/$(suite)/V$($(suite)_TOP))
+
+sim-builds: $(BUILD)/model/selftest $(VL_BINARIES)
+
+# one plan line per run: name, pattern of a passing log, command
+plan_line = printf '%s\t%s\t%s\n' '$(1)' '$(2)' '$(3)' >> $@;
+test_runs = \
+  $(call plan_line,$(1).sim.$(2),^TEST $(2) PASSED,$(call sim_run,$($(1)_SIM_F),$($(1)_TOP),$(3),+TEST=$(2) +SEED=$(3))) \
+  $(call plan_line,$(1).verilator.$(2),^TEST $(2) PASSED,$(BUILD)/vl/$(1)/V$($(1)_TOP) +TEST=$(2) +SEED=$(3) +verilator+seed+$(3))
+random_init_runs = \
+  $(call plan_line,$(1).sim.$(2).random_init,^TEST $(2) PASSED,$(call sim_run,$($(1)_SIM_F),$($(1)_TOP),$(3),+TEST=$(2) +SEED=$(3) $(call sim_random_init,$(RANDOM_INIT_SEED),$($(1)_RANDOM_INIT_MODULE)))) \
+  $(call plan_line,$(1).verilator.$(2).random_init,^TEST $(2) PASSED,$(BUILD)/vl/$(1)/V$($(1)_TOP) +TEST=$(2) +SEED=$(3) +verilator+seed+$(3) +verilator+rand+reset+2)
+
+# test lists hold "name seed" per line, the first test also runs from a random start state
+test_list = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' -e 's/[[:space:]][[:space:]]*/:/' $(1))
+suite_runs = \
+  $(foreach entry,$(call test_list,$($(1)_LIST)),$(call test_runs,$(1),$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))))) \
+  $(foreach entry,$(firstword $(call test_list,$($(1)_LIST))),$(call random_init_runs,$(1),$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry)))))
+
+$(BUILD)/test/plan.tsv: Makefile tools/tools.mk $(foreach suite,$(SUITES),$($(suite)_LIST))
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(call plan_line,model.selftest,^[1-9][0-9]* passed$(,) 0 failed$$,$(BUILD)/model/selftest)
+	@$(foreach suite,$(SUITES),$(call suite_runs,$(suite)))
+
+plan: $(BUILD)/test/plan.tsv
+
+test: tools $(BUILD)/test/plan.tsv
+	-@$(MAKE) --no-print-directory -k sim-builds
+	scripts/run_tests.sh $(BUILD)/test/plan.tsv dv/known_failures.txt $(BUILD)/test/logs
+
+# mutants
+
+mutants-draw:
+	python3 scripts/mutant_draw.py dv/mutants/table.rst
+
+mutants: $(BUILD)/test/plan.tsv
+	python3 scripts/mutant_run.py dv/mutants/table.rst $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

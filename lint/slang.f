@@ -1,0 +1,3 @@
+// warnings fail the lint like Verilator's do
+-Werror
+--error-limit=0
