@@ -11,7 +11,6 @@ RTL_SRC := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 MODEL_C := $(filter-out %_selftest.c,$(wildcard dv/model/*.c))
 DV_SRC := $(wildcard dv/model/*.[ch] dv/tb/* dv/unit/*)
 RANDOM_INIT_SEED := 7
-, := ,
 
 include tools/tools.mk
 
@@ -23,16 +22,19 @@ top_TOP := tb
 top_SIM_F := dv/tb/top_poppy.f
 top_VL_F := dv/tb/top_verilator.f
 top_LIST := dv/tb/tests.txt
+top_MODE := each
 top_RANDOM_INIT_MODULE := pcr_top
 cfo_TOP := tb_pcr_cfo
 cfo_SIM_F := dv/unit/tb_pcr_cfo.f
 cfo_VL_F := dv/unit/tb_pcr_cfo.f
 cfo_LIST := dv/unit/tests_cfo.txt
+cfo_MODE := all
 cfo_RANDOM_INIT_MODULE := pcr_cfo
 msdd_TOP := tb_pcr_msdd
 msdd_SIM_F := dv/unit/tb_pcr_msdd.f
 msdd_VL_F := dv/unit/tb_pcr_msdd.f
 msdd_LIST := dv/unit/tests_msdd.txt
+msdd_MODE := all
 msdd_RANDOM_INIT_MODULE := pcr_msdd
 
 VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
@@ -104,26 +106,38 @@ VL_BINARIES := $(foreach suite,$(SUITES),$(BUILD)/vl/$(suite)/V$($(suite)_TOP))
 
 sim-builds: $(BUILD)/model/selftest $(VL_BINARIES)
 
-# one plan line per run: name, pattern of a passing log, command
+# one plan line per run: name, tests it must report (- for a closing count), command
+# test lists hold "name seed" per line, and the first entry also runs from a random start state
 plan_line = printf '%s\t%s\t%s\n' '$(1)' '$(2)' '$(3)' >> $@;
-test_runs = \
-  $(call plan_line,$(1).sim.$(2),^TEST $(2) PASSED,$(call sim_run,$($(1)_SIM_F),$($(1)_TOP),$(3),+TEST=$(2) +SEED=$(3))) \
-  $(call plan_line,$(1).verilator.$(2),^TEST $(2) PASSED,$(BUILD)/vl/$(1)/V$($(1)_TOP) +TEST=$(2) +SEED=$(3) +verilator+seed+$(3))
-random_init_runs = \
-  $(call plan_line,$(1).sim.$(2).random_init,^TEST $(2) PASSED,$(call sim_run,$($(1)_SIM_F),$($(1)_TOP),$(3),+TEST=$(2) +SEED=$(3) $(call sim_random_init,$(RANDOM_INIT_SEED),$($(1)_RANDOM_INIT_MODULE)))) \
-  $(call plan_line,$(1).verilator.$(2).random_init,^TEST $(2) PASSED,$(BUILD)/vl/$(1)/V$($(1)_TOP) +TEST=$(2) +SEED=$(3) +verilator+seed+$(3) +verilator+rand+reset+2)
+test_list = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' -e 's/[[:space:]][[:space:]]*/:/g' $(1))
+entry_name = $(word 1,$(subst :, ,$(1)))
+entry_seed = $(or $(word 2,$(subst :, ,$(1))),1)
+sim_command = $(call sim_run,$($(1)_SIM_F),$($(1)_TOP),$(3),$(2) +SEED=$(3))
+vl_command = $(BUILD)/vl/$(1)/V$($(1)_TOP) $(2) +SEED=$(3) +verilator+seed+$(3)
+random_init_sim = $(call sim_random_init,$(RANDOM_INIT_SEED),$($(1)_RANDOM_INIT_MODULE))
+random_init_vl = +verilator+rand+reset+2
 
-# test lists hold "name seed" per line, the first test also runs from a random start state
-test_list = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' -e 's/[[:space:]][[:space:]]*/:/' $(1))
-suite_runs = \
-  $(foreach entry,$(call test_list,$($(1)_LIST)),$(call test_runs,$(1),$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))))) \
-  $(foreach entry,$(firstword $(call test_list,$($(1)_LIST))),$(call random_init_runs,$(1),$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry)))))
+# a suite in "each" mode runs every test alone, selected by +TEST
+each_runs = \
+  $(foreach entry,$(call test_list,$($(1)_LIST)), \
+    $(call plan_line,$(1).sim.$(call entry_name,$(entry)),$(call entry_name,$(entry)),$(call sim_command,$(1),+TEST=$(call entry_name,$(entry)),$(call entry_seed,$(entry)))) \
+    $(call plan_line,$(1).verilator.$(call entry_name,$(entry)),$(call entry_name,$(entry)),$(call vl_command,$(1),+TEST=$(call entry_name,$(entry)),$(call entry_seed,$(entry))))) \
+  $(foreach entry,$(firstword $(call test_list,$($(1)_LIST))), \
+    $(call plan_line,$(1).sim.random_init.$(call entry_name,$(entry)),$(call entry_name,$(entry)),$(call sim_command,$(1),+TEST=$(call entry_name,$(entry)) $(call random_init_sim,$(1)),$(call entry_seed,$(entry)))) \
+    $(call plan_line,$(1).verilator.random_init.$(call entry_name,$(entry)),$(call entry_name,$(entry)),$(call vl_command,$(1),+TEST=$(call entry_name,$(entry)) $(random_init_vl),$(call entry_seed,$(entry)))))
+
+# a suite in "all" mode runs its whole list in one simulation
+all_runs = \
+  $(call plan_line,$(1).sim,$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))),$(call sim_command,$(1),,1)) \
+  $(call plan_line,$(1).verilator,$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))),$(call vl_command,$(1),,1)) \
+  $(call plan_line,$(1).sim.random_init,$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))),$(call sim_command,$(1),$(call random_init_sim,$(1)),1)) \
+  $(call plan_line,$(1).verilator.random_init,$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))),$(call vl_command,$(1),$(random_init_vl),1))
 
 $(BUILD)/test/plan.tsv: Makefile tools/tools.mk $(foreach suite,$(SUITES),$($(suite)_LIST))
 	@mkdir -p $(@D)
 	@rm -f $@
-	@$(call plan_line,model.selftest,^[1-9][0-9]* passed$(,) 0 failed$$,$(BUILD)/model/selftest)
-	@$(foreach suite,$(SUITES),$(call suite_runs,$(suite)))
+	@$(call plan_line,model.selftest,-,$(BUILD)/model/selftest)
+	@$(foreach suite,$(SUITES),$(call $($(suite)_MODE)_runs,$(suite)))
 
 plan: $(BUILD)/test/plan.tsv
 
@@ -133,11 +147,14 @@ test: tools $(BUILD)/test/plan.tsv
 
 # mutants
 
-mutants-draw:
-	python3 scripts/mutant_draw.py dv/mutants/table.rst
+sim-compile-%: tools
+	$(call sim_compile,$($*_SIM_F),$($*_TOP))
 
-mutants: $(BUILD)/test/plan.tsv
-	python3 scripts/mutant_run.py dv/mutants/table.rst $(BUILD)/mutants
+mutants-draw: $(BUILD)/test/plan.tsv
+	python3 scripts/mutant_draw.py dv/mutants/table.rst $(BUILD)/test/plan.tsv
+
+mutants:
+	python3 scripts/mutant_run.py dv/mutants/table.rst $(BUILD)/mutants $(MUTANTS)
 
 clean:
 	rm -rf $(BUILD)

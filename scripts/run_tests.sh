@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# usage: run_tests.sh PLAN KNOWN_FAILURES LOG_DIR
-# PLAN lines: name <tab> pattern a passing log must hold <tab> command
 set -uo pipefail
 
 plan=$1
@@ -9,67 +7,100 @@ log_dir=$3
 jobs=${JOBS:-2}
 limit=${TEST_TIMEOUT:-600}
 
-[[ -s $plan ]] || { echo "no test plan in $plan" >&2; exit 2; }
-[[ -f $known_file ]] || { echo "missing $known_file" >&2; exit 2; }
+[[ -s $plan ]] || { echo "error: no test plan in $plan" >&2; exit 2; }
+[[ -f $known_file ]] || { echo "error: missing $known_file" >&2; exit 2; }
+rm -rf "$log_dir"
 mkdir -p "$log_dir"
 
 declare -A known
 while read -r name reason; do
   [[ -z $name || $name == \#* ]] && continue
-  [[ -n $reason ]] || { echo "$known_file: $name has no reason" >&2; exit 2; }
+  [[ -n $reason ]] || { echo "error: $known_file gives no reason for $name" >&2; exit 2; }
   known[$name]=$reason
 done <"$known_file"
 
-run_one() {
-  local name=$1 pattern=$2 command=$3 log=$log_dir/$1.log start rc
-  start=$SECONDS
-  timeout --kill-after=10 "$limit" bash -c "$command" >"$log" 2>&1
-  rc=$?
+# one result line per test: name, then "ok" or the failure
+judge() {
+  local run=$1 expected=$2 log=$3 rc=$4 seconds=$5 test
+  local -A status
+  if [[ $expected == - ]]; then
+    if ((rc == 0)) && grep -qE '^[1-9][0-9]* passed, 0 failed$' "$log"; then
+      echo "$run	ok $(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1), $seconds s"
+    else
+      echo "$run	exit status $rc, $(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" || echo no count)"
+    fi
+    return
+  fi
+  local failure=
   if ((rc == 124 || rc == 137)); then
-    echo "time-out after ${limit} s" >"$log_dir/$name.result"
-  elif ((rc != 0)); then
-    echo "exit status $rc" >"$log_dir/$name.result"
-  elif grep -qE '^TEST [^ ]+ FAILED|^(%Error|ERROR)' "$log"; then
-    echo "log reports an error" >"$log_dir/$name.result"
-  elif ! grep -qE "$pattern" "$log"; then
-    echo "log lacks /$pattern/" >"$log_dir/$name.result"
-  else
-    echo "ok $((SECONDS - start)) s" >"$log_dir/$name.result"
+    failure="time-out after $limit s"
+  elif ((rc != 0)) || grep -qE '^(%Error|ERROR)' "$log"; then
+    failure="exit status $rc: $(grep -m1 -E '^(%Error|ERROR)' "$log")"
+  fi
+  for test in $expected; do status[$test]=${failure:-missing from the log}; done
+  while read -r test verdict; do
+    if [[ $verdict == PASSED && ${status[$test]:-} != FAILED ]]; then
+      status[$test]=PASSED
+    else
+      status[$test]=FAILED
+    fi
+  done < <(sed -nE 's/^TEST ([^ ]+) (PASSED|FAILED).*/\1 \2/p' "$log")
+  local blamed=
+  for test in "${!status[@]}"; do
+    local name=$run
+    [[ $run == *".$test" ]] || name=$run.$test
+    case ${status[$test]} in
+      PASSED) echo "$name	ok $seconds s" ;;
+      FAILED) echo "$name	reported FAILED" && blamed=1 ;;
+      *) echo "$name	${status[$test]}" && blamed=1 ;;
+    esac
+  done
+  if [[ -n $failure && -z $blamed ]]; then
+    echo "$run	$failure"
   fi
 }
 
-# run in parallel, report in plan order
-names=()
-while IFS=$'\t' read -r name pattern command; do
-  [[ -z $name ]] && continue
-  [[ -n $command ]] || { echo "bad plan line for $name" >&2; exit 2; }
-  names+=("$name")
-  rm -f "$log_dir/$name.result"
+run_one() {
+  local run=$1 expected=$2 command=$3 log=$log_dir/$1.log start rc
+  start=$SECONDS
+  timeout --kill-after=10 "$limit" bash -c "$command" >"$log" 2>&1
+  rc=$?
+  judge "$run" "$expected" "$log" "$rc" "$((SECONDS - start))" | sort >"$log_dir/$run.result"
+}
+
+# runs go in parallel, results are printed in plan order
+runs=()
+while IFS=$'\t' read -r run expected command; do
+  [[ -z $run ]] && continue
+  [[ -n $command ]] || { echo "error: bad plan line for $run" >&2; exit 2; }
+  runs+=("$run")
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  run_one "$name" "$pattern" "$command" &
+  run_one "$run" "$expected" "$command" &
 done <"$plan"
 wait
 
 passed=0
 failed=0
 declare -A seen
-for name in "${names[@]}"; do
-  seen[$name]=1
-  result=$(cat "$log_dir/$name.result" 2>/dev/null || echo "no result")
-  if [[ $result == ok* ]]; then
-    passed=$((passed + 1))
-    printf '%-40s passed (%s)%s\n' "$name" "${result#ok }" "${known[$name]:+, listed as known}"
-  elif [[ -n ${known[$name]:-} ]]; then
-    printf '%-40s known: %s (%s)\n' "$name" "$result" "${known[$name]}"
-  else
-    failed=$((failed + 1))
-    printf '%-40s FAILED: %s, see %s\n' "$name" "$result" "$log_dir/$name.log"
-  fi
+for run in "${runs[@]}"; do
+  [[ -s $log_dir/$run.result ]] || echo "$run	no result" >"$log_dir/$run.result"
+  while IFS=$'\t' read -r name result; do
+    seen[$name]=1
+    if [[ $result == ok* ]]; then
+      passed=$((passed + 1))
+      printf '%-48s passed (%s)%s\n' "$name" "${result#ok }" "${known[$name]:+, listed as known}"
+    elif [[ -n ${known[$name]:-} ]]; then
+      printf '%-48s known: %s (%s)\n' "$name" "$result" "${known[$name]}"
+    else
+      failed=$((failed + 1))
+      printf '%-48s FAILED: %s, log %s\n' "$name" "$result" "$log_dir/$run.log"
+    fi
+  done <"$log_dir/$run.result"
 done
 for name in "${!known[@]}"; do
   if [[ -z ${seen[$name]:-} ]]; then
     failed=$((failed + 1))
-    printf '%-40s FAILED: listed as known but not in the run\n' "$name"
+    printf '%-48s FAILED: listed as known but not run\n' "$name"
   fi
 done
 

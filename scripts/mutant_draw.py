@@ -1,0 +1,247 @@
+#!/usr/bin/env python3
+
+import csv
+import hashlib
+import io
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+# control and data-path rows per unit, 15 of each over the seven units
+SHARES = {
+    "ingress": (3, 2),
+    "cordic": (2, 2),
+    "cfo": (2, 3),
+    "msdd": (3, 2),
+    "slice": (2, 2),
+    "regs": (2, 2),
+    "egress": (1, 2),
+}
+UNIT_SUITE = {"cfo": "cfo", "msdd": "msdd"}
+PREFERRED_TEST = {"regs": "reg"}
+CONTROL = re.compile(
+    r"valid|first|state|enable|active|drain|count|clear|rst_n|psel|penable|pready|pwrite"
+    r"|pslverr|paddr|pstrb|gear|bypass|zero|\bsat|modulation|lsel|irq|live|mask|\bif\s*\(")
+SKIP = re.compile(
+    r"^(input|output|logic|wire|localparam|parameter|typedef|module|import|function|"
+    r"endfunction|task|endtask|for\s*\(|always|end|begin|case|unique|priority|endcase|"
+    r"assert|`|\)|\w+\s*#?\(\s*$|\.[A-Z][A-Z0-9_]*\s*\()|PCR_(ASSERT|COVER)|rst_ni|"
+    r"\$(error|display|fatal|warning)|begin\s*:\s*g_|\bwhile\b|\+\+")
+HEADER = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+PREAMBLE = """Mutants
+=======
+
+Every row below is a deliberate bug. ``make mutants`` plants each one alone in a copy of the RTL and runs the named test, which must fail on it. A build error or a wall-clock time-out does not count as a kill. None of these changes belongs in the design.
+
+The rows were drawn by ``scripts/mutant_draw.py``, which picks lines with ``shuf`` from a fixed random source and the fault from a fixed list of operators. A row leaves the table only when it no longer builds or its line is gone, and later draws only add rows.
+
+.. csv-table::
+   :header: {}
+
+"""
+
+
+def region(code):
+    """Span of the line that holds an expression."""
+    match = re.match(r"\s*[\w.\[\]:+\- ]+?\s*(<=|=)(?!=)\s*", code)
+    if match and not code.lstrip().startswith("if"):
+        return match.end(), len(code)
+    match = re.search(r"\bif\s*\(", code)
+    if match:
+        return match.end(), len(code)
+    return 0, len(code)
+
+
+def outside_brackets(code, position):
+    return code[:position].count("[") == code[:position].count("]")
+
+
+def replace_first(code, pattern, make, start=None, brackets=False):
+    low, high = region(code) if start is None else (start, len(code))
+    for match in re.finditer(pattern, code):
+        if low <= match.start() < high and (brackets or outside_brackets(code, match.start())):
+            new = make(match)
+            if new is not None:
+                return code[:match.start()] + new + code[match.end():]
+    return None
+
+
+def invert_condition(code):
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    depth, index = 1, match.end()
+    while index < len(code) and depth:
+        depth += {"(": 1, ")": -1}.get(code[index], 0)
+        index += 1
+    if depth:
+        return None
+    return code[:match.end()] + "!(" + code[match.end():index - 1] + "))" + code[index:]
+
+
+def swap_relational(code):
+    swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
+    return replace_first(code, r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])", lambda m: swap[m.group(1)])
+
+
+def swap_equality(code):
+    return replace_first(code, r"(?<![=!])(==|!=)(?!=)",
+                         lambda m: "!=" if m.group(1) == "==" else "==")
+
+
+def swap_logic(code):
+    swap = {"&&": "||", "||": "&&", "&": "|", "|": "&"}
+    return replace_first(code, r"(?<= )(&&|\|\||&|\|)(?= )", lambda m: swap[m.group(1)])
+
+
+def swap_add_sub(code):
+    return replace_first(code, r"(?<= )(\+|-)(?= )", lambda m: "-" if m.group(1) == "+" else "+")
+
+
+def const_by_one(code):
+    def sized(match):
+        width, base, digits = int(match.group(1)), match.group(2).lower(), match.group(3)
+        value = int(digits.replace("_", ""), {"d": 10, "h": 16, "b": 2}[base])
+        value = value + 1 if value + 1 < (1 << width) else value - 1
+        text = {"d": str(value), "h": format(value, "x"), "b": format(value, "b")}[base]
+        return f"{width}'{base}{text}"
+
+    new = replace_first(code, r"\b(\d+)'([dDhHbB])([0-9a-fA-F_]+)", sized)
+    if new is None:
+        new = replace_first(code, r"(?<![\w'.])(\d+)(?![\w'.])", lambda m: str(int(m.group(1)) + 1))
+    return new
+
+
+def drop_term(code):
+    low, _ = region(code)
+    operand = r"[\w.'$]+(?:\[[^\]]*\])*"
+    matches = [m for m in re.finditer(r" (\+|-|\||&|\^|&&|\|\|) (" + operand + r")(?=\s*[;)]|\s*$)", code)
+               if m.start() >= low and outside_brackets(code, m.start())]
+    if not matches:
+        return None
+    last = matches[-1]
+    return code[:last.start()] + code[last.end():]
+
+
+def stuck_reset(code, in_reset):
+    if not in_reset:
+        return None
+    flip = {"'0": "'1", "'1": "'0", "1'b0": "1'b1", "1'b1": "1'b0"}
+    match = re.search(r"<=\s*('0|'1|1'b0|1'b1)\s*;", code)
+    if not match:
+        return None
+    return code[:match.start(1)] + flip[match.group(1)] + code[match.end(1):]
+
+
+def wrong_index(code):
+    return replace_first(code, r"\[([a-z_]\w*)\]", lambda m: f"[{m.group(1)} ^ 1]", brackets=True)
+
+
+def drop_negation(code):
+    return replace_first(code, r"(?<![\w)\]])[!~](?=[\w(])(?!=)", lambda m: "")
+
+
+OPERATORS = [invert_condition, swap_relational, swap_equality, swap_logic, swap_add_sub,
+             const_by_one, drop_term, stuck_reset, wrong_index, drop_negation]
+
+
+def candidates(path):
+    """Each mutable line of a file with its kind and the faults that apply."""
+    found = []
+    in_reset = False
+    skipping = 0
+    constant_function = False
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        code = line.split("//")[0].rstrip()
+        stripped = code.strip()
+        if stripped.startswith("`ifndef SYNTHESIS") or (skipping and stripped.startswith("`if")):
+            skipping += 1
+        elif skipping and stripped.startswith("`endif"):
+            skipping -= 1
+        if re.search(r"if\s*\(\s*!\s*rst_ni\s*\)", code):
+            in_reset = True
+        elif re.search(r"\belse\b", code):
+            in_reset = False
+        # functions returning int only size the hardware at elaboration
+        if re.match(r"function\s+(automatic\s+)?int\b", stripped):
+            constant_function = True
+        elif stripped.startswith("endfunction"):
+            constant_function = False
+        if skipping or constant_function or not stripped or SKIP.search(stripped):
+            continue
+        faults = []
+        for operator in OPERATORS:
+            new = operator(code, in_reset) if operator is stuck_reset else operator(code)
+            if new is not None and new != code:
+                faults.append((operator.__name__, new.strip()))
+        if faults:
+            kind = "control" if CONTROL.search(code) else "data"
+            found.append((number, kind, stripped, faults))
+    return found
+
+
+def read_table(path):
+    if not path.exists():
+        return []
+    text = path.read_text().split(":header:", 1)[1].split("\n", 1)[1]
+    rows = [line.strip() for line in text.splitlines() if line.strip()]
+    return [dict(zip(HEADER, row)) for row in csv.reader(rows, skipinitialspace=True)]
+
+
+def pick_test(unit, plan):
+    suite = UNIT_SUITE.get(unit, "top")
+    tests = [name for name in plan if name.startswith(suite + ".sim.") and "random_init" not in name]
+    if not tests:
+        sys.exit(f"no simulator test of suite {suite} in the plan")
+    wanted = PREFERRED_TEST.get(unit, "random")
+    return next((name for name in tests if wanted in name), tests[0])
+
+
+def main():
+    table = Path(sys.argv[1])
+    plan_file = Path(sys.argv[2])
+    rows = read_table(table)
+    done = {row["unit"] for row in rows}
+    plan = [line.split("\t")[0] for line in plan_file.read_text().splitlines()]
+    tracked = subprocess.run(["git", "ls-files", "rtl"], capture_output=True, text=True,
+                             check=True).stdout.split()
+
+    random_source = table.parent / ".random_source"
+    random_source.write_bytes(b"".join(
+        hashlib.sha256(b"pictor-cr mutants %d" % index).digest() for index in range(8192)))
+    for unit, (control, data) in SHARES.items():
+        files = sorted(name for name in tracked if re.fullmatch(rf"rtl/pcr_{unit}(_\w+)?\.sv", name))
+        if unit in done or not files:
+            continue
+        test = pick_test(unit, plan)
+        pool = {(name, number): (kind, old, faults)
+                for name in files for number, kind, old, faults in candidates(Path(name))}
+        for kind, count in (("control", control), ("data", data)):
+            keys = [f"{name}:{number}" for (name, number), value in sorted(pool.items())
+                    if value[0] == kind]
+            drawn = subprocess.run(["shuf", f"--random-source={random_source}"],
+                                   input="\n".join(keys) + "\n", capture_output=True, text=True,
+                                   check=True).stdout.split()[:count]
+            if len(drawn) < count:
+                sys.exit(f"{unit} has only {len(drawn)} {kind} lines to draw from")
+            for key in drawn:
+                name, number = key.rsplit(":", 1)
+                _, old, faults = pool[(name, int(number))]
+                row_id = len(rows) + 1
+                operator, new = faults[(row_id - 1) % len(faults)]
+                rows.append(dict(zip(HEADER, [str(row_id), unit, kind, name, number, operator, old,
+                                              new, test])))
+    random_source.unlink()
+
+    out = io.StringIO()
+    writer = csv.writer(out, quoting=csv.QUOTE_ALL, lineterminator="\n")
+    for row in rows:
+        writer.writerow([row[key] for key in HEADER])
+    body = "".join("   " + line + "\n" for line in out.getvalue().splitlines())
+    table.write_text(PREAMBLE.format(", ".join(f'"{key}"' for key in HEADER)) + body)
+    print(f"{len(rows)} rows in {table}")
+
+
+if __name__ == "__main__":
+    main()

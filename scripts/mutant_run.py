@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).parent))
+from mutant_draw import read_table  # noqa: E402
+
+FAILURE = re.compile(r"^(TEST \S+ FAILED|%Error|ERROR)", re.M)
+
+
+def make(copy, *targets):
+    return subprocess.run(["make", "-s", "--no-print-directory", "-C", str(copy), "BUILD=build",
+                           *targets], capture_output=True, text=True)
+
+
+def run_test(copy, test, limit):
+    """Build with the simulator, then run the test's command from the plan."""
+    suite = test.split(".")[0]
+    built = make(copy, f"sim-compile-{suite}")
+    if built.returncode:
+        return "build error", (built.stdout + built.stderr).strip().splitlines()[-1:], 0.0
+    planned = make(copy, "plan")
+    plan = dict(line.split("\t")[0::2] for line in
+                (copy / "build/test/plan.tsv").read_text().splitlines()) if not planned.returncode else {}
+    if test not in plan:
+        return "no such test", [test], 0.0
+    start = time.time()
+    try:
+        done = subprocess.run(["bash", "-c", plan[test]], cwd=copy, capture_output=True,
+                              text=True, timeout=limit)
+    except subprocess.TimeoutExpired:
+        return "time-out", [f"after {limit} s"], time.time() - start
+    log = done.stdout + done.stderr
+    (copy / "build/test.log").write_text(log)
+    evidence = FAILURE.findall(log)
+    if done.returncode == 0 and not evidence and re.search(rf"^TEST \S+ PASSED", log, re.M):
+        return "survived", [], time.time() - start
+    if evidence:
+        first = next(line for line in log.splitlines() if FAILURE.match(line))
+        return "killed", [first], time.time() - start
+    return "crashed", [f"exit status {done.returncode}"], time.time() - start
+
+
+def plant(copy, row):
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].split("//")[0].strip() != row["old"]:
+        matches = [index for index, line in enumerate(lines)
+                   if line.split("//")[0].strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        number = matches[0]
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def main():
+    table, out = Path(sys.argv[1]), Path(sys.argv[2]).resolve()
+    wanted = set(sys.argv[3:])
+    rows = [row for row in read_table(table) if not wanted or row["id"] in wanted]
+    jobs = int(os.environ.get("JOBS", "2"))
+    shutil.rmtree(out, ignore_errors=True)
+    base = out / "base"
+    base.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "HEAD"], capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(base)], input=archive, check=True)
+
+    # every test must pass on the unchanged design first
+    baseline = {}
+    for test in sorted({row["test"] for row in rows}):
+        copy = out / ("baseline-" + test)
+        shutil.copytree(base, copy)
+        result, evidence, seconds = run_test(copy, test, 1800)
+        baseline[test] = (result, seconds)
+        print(f"baseline {test}: {'passed' if result == 'survived' else result} "
+              f"({seconds:.0f} s) {' '.join(evidence)}", flush=True)
+
+    def one(row):
+        result, seconds = baseline[row["test"]]
+        if result != "survived":
+            return row, "no baseline", [], 0.0
+        copy = out / ("m" + row["id"])
+        shutil.copytree(base, copy)
+        if not plant(copy, row):
+            return row, "line gone", [], 0.0
+        return (row, *run_test(copy, row["test"], int(3 * seconds) + 60))
+
+    counts = {}
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, result, evidence, seconds in pool.map(one, rows):
+            counts[result] = counts.get(result, 0) + 1
+            print(f"{row['id']:>3} {row['unit']:<8} {row['kind']:<8} {row['operator']:<17} "
+                  f"{result:<12} {seconds:5.0f} s  {' '.join(evidence)}", flush=True)
+    print(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
+    survivors = sum(count for result, count in counts.items() if result != "killed")
+    sys.exit(1 if survivors else 0)
+
+
+if __name__ == "__main__":
+    main()
