@@ -1,0 +1,138 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "pcr_model_int.h"
+
+#define FREQ_BITS 28
+
+typedef struct {
+  int lanes;
+  int bypass;
+  int acq_kw, acq_kr, trk_kw, trk_kr;
+  long long gear_len;
+
+  /* W(m) and R(m) of the last TRACK_LAG beats, slot m mod 8 */
+  int64_t w_state[PCR_TRACK_LAG];
+  int64_t r_state[PCR_TRACK_LAG];
+  int64_t v_last;
+  int64_t r_last;
+
+  int64_t ramp;
+  int prev_diagonal[PCR_NUM_POL];
+  long long beat;
+} pcr_cfo_model_t;
+
+void* pcr_cfo_model_new(int lanes) {
+  pcr_cfo_model_t* st;
+  if (lanes < 1 || lanes > PCR_MAX_LANES) return NULL;
+  st = (pcr_cfo_model_t*)calloc(1, sizeof *st);
+  if (st == NULL) return NULL;
+  st->lanes = lanes;
+  pcr_cfo_model_clear(st, 0, 0, 1, 4, 4, 9, 64);
+  return st;
+}
+
+void pcr_cfo_model_free(void* h) { free(h); }
+
+void pcr_cfo_model_clear(void* h, int bypass, int init_offset, int acq_kw, int acq_kr, int trk_kw,
+                         int trk_kr, int gear_len) {
+  pcr_cfo_model_t* st = (pcr_cfo_model_t*)h;
+  int64_t w0 = bypass ? 0 : pcr_wrap(pcr_wrap(init_offset, 24) << 4, FREQ_BITS);
+  int slot;
+
+  st->bypass = bypass != 0;
+  st->acq_kw = acq_kw & 15;
+  st->acq_kr = acq_kr & 15;
+  st->trk_kw = trk_kw & 15;
+  st->trk_kr = trk_kr & 15;
+  st->gear_len = gear_len & 0xffff;
+  for (slot = 0; slot < PCR_TRACK_LAG; slot++) {
+    st->w_state[slot] = w0;
+    st->r_state[slot] = 0;
+  }
+  st->v_last = 0;
+  st->r_last = 0;
+  st->ramp = 0;
+  st->prev_diagonal[0] = 0;
+  st->prev_diagonal[1] = 0;
+  st->beat = 0;
+}
+
+static int is_diagonal(int mod, int zero, int ring) {
+  if (zero) return 0;
+  return mod == PCR_MOD_QPSK || ring != PCR_RING_MIDDLE;
+}
+
+void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* zero,
+                        const int* ring, int mod, int* psi_out, int* w_out) {
+  pcr_cfo_model_t* st = (pcr_cfo_model_t*)h;
+  int lanes = st->lanes;
+  int slot_now = (int)(st->beat & (PCR_TRACK_LAG - 1));
+  int slot_next = (int)((st->beat + 1) & (PCR_TRACK_LAG - 1));
+  int64_t ref = 0, ref_next = 0, w;
+  int64_t error_sum = 0;
+  int pairs = 0;
+  int pol, lane;
+
+  /* reference and applied frequency */
+  if (!st->bypass) {
+    ref = pcr_wrap(st->w_state[slot_now] + 7 * st->r_state[slot_now], FREQ_BITS);
+    ref_next = pcr_wrap(st->w_state[slot_next] + 7 * st->r_state[slot_next], FREQ_BITS);
+  }
+  w = pcr_asr(ref, 4);
+
+  /* detector */
+  for (pol = 0; pol < PCR_NUM_POL; pol++) {
+    int previous = st->prev_diagonal[pol];
+    for (lane = 0; lane < lanes; lane++) {
+      int index = pol * lanes + lane;
+      int diagonal = is_diagonal(mod, zero[index], ring[index]);
+      if (diagonal && previous) {
+        int64_t step = pcr_wrap(dphi[index], 10);
+        int64_t value = (step << 6) - pcr_asr(ref, 12);
+        error_sum += pcr_wrap(value, 14);
+        pairs++;
+      }
+      previous = diagonal;
+    }
+    st->prev_diagonal[pol] = previous;
+  }
+
+  /* update */
+  if (!st->bypass) {
+    int kw = st->beat < st->gear_len ? st->acq_kw : st->trk_kw;
+    int kr = st->beat < st->gear_len ? st->acq_kr : st->trk_kr;
+    int64_t dref = pcr_wrap(ref_next - ref, FREQ_BITS);
+    int64_t v_prev = st->v_last;
+    int64_t r_prev = st->r_last;
+    int64_t r_new, v_new;
+    if (pairs > 0) {
+      int shift;
+      int m = pcr_recip(pairs, &shift);
+      int64_t eps = pcr_wrap((error_sum * m) << (12 - shift), FREQ_BITS);
+      r_new = pcr_wrap(r_prev + pcr_asr(eps, kr) - pcr_asr(v_prev, kr), FREQ_BITS);
+      v_new = pcr_wrap(v_prev - dref + r_prev + pcr_asr(eps, kw) - pcr_asr(v_prev, kw), FREQ_BITS);
+    } else {
+      r_new = r_prev;
+      v_new = pcr_wrap(v_prev - dref + r_prev, FREQ_BITS);
+    }
+    st->v_last = v_new;
+    st->r_last = r_new;
+    st->w_state[slot_now] = pcr_wrap(ref_next + v_new, FREQ_BITS);
+    st->r_state[slot_now] = r_new;
+  }
+
+  /* ramp and derotation */
+  for (lane = 0; lane < lanes; lane++) {
+    int64_t theta = pcr_uwrap(st->ramp + lane * w, 24);
+    int rot = (int)pcr_uwrap((theta + 8192) >> 14, 10);
+    for (pol = 0; pol < PCR_NUM_POL; pol++) {
+      int index = pol * lanes + lane;
+      psi_out[index] = (int)pcr_uwrap(phase[index] - rot, 10);
+    }
+  }
+  st->ramp = pcr_uwrap(st->ramp + lanes * w, 24);
+
+  *w_out = (int)w;
+  st->beat++;
+}

@@ -1,0 +1,248 @@
+#include <string.h>
+
+#include "pcr_model_int.h"
+
+/* nearest m * 2^-s to 1/x, as ranges of x sharing (m, s) */
+static const struct {
+  int last;
+  int m;
+  int s;
+} recip_table[] = {
+    {1, 16, 4},    {2, 16, 5},    {3, 11, 5},    {4, 16, 6},     {5, 13, 6},     {6, 11, 6},
+    {7, 9, 6},     {8, 16, 7},    {9, 14, 7},    {10, 13, 7},    {11, 12, 7},    {12, 11, 7},
+    {13, 10, 7},   {15, 9, 7},    {16, 16, 8},   {17, 15, 8},    {18, 14, 8},    {20, 13, 8},
+    {22, 12, 8},   {24, 11, 8},   {26, 10, 8},   {30, 9, 8},     {31, 8, 8},     {33, 16, 9},
+    {35, 15, 9},   {37, 14, 9},   {40, 13, 9},   {44, 12, 9},    {48, 11, 9},    {53, 10, 9},
+    {60, 9, 9},    {63, 8, 9},    {66, 16, 10},  {70, 15, 10},   {75, 14, 10},   {81, 13, 10},
+    {89, 12, 10},  {97, 11, 10},  {107, 10, 10}, {120, 9, 10},   {127, 8, 10},
+};
+
+int pcr_recip(int x, int* shift) {
+  size_t index;
+  for (index = 0; index < sizeof recip_table / sizeof recip_table[0]; index++) {
+    if (x <= recip_table[index].last) {
+      *shift = recip_table[index].s;
+      return recip_table[index].m;
+    }
+  }
+  *shift = 10;
+  return 8;
+}
+
+int pcr_corr(int64_t sum, int weight) {
+  int shift;
+  int m = pcr_recip(weight, &shift);
+  return (int)pcr_asr(sum * m + (1 << (shift - 1)), shift);
+}
+
+static const int cordic_angle[12] = {2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5, 3, 1};
+
+void pcr_convert(int i, int q, int* phase, int* rho) {
+  int64_t x, y, z;
+  int step;
+
+  if (i == 0 && q == 0) {
+    *phase = 0;
+    *rho = 0;
+    return;
+  }
+
+  /* pre-rotation */
+  if (i < 0) {
+    x = (int64_t)(-i) << 2;
+    y = (int64_t)(-q) << 2;
+    z = 8192;
+  } else {
+    x = (int64_t)i << 2;
+    y = (int64_t)q << 2;
+    z = 0;
+  }
+
+  for (step = 0; step < 12; step++) {
+    int64_t x_shift = pcr_asr(x, step);
+    int64_t y_shift = pcr_asr(y, step);
+    if (y >= 0) {
+      x = x + y_shift;
+      y = y - x_shift;
+      z = z + cordic_angle[step];
+    } else {
+      x = x - y_shift;
+      y = y + x_shift;
+      z = z - cordic_angle[step];
+    }
+  }
+
+  z = pcr_uwrap(z, 14);
+  *phase = (int)pcr_uwrap((z + 8) >> 4, 10);
+  x = (13 * x + 64) >> 7;
+  *rho = x > 511 ? 511 : (int)x;
+}
+
+int pcr_magnitude_estimate(int i, int q) {
+  int abs_i = i < 0 ? -i : i;
+  int abs_q = q < 0 ? -q : q;
+  int mx = abs_i > abs_q ? abs_i : abs_q;
+  int mn = abs_i > abs_q ? abs_q : abs_i;
+  int first = (30 * mx + 12 * mn) >> 5;
+  int second = (25 * mx + 20 * mn) >> 5;
+  int result = mx;
+  if (first > result) result = first;
+  if (second > result) result = second;
+  return result;
+}
+
+int pcr_tentative_class(int rho, int env) {
+  int inner = (env * 49) >> 9;
+  int outer = (env * 79) >> 9;
+  if (rho < inner) return PCR_RING_INNER;
+  if (rho >= outer) return PCR_RING_OUTER;
+  return PCR_RING_MIDDLE;
+}
+
+static const int ring_cin[8] = {58, 53, 50, 47, 45, 44, 43, 43};
+static const int ring_cout[8] = {64, 72, 83, 100, 127, 176, 291, 871};
+
+int pcr_angle_bin(int folded) {
+  int magnitude = folded < 0 ? -folded : folded;
+  int bin = magnitude >> 4;
+  return bin > 7 ? 7 : bin;
+}
+
+int pcr_threshold_inner(int env, int bin) { return (env * ring_cin[bin]) >> 9; }
+
+int pcr_threshold_outer(int env, int bin) { return (env * ring_cout[bin]) >> 9; }
+
+int pcr_ring_rule(int rho, int env, int folded) {
+  int bin = pcr_angle_bin(folded);
+  if (rho < pcr_threshold_inner(env, bin)) return PCR_RING_INNER;
+  if (rho >= pcr_threshold_outer(env, bin)) return PCR_RING_OUTER;
+  return PCR_RING_MIDDLE;
+}
+
+int pcr_weight(int mod, int ring) {
+  if (mod == PCR_MOD_QPSK) return 1;
+  if (ring == PCR_RING_MIDDLE) return 4;
+  if (ring == PCR_RING_OUTER) return 8;
+  return 1;
+}
+
+void pcr_ingress_clear(pcr_ingress_t* st, int lanes, int delay0, int delay1) {
+  memset(st, 0, sizeof *st);
+  st->lanes = lanes;
+  st->delay[0] = delay0 > PCR_MAX_ALIGN ? PCR_MAX_ALIGN : delay0;
+  st->delay[1] = delay1 > PCR_MAX_ALIGN ? PCR_MAX_ALIGN : delay1;
+}
+
+void pcr_ingress_beat(pcr_ingress_t* st, const int* in_i, const int* in_q,
+                      pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], int env[PCR_NUM_POL]) {
+  int lanes = st->lanes;
+  int pol, lane;
+
+  for (pol = 0; pol < PCR_NUM_POL; pol++) {
+    int joined_i[PCR_MAX_ALIGN + PCR_MAX_LANES];
+    int joined_q[PCR_MAX_ALIGN + PCR_MAX_LANES];
+    int64_t lane_sum = 0;
+    int64_t sample, target;
+    int previous;
+
+    /* lane alignment */
+    memcpy(joined_i, st->history_i[pol], sizeof st->history_i[pol]);
+    memcpy(joined_q, st->history_q[pol], sizeof st->history_q[pol]);
+    for (lane = 0; lane < lanes; lane++) {
+      joined_i[PCR_MAX_ALIGN + lane] = in_i[pol * lanes + lane];
+      joined_q[PCR_MAX_ALIGN + lane] = in_q[pol * lanes + lane];
+    }
+    for (lane = 0; lane < lanes; lane++) {
+      pcr_symbol_t* symbol = &symbols[pol][lane];
+      int index = PCR_MAX_ALIGN + lane - st->delay[pol];
+      symbol->i = joined_i[index];
+      symbol->q = joined_q[index];
+    }
+    memcpy(st->history_i[pol], joined_i + lanes, sizeof st->history_i[pol]);
+    memcpy(st->history_q[pol], joined_q + lanes, sizeof st->history_q[pol]);
+
+    /* flags and envelope */
+    for (lane = 0; lane < lanes; lane++) {
+      pcr_symbol_t* symbol = &symbols[pol][lane];
+      symbol->sat = symbol->i == -512 || symbol->i == 511 || symbol->q == -512 || symbol->q == 511;
+      symbol->zero = symbol->i == 0 && symbol->q == 0;
+      lane_sum += pcr_magnitude_estimate(symbol->i, symbol->q);
+    }
+    sample = (57 * lane_sum * (PCR_MAX_LANES / lanes)) >> 6;
+    target = sample << 4;
+    if (st->beat == 0)
+      st->envelope[pol] = target;
+    else if (st->beat <= 5)
+      st->envelope[pol] += pcr_asr(target - st->envelope[pol], 2);
+    else
+      st->envelope[pol] += pcr_asr(target - st->envelope[pol], 5);
+    env[pol] = (int)(st->envelope[pol] >> 7);
+
+    /* converter, class and phase step */
+    previous = st->last_phase[pol];
+    for (lane = 0; lane < lanes; lane++) {
+      pcr_symbol_t* symbol = &symbols[pol][lane];
+      pcr_convert(symbol->i, symbol->q, &symbol->phase, &symbol->rho);
+      symbol->ring = pcr_tentative_class(symbol->rho, env[pol]);
+      symbol->dphi = (int)pcr_wrap(symbol->phase - previous, 10);
+      previous = symbol->phase;
+    }
+    st->last_phase[pol] = previous;
+  }
+
+  st->beat++;
+}
+
+pcr_decision_t pcr_slice_symbol(int mod, int d, int rho, int env, int zero, int prev_zero) {
+  static const int gray[4] = {0, 1, 3, 2};
+  pcr_decision_t result;
+  int folded = pcr_fold8(d);
+  int magnitude = folded < 0 ? -folded : folded;
+  int bin = pcr_angle_bin(folded);
+  int inner = pcr_threshold_inner(env, bin);
+  int outer = pcr_threshold_outer(env, bin);
+  int ring = pcr_ring_rule(rho, env, folded);
+  int offset = 0;
+  int ring_bits = 0;
+  int quadrant, phase_margin, mag_margin, level, shift, rel_phase, rel_mag;
+
+  /* decision */
+  if (mod == PCR_MOD_QAM16) {
+    if (ring == PCR_RING_MIDDLE) {
+      offset = folded >= 0 ? PCR_MIDDLE_OFFSET : -PCR_MIDDLE_OFFSET;
+      ring_bits = folded >= 0 ? 1 : 2;
+    } else if (ring == PCR_RING_OUTER) {
+      ring_bits = 3;
+    }
+  }
+  quadrant = (int)(pcr_uwrap(d - offset + 128, 10) >> 8);
+  result.nibble = (ring_bits << 2) | gray[quadrant];
+
+  /* reliability */
+  if (mod == PCR_MOD_QPSK || ring != PCR_RING_MIDDLE)
+    phase_margin = 128 - magnitude;
+  else
+    phase_margin = magnitude < 128 - magnitude ? magnitude : 128 - magnitude;
+  if (ring == PCR_RING_INNER)
+    mag_margin = inner - rho;
+  else if (ring == PCR_RING_OUTER)
+    mag_margin = rho - outer;
+  else
+    mag_margin = (rho - inner) < (outer - rho) ? (rho - inner) : (outer - rho);
+  level = env >> 3;
+  if (level < 1) level = 1;
+  shift = -4;
+  while (level > 1) {
+    level >>= 1;
+    shift++;
+  }
+  if (shift < 0) shift = 0;
+  rel_phase = phase_margin >> 3;
+  if (rel_phase > 7) rel_phase = 7;
+  rel_mag = mag_margin >> shift;
+  if (rel_mag > 7) rel_mag = 7;
+  result.rel = rel_phase;
+  if (mod == PCR_MOD_QAM16 && rel_mag < result.rel) result.rel = rel_mag;
+  if (zero || prev_zero) result.rel = 0;
+  return result;
+}

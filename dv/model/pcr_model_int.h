@@ -1,0 +1,79 @@
+#ifndef PCR_MODEL_INT_H
+#define PCR_MODEL_INT_H
+
+#include <stdint.h>
+
+#include "pcr_model.h"
+
+#define PCR_NUM_POL 2
+#define PCR_MAX_LANES 48
+#define PCR_MAX_ALIGN 47
+#define PCR_LATENCY_CONT 29
+#define PCR_DRAIN_CLOCKS (PCR_LATENCY_CONT + 2)
+#define PCR_TRACK_LAG 8
+#define PCR_MIDDLE_OFFSET 76
+#define PCR_MAX_L 8
+
+enum { PCR_RING_INNER = 0, PCR_RING_MIDDLE = 1, PCR_RING_OUTER = 2 };
+enum { PCR_MOD_QAM16 = 0, PCR_MOD_QPSK = 1 };
+
+/* two's complement helpers */
+static inline int64_t pcr_asr(int64_t value, int shift) {
+  return value >= 0 ? value >> shift : ~((~value) >> shift);
+}
+
+static inline int64_t pcr_wrap(int64_t value, int bits) {
+  uint64_t mask = (bits >= 64) ? ~0ull : ((1ull << bits) - 1);
+  uint64_t u = (uint64_t)value & mask;
+  if (u >> (bits - 1)) return (int64_t)u - (int64_t)(1ull << bits);
+  return (int64_t)u;
+}
+
+static inline int64_t pcr_uwrap(int64_t value, int bits) {
+  return (int64_t)((uint64_t)value & ((1ull << bits) - 1));
+}
+
+static inline int pcr_fold8(int value) { return (int)pcr_wrap(value, 8); }
+
+/* shared arithmetic */
+int pcr_recip(int x, int* shift);
+int pcr_corr(int64_t sum, int weight);
+void pcr_convert(int i, int q, int* phase, int* rho);
+int pcr_magnitude_estimate(int i, int q);
+int pcr_tentative_class(int rho, int env);
+int pcr_angle_bin(int folded);
+int pcr_threshold_inner(int env, int bin);
+int pcr_threshold_outer(int env, int bin);
+int pcr_ring_rule(int rho, int env, int folded);
+int pcr_weight(int mod, int ring);
+
+/* ingress and converter of one beat */
+typedef struct {
+  int i, q;
+  int sat, zero;
+  int phase, rho, ring, dphi;
+} pcr_symbol_t;
+
+typedef struct {
+  int lanes;
+  int delay[PCR_NUM_POL];
+  int history_i[PCR_NUM_POL][PCR_MAX_ALIGN];
+  int history_q[PCR_NUM_POL][PCR_MAX_ALIGN];
+  int64_t envelope[PCR_NUM_POL];
+  int last_phase[PCR_NUM_POL];
+  long long beat;
+} pcr_ingress_t;
+
+void pcr_ingress_clear(pcr_ingress_t* st, int lanes, int delay0, int delay1);
+void pcr_ingress_beat(pcr_ingress_t* st, const int* in_i, const int* in_q,
+                      pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], int env[PCR_NUM_POL]);
+
+/* slicer of one symbol */
+typedef struct {
+  int nibble;
+  int rel;
+} pcr_decision_t;
+
+pcr_decision_t pcr_slice_symbol(int mod, int d, int rho, int env, int zero, int prev_zero);
+
+#endif
