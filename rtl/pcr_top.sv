@@ -1,0 +1,232 @@
+`include "pcr_assert.svh"
+
+module pcr_top
+  import pcr_pkg::*;
+#(
+    parameter int unsigned LANES = 48,
+    parameter bit          BURST = 1'b0
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  s_tvalid_i,
+    input  logic [  LANES*40-1:0] s_tdata_i,
+    output logic                  m_tvalid_o,
+    output logic [   LANES*8-1:0] m_tdata_o,
+    output logic [     LANES-1:0] m_tkeep_o,
+    output logic [     LANES*6:0] m_tuser_o,
+    output logic                  m_tlast_o,
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [APB_DATA_W-1:0] pwdata_i,
+    input  logic [           3:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic                  pready_o,
+    output logic [APB_DATA_W-1:0] prdata_o,
+    output logic                  pslverr_o,
+    output logic                  irq_o
+);
+
+  // registers and run control
+  logic                                               enable;
+  settings_t                                          settings;
+  logic                                               active;
+  logic                                               draining;
+  logic signed [    W_W-1:0]                          w_est;
+  logic                                               count_valid;
+  logic        [        7:0]                          sat_count;
+  logic        [        7:0]                          zero_count;
+
+  // ingress to converter
+  logic                                               ingress_valid;
+  sample_t     [NUM_POL-1:0][LANES-1:0]               ingress_sample;
+  logic        [NUM_POL-1:0][LANES-1:0]               ingress_sat;
+  sideband_t                                          ingress_sb;
+
+  // converter to tracker
+  logic                                               cordic_valid;
+  polar_t      [NUM_POL-1:0][LANES-1:0]               cordic_polar;
+  logic        [NUM_POL-1:0][LANES-1:0][ PHASE_W-1:0] cordic_dphi;
+  sideband_t                                          cordic_sb;
+
+  // tracker to detectors
+  logic                                               cfo_valid;
+  polar_t      [NUM_POL-1:0][LANES-1:0]               cfo_polar;
+  sideband_t                                          cfo_sb;
+
+  // detectors to slicer
+  logic        [NUM_POL-1:0]                          msdd_valid;
+  polar_t      [NUM_POL-1:0][LANES-1:0]               msdd_polar;
+  sideband_t   [NUM_POL-1:0]                          msdd_sb;
+
+  // slicer to output
+  logic                                               slice_valid;
+  logic        [NUM_POL-1:0][LANES-1:0][NIBBLE_W-1:0] slice_nibble;
+  logic        [NUM_POL-1:0][LANES-1:0][   REL_W-1:0] slice_rel;
+  sideband_t                                          slice_sb;
+
+  pcr_regs #(
+      .LANES(LANES),
+      .BURST(BURST)
+  ) u_regs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (pprot_i),
+      .pready_o     (pready_o),
+      .prdata_o     (prdata_o),
+      .pslverr_o    (pslverr_o),
+      .enable_o     (enable),
+      .settings_o   (settings),
+      .active_i     (active),
+      .draining_i   (draining),
+      .w_est_i      (w_est),
+      .count_valid_i(count_valid),
+      .sat_count_i  (sat_count),
+      .zero_count_i (zero_count),
+      .irq_o        (irq_o)
+  );
+
+  pcr_ingress #(
+      .LANES(LANES),
+      .BURST(BURST)
+  ) u_ingress (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .s_tvalid_i   (s_tvalid_i),
+      .s_tdata_i    (s_tdata_i),
+      .enable_i     (enable),
+      .settings_i   (settings),
+      .active_o     (active),
+      .draining_o   (draining),
+      .count_valid_o(count_valid),
+      .sat_count_o  (sat_count),
+      .zero_count_o (zero_count),
+      .valid_o      (ingress_valid),
+      .sample_o     (ingress_sample),
+      .sat_o        (ingress_sat),
+      .sb_o         (ingress_sb)
+  );
+
+  pcr_cordic #(
+      .LANES(LANES)
+  ) u_cordic (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (ingress_valid),
+      .sample_i(ingress_sample),
+      .sat_i   (ingress_sat),
+      .sb_i    (ingress_sb),
+      .valid_o (cordic_valid),
+      .polar_o (cordic_polar),
+      .dphi_o  (cordic_dphi),
+      .sb_o    (cordic_sb)
+  );
+
+  pcr_cfo #(
+      .LANES(LANES)
+  ) u_cfo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cordic_valid),
+      .polar_i(cordic_polar),
+      .dphi_i (cordic_dphi),
+      .sb_i   (cordic_sb),
+      .valid_o(cfo_valid),
+      .polar_o(cfo_polar),
+      .sb_o   (cfo_sb),
+      .w_est_o(w_est)
+  );
+
+  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_msdd
+    pcr_msdd #(
+        .LANES(LANES),
+        .POL  (pol)
+    ) u_msdd (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(cfo_valid),
+        .polar_i(cfo_polar[pol]),
+        .sb_i   (cfo_sb),
+        .valid_o(msdd_valid[pol]),
+        .polar_o(msdd_polar[pol]),
+        .sb_o   (msdd_sb[pol])
+    );
+  end
+
+  pcr_slice #(
+      .LANES(LANES)
+  ) u_slice (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (msdd_valid[0]),
+      .polar_i (msdd_polar),
+      .sb_i    (msdd_sb[0]),
+      .valid_o (slice_valid),
+      .nibble_o(slice_nibble),
+      .rel_o   (slice_rel),
+      .sb_o    (slice_sb)
+  );
+
+  pcr_egress #(
+      .LANES(LANES),
+      .BURST(BURST)
+  ) u_egress (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (slice_valid),
+      .nibble_i  (slice_nibble),
+      .rel_i     (slice_rel),
+      .sb_i      (slice_sb),
+      .m_tvalid_o(m_tvalid_o),
+      .m_tdata_o (m_tdata_o),
+      .m_tkeep_o (m_tkeep_o),
+      .m_tuser_o (m_tuser_o),
+      .m_tlast_o (m_tlast_o)
+  );
+
+`ifndef SYNTHESIS
+  // shadow of the accepted beats for the latency check only
+  logic                    accepted;
+  logic [LATENCY_CONT-1:0] accepted_q;
+
+  assign accepted = s_tvalid_i && enable && !draining;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) accepted_q <= '0;
+    else accepted_q <= {accepted_q[LATENCY_CONT-2:0], accepted};
+  end
+
+  `PCR_ASSERT(FixedLatency, m_tvalid_o == accepted_q[LATENCY_CONT-1])
+`endif
+
+  // apb protocol
+  `PCR_ASSERT(EnableNeedsSelect, penable_i |-> psel_i)
+  `PCR_ASSERT(SetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
+  `PCR_ASSERT(AccessAfterSetup, $rose(penable_i) |-> $past(psel_i && !penable_i))
+  `PCR_ASSERT(AccessHeld, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
+                          (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
+  `PCR_ASSERT(AccessEnds, psel_i && penable_i && pready_o |=> !penable_i)
+  `PCR_ASSERT(ReadyOnlyInAccess, pready_o |-> psel_i && penable_i)
+  `PCR_ASSERT_KNOWN(ApbControlKnown, {psel_i, penable_i})
+  `PCR_ASSERT_KNOWN(ApbRequestKnown, psel_i ? {pwrite_i, paddr_i, pwdata_i, pstrb_i} : '0)
+  `PCR_ASSERT_KNOWN(ApbResponseKnown, {pready_o, prdata_o, pslverr_o})
+
+  // output stream
+  `PCR_ASSERT_KNOWN(OutputValidKnown, m_tvalid_o)
+  `PCR_ASSERT_KNOWN(OutputBeatKnown, m_tvalid_o ? {m_tdata_o, m_tkeep_o, m_tuser_o, m_tlast_o} : '0)
+  `PCR_ASSERT(ContinuousKeep, !BURST && m_tvalid_o |-> &m_tkeep_o && !m_tlast_o)
+  `PCR_ASSERT_KNOWN(InputValidKnown, s_tvalid_i)
+  `PCR_ASSERT_KNOWN(IrqKnown, irq_o)
+
+  // both detectors run in lock step
+  `PCR_ASSERT(DetectorsAligned, msdd_valid[0] == msdd_valid[NUM_POL-1])
+  `PCR_ASSERT(DetectorsSameFirst, msdd_valid[0] |-> msdd_sb[0].first == msdd_sb[NUM_POL-1].first)
+
+endmodule
