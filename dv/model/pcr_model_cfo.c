@@ -28,7 +28,7 @@ void* pcr_cfo_model_new(int lanes) {
   st = (pcr_cfo_model_t*)calloc(1, sizeof *st);
   if (st == NULL) return NULL;
   st->lanes = lanes;
-  pcr_cfo_model_clear(st, 0, 0, 1, 4, 4, 9, 64);
+  pcr_cfo_model_clear(st, 0, 0, 1, 5, 5, 11, 64);
   return st;
 }
 

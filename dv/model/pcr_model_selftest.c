@@ -245,7 +245,8 @@ typedef struct {
 } link_result_t;
 
 #define LINK_BEATS_MAX 600
-#define SKIP_BEATS_OFFSET 40
+/* beats skipped after a frequency step, the acquisition gear of the reset GAIN */
+#define SKIP_BEATS_OFFSET 64
 
 /* one phase LSB per symbol */
 #define W_EST_TOLERANCE (1 << 14)
@@ -352,7 +353,7 @@ static link_result_t run_link(const link_case_t* link, int skip_beats) {
         if (getenv("PCR_SELFTEST_TRACE"))
           printf("  pol %d symbol %d sent %X got %X rel %d\n", pol, index, expected, decoded,
                  got_rel[pol][index]);
-        result.last_error_beat = index / LANES;
+        if (index / LANES > result.last_error_beat) result.last_error_beat = index / LANES;
         if (after_skip) result.errors_after_skip++;
       }
       if (after_skip && got_rel[pol][index] == 0) result.zero_rel_after_skip++;
@@ -482,7 +483,7 @@ static void test_registers(void) {
     int addr;
     unsigned value;
   } resets[] = {{0x000, 0x50435201u}, {0x004, 48u << 8}, {0x008, 0xCu}, {0x00C, 0},
-                {0x010, 0x00409441u}, {0x014, 0},        {0x018, 0},    {0x01C, 0},
+                {0x010, 0x0040B551u}, {0x014, 0},        {0x018, 0},    {0x01C, 0},
                 {0x020, 0},           {0x024, 0},        {0x028, 0}};
   static const int bad_addr[] = {0x001, 0x00A, 0x02C, 0x03C, 0x040, 0x058, 0x074, 0x090, 0xFFC};
   size_t index;
@@ -515,13 +516,13 @@ static void test_registers(void) {
   check(data == 0xFFFFFFu, "INIT_OFFSET keeps 24 bits");
   bench_write(&bench, 0x010, 0xAABBCCDDu, 0x5);
   bench_read(&bench, 0x010, &data);
-  check(data == 0x00BB94DDu, "GAIN honours byte strobes");
+  check(data == 0x00BBB5DDu, "GAIN honours byte strobes");
   bench_write(&bench, 0x008, 0xFFFFFFC0u, 0xF);
   bench_read(&bench, 0x008, &data);
   check(data == 0, "CTRL unlisted bits read zero");
   bench_write(&bench, 0x014, 0, 0xF);
   bench_write(&bench, 0x00C, 0, 0xF);
-  bench_write(&bench, 0x010, 0x00409441u, 0xF);
+  bench_write(&bench, 0x010, 0x0040B551u, 0xF);
 
   /* activation: the beat at the enabling edge is dropped */
   memset(tdata, 0, sizeof tdata);
