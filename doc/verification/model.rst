@@ -123,6 +123,8 @@ The self-test checks the model against facts that it does not compute itself. It
      - 2^14 LSB (one phase LSB per symbol)
    * - lane alignment of 5 and 60 symbols, bypass at zero offset, random bubbles
      - no bit error
+   * - four lanes with alignment of 2 and 9 symbols, 600 beats, first 128 skipped
+     - no bit error, ``W_EST`` within 2^14 LSB
 
 The links compare the decoded nibbles with a transmitter written in the self-test from the transmitter convention of the algorithm chapter. Bits are compared from symbol 1 on. With an offset away from ``INIT_OFFSET`` the first 64 beats (the acquisition gear of the reset ``GAIN``) are skipped, and with the reset gains the last error falls in beat 42. For 16-QAM, comparison also starts only after the first diagonal symbol plus L symbols. Before that symbol pass 1 has no reference, so a middle-ring symbol can take the wrong sub-point offset and spoil the symbols that use it in pass 2. With lane alignment in 16-QAM the first 64 beats are also skipped, because the zero symbols ahead of the data hold the envelope low for about 20 beats.
 

@@ -51,8 +51,8 @@ static unsigned get_field(const svBitVecVal* words, int lsb, int width) {
   return value;
 }
 
-static void put_symbol(svBitVecVal* tdata, int pol, int lane, int i, int q) {
-  int lsb = (pol * LANES + lane) * 20;
+static void put_symbol(svBitVecVal* tdata, int lanes, int pol, int lane, int i, int q) {
+  int lsb = (pol * lanes + lane) * 20;
   set_field(tdata, lsb, 10, (unsigned)i & 0x3FF);
   set_field(tdata, lsb + 10, 10, (unsigned)q & 0x3FF);
 }
@@ -163,14 +163,16 @@ static void test_envelope(void) {
 /* test bench around the whole-block model */
 typedef struct {
   void* model;
+  int lanes;
   long long edge;
   long long in_edge[4096];
   int beats_in;
 } bench_t;
 
-static void bench_open(bench_t* bench) {
+static void bench_open(bench_t* bench, int lanes) {
   memset(bench, 0, sizeof *bench);
-  bench->model = pcr_model_new(LANES, 0);
+  bench->lanes = lanes;
+  bench->model = pcr_model_new(lanes, 0);
   if (bench->model == NULL) {
     printf("FAIL model could not be created\n");
     exit(1);
@@ -230,6 +232,7 @@ typedef struct {
   int delay[PCR_NUM_POL];
   int bubbles;
   int bypass;
+  int lanes;
   int beats;
 } link_case_t;
 
@@ -256,6 +259,7 @@ static int got_nibble[PCR_NUM_POL][LINK_BEATS_MAX * LANES];
 static int got_rel[PCR_NUM_POL][LINK_BEATS_MAX * LANES];
 
 static link_result_t run_link(const link_case_t* link, int skip_beats) {
+  int lanes = link->lanes ? link->lanes : LANES;
   bench_t bench;
   transmitter_t tx = {{0, 0}};
   link_result_t result;
@@ -271,7 +275,7 @@ static link_result_t run_link(const link_case_t* link, int skip_beats) {
 
   memset(&result, 0, sizeof result);
   result.last_error_beat = -1;
-  bench_open(&bench);
+  bench_open(&bench, lanes);
 
   bench_write(&bench, 0x014, (unsigned)init_offset & 0xFFFFFF, 0xF);
   bench_write(&bench, 0x00C, (unsigned)(link->delay[0] | (link->delay[1] << 8)), 0xF);
@@ -286,14 +290,14 @@ static link_result_t run_link(const link_case_t* link, int skip_beats) {
     }
     memset(tdata, 0, sizeof tdata);
     for (pol = 0; pol < PCR_NUM_POL; pol++) {
-      for (lane = 0; lane < LANES; lane++) {
-        int k = beat * LANES + lane;
+      for (lane = 0; lane < lanes; lane++) {
+        int k = beat * lanes + lane;
         int nibble = (int)(rng() & (link->mod == PCR_MOD_QPSK ? 3 : 15));
         int i, q;
         double angle = start_angle[pol] + 2 * PI * fmod(frequency * k, 1.0);
         sent[pol][k] = nibble;
         transmit(&tx, link->mod, pol, nibble, amplitude, angle, &i, &q);
-        put_symbol(tdata, pol, lane, i, q);
+        put_symbol(tdata, lanes, pol, lane, i, q);
       }
     }
     bench_beat(&bench, tdata);
@@ -316,12 +320,13 @@ static link_result_t run_link(const link_case_t* link, int skip_beats) {
     }
     if (out_edge != bench.in_edge[count] + PCR_LATENCY_CONT) result.latency_errors++;
     if (tlast != 0) result.format_errors++;
-    for (lane = 0; lane < LANES; lane++)
+    for (lane = 0; lane < lanes; lane++)
       if (get_field(out_keep, lane, 1) != 1) result.format_errors++;
-    if ((int)get_field(out_user, 6 * LANES, 1) != (count == 0)) result.marker_errors++;
-    for (lane = 0; lane < LANES; lane++) {
+    if (lanes < 32 && get_field(out_keep, lanes, 32 - lanes) != 0) result.format_errors++;
+    if ((int)get_field(out_user, 6 * lanes, 1) != (count == 0)) result.marker_errors++;
+    for (lane = 0; lane < lanes; lane++) {
       for (pol = 0; pol < PCR_NUM_POL; pol++) {
-        index = count * LANES + lane;
+        index = count * lanes + lane;
         got_nibble[pol][index] = (int)get_field(out_data, 8 * lane + 4 * pol, 4);
         got_rel[pol][index] = (int)get_field(out_user, 3 * (2 * lane + pol), 3);
       }
@@ -344,21 +349,21 @@ static link_result_t run_link(const link_case_t* link, int skip_beats) {
       if (delay + first_diagonal + (1 << link->lsel) + 1 > first_valid)
         first_valid = delay + first_diagonal + (1 << link->lsel) + 1;
     }
-    for (index = delay + 1; index < count * LANES; index++) {
+    for (index = delay + 1; index < count * lanes; index++) {
       int expected = sent[pol][index - delay];
       int decoded = got_nibble[pol][index];
-      int after_skip = index / LANES >= skip_beats && index >= first_valid;
+      int after_skip = index / lanes >= skip_beats && index >= first_valid;
       if (link->mod == PCR_MOD_QPSK && (decoded >> 2) != 0) result.format_errors++;
       if (decoded != expected) {
         if (getenv("PCR_SELFTEST_TRACE"))
           printf("  pol %d symbol %d sent %X got %X rel %d\n", pol, index, expected, decoded,
                  got_rel[pol][index]);
-        if (index / LANES > result.last_error_beat) result.last_error_beat = index / LANES;
+        if (index / lanes > result.last_error_beat) result.last_error_beat = index / lanes;
         if (after_skip) result.errors_after_skip++;
       }
       if (after_skip && got_rel[pol][index] == 0) result.zero_rel_after_skip++;
     }
-    for (index = 0; index <= delay && index < count * LANES; index++)
+    for (index = 0; index <= delay && index < count * lanes; index++)
       if (got_rel[pol][index] != 0) result.format_errors++;
   }
   pcr_model_free(bench.model);
@@ -455,6 +460,30 @@ static void test_link_variants(void) {
           name);
   }
 
+  /* four lanes, as used by the formal proofs */
+  for (mod = 0; mod < 2; mod++) {
+    memset(&link, 0, sizeof link);
+    link.mod = mod;
+    link.lsel = 3;
+    link.init_offset = -0.3;
+    link.delta = 0.05;
+    link.delay[0] = 2;
+    link.delay[1] = 9;
+    link.lanes = 4;
+    link.beats = LINK_BEATS_MAX;
+    result = run_link(&link, SKIP_BEATS_OFFSET * 2);
+    snprintf(name, sizeof name,
+             "%s four lanes: %d errors after beat %d (last error beat %d), %d zero rel, "
+             "%d format, %d marker, %d latency, W_EST off by %lld",
+             mod ? "qpsk" : "16qam", result.errors_after_skip, SKIP_BEATS_OFFSET * 2,
+             result.last_error_beat, result.zero_rel_after_skip, result.format_errors,
+             result.marker_errors, result.latency_errors, result.w_est_error);
+    check(result.errors_after_skip == 0 && result.zero_rel_after_skip == 0 &&
+              result.format_errors == 0 && result.marker_errors == 0 &&
+              result.latency_errors == 0 && llabs(result.w_est_error) <= W_EST_TOLERANCE,
+          name);
+  }
+
   /* bubbles change only the output timing */
   memset(&link, 0, sizeof link);
   link.mod = PCR_MOD_QPSK;
@@ -489,7 +518,7 @@ static void test_registers(void) {
   size_t index;
   char name[96];
 
-  bench_open(&bench);
+  bench_open(&bench, LANES);
   for (index = 0; index < sizeof resets / sizeof resets[0]; index++) {
     error = bench_read(&bench, resets[index].addr, &data);
     snprintf(name, sizeof name, "reset value of 0x%03X", resets[index].addr);
@@ -526,9 +555,9 @@ static void test_registers(void) {
 
   /* activation: the beat at the enabling edge is dropped */
   memset(tdata, 0, sizeof tdata);
-  put_symbol(tdata, 0, 0, 511, 0);
-  put_symbol(tdata, 1, 3, -512, -512);
-  put_symbol(tdata, 0, 5, 100, 100);
+  put_symbol(tdata, LANES, 0, 0, 511, 0);
+  put_symbol(tdata, LANES, 1, 3, -512, -512);
+  put_symbol(tdata, LANES, 0, 5, 100, 100);
   bench_write(&bench, 0x008, 0x1u, 0xF);
   enable_edge = bench.edge;
   pcr_model_beat_in(bench.model, enable_edge, tdata);
