@@ -1,0 +1,267 @@
+Frequency tracker and derotator
+===============================
+
+``pcr_cfo`` estimates the carrier frequency offset that both polarizations share and removes it from the phase of every symbol. The arithmetic is that of the frequency tracker section of the algorithm chapter, bit for bit. The unit has two parts. The main path derotates each beat in exactly ``LAT_CFO`` = 3 register stages and never stalls. The tracker, in ``pcr_cfo_tracker`` and ``pcr_cfo_detector``, measures the residual offset of each beat and updates the loop state. Every tracker register advances only on a valid beat at the unit input, so the tracker is bound to beat indices and a bubble never changes its result. ``pcr_cfo_csa`` is the carry-save tree used for every multi-operand sum.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - function
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - clock
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - asynchronous reset, active low
+   * - ``valid_i``
+     - in
+     - ``logic``
+     - input beat valid
+   * - ``polar_i``
+     - in
+     - ``polar_t [NUM_POL-1:0][LANES-1:0]``
+     - phase, magnitude, tentative ring, zero and saturation flags
+   * - ``dphi_i``
+     - in
+     - ``logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0]``
+     - phase step ``dphi`` of every symbol
+   * - ``sb_i``
+     - in
+     - ``sideband_t``
+     - uses ``first`` and ``settings`` (modulation, bypass, gains, initial offset)
+   * - ``valid_o``
+     - out
+     - ``logic``
+     - output beat valid, ``valid_i`` delayed by 3 clocks
+   * - ``polar_o``
+     - out
+     - ``polar_t [NUM_POL-1:0][LANES-1:0]``
+     - phase field holds ``psi``, magnitude, ring and flags are passed through
+   * - ``sb_o``
+     - out
+     - ``sideband_t``
+     - ``sb_i`` of the same beat
+   * - ``w_est_o``
+     - out
+     - ``logic signed [W_W-1:0]``
+     - applied frequency ``w`` of the most recent valid beat that has left stage c1
+
+Main path
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - logic
+     - registered
+   * - c1
+     - selects ``REF(n)`` (``W0`` on a clear), takes ``w(n) = REF(n) >>> 4`` and ``B(n)``, and advances the ramp by ``LANES*w(n)``
+     - ``w``, ``B``, symbols, sideband
+   * - c2
+     - forms ``B + j*w + 8192`` per lane with a carry-save tree and one 24 bit adder
+     - rotation ``rot`` (10 bits per lane, shared by both polarizations), symbols, sideband
+   * - c3
+     - ``psi = phase - rot``
+     - output
+
+The ramp register holds ``B(n)`` while beat ``n`` is at the input, and the clear selects 0 instead. ``LANES*w`` is the sum of ``w`` shifted to each set bit of ``LANES`` (32 and 16 for 48 lanes), compressed together with ``B`` into one 24 bit adder.
+
+In c2 each lane index ``j`` is written in non-adjacent form, so ``j*w`` has at most four shifted terms for ``j`` below 48 and most lanes need two or three. Negative terms enter the tree complemented. Their +1 corrections and the rounding constant 8192 of the rotation form one constant operand, so the rounding costs no extra adder and only the ten upper bits of the sum are registered. The rotation depends on the lane alone, so the two polarizations share it.
+
+Magnitude, ring, zero and saturation flags and the sideband are copied from stage to stage untouched. An assertion compares them at the output with the input three clocks earlier.
+
+``w_est_o`` is loaded from the c1 register when the beat moves on to c2, so it shows ``w(n)`` from the second clock after beat ``n`` was at the input until the next valid beat replaces it. It is reset to zero.
+
+Tracker pipeline
+----------------
+
+The tracker has eight register stages, each enabled by ``valid_i``. A stage holds beat ``n`` from the valid beat at which it captures it until the next valid beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - captures beat ``n`` at valid beat
+     - logic
+   * - fold
+     - ``n``
+     - pair mask and ``f = fold14((dphi << 6) - (REF(n) >>> 12))`` for the ``2*LANES`` pairs, gear selection from the beat counter
+   * - tree
+     - ``n+1``
+     - carry-save trees of the ``f`` values and of the mask bits, ``REF(n) - REF(n+1)`` from the fold register and the reference of beat ``n+1``
+   * - total
+     - ``n+2``
+     - final adders of ``e(n)`` and ``N(n)``, ``recip(N)``, left shift ``12 - s``
+   * - scale
+     - ``n+3``
+     - ``e*m`` as three shifted terms, a 3:2 level and one adder
+   * - shift
+     - ``n+4``
+     - ``eps`` shifted left by ``12 - s``, then ``eps >>> kw`` and ``eps >>> kr``, zero when ``N = 0``
+   * - loop
+     - ``n+5``
+     - ``V(n)`` and ``R(n)`` from ``V(n-1)`` and ``R(n-1)``
+   * - W
+     - ``n+6``
+     - ``W(n) = REF(n+1) + V(n)`` and ``7*R(n) = 8*R(n) - R(n)``
+   * - REF
+     - ``n+7``
+     - ``REF(n+8) = W(n) + 7*R(n)``
+
+Each detector stage carries ``REF(n+1)``, the negated ``dref(n)``, the gain pair and a live bit beside the measurement. The beat counter saturates at 65535, which gives the same gear for every ``GEAR_LEN`` because the field is 16 bits wide.
+
+The loop stage holds the only one-beat feedback of the unit. ``V(n-1) >>> kw`` and ``V(n-1) >>> kr`` are shifted from the loop register by registered gain values, gated to zero when the beat has no measurement, and complemented. The five operands of ``V`` (``V``, ``-dref``, ``R``, ``eps >>> kw`` and ``-(V >>> kw)``) pass three 3:2 levels into one 28 bit adder, and the three operands of ``R`` pass one level into another. The +1 of each complement goes into the low bit of the carry vector, which a 3:2 level always leaves zero. Only ``V``, ``eps`` and ``R`` are ever shifted. They are small, and a wrapped difference of two large references is never shifted, which is the reason the state is held as ``V`` and not as ``W``.
+
+Lag
+---
+
+``REF(n) = W(n-8) + 7*R(n-8)`` holds exactly. The REF register holds ``REF(n)`` while beat ``n`` is at the input, and at that valid beat it loads ``REF(n+1)``. By the table, the W stage holds ``W(n-7)`` and ``7*R(n-7)`` between valid beats ``n-1`` and ``n``, which are the operands of ``REF(n+1)``. The loop stage computes ``V(n)`` at valid beat ``n+5`` from the shift stage, which has held beat ``n`` since valid beat ``n+4``, and from the loop registers, which hold ``V(n-1)`` and ``R(n-1)`` because the previous valid beat processed beat ``n-1``. The trace after a clear shows the count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - valid beat
+     - fold
+     - tree
+     - total
+     - scale
+     - shift
+     - loop registers
+     - W
+     - REF after the beat
+   * - 0 (clear)
+     - 0
+     - dead
+     - dead
+     - dead
+     - dead
+     - ``V = R = 0``
+     - dead
+     - ``W0 = REF(1)``
+   * - 1
+     - 1
+     - 0
+     - dead
+     - dead
+     - dead
+     - held
+     - dead
+     - ``W0 = REF(2)``
+   * - 4
+     - 4
+     - 3
+     - 2
+     - 1
+     - 0
+     - held
+     - dead
+     - ``W0 = REF(5)``
+   * - 5
+     - 5
+     - 4
+     - 3
+     - 2
+     - 1
+     - ``V(0)``, ``R(0)``
+     - dead
+     - ``W0 = REF(6)``
+   * - 6
+     - 6
+     - 5
+     - 4
+     - 3
+     - 2
+     - ``V(1)``, ``R(1)``
+     - ``W(0)``
+     - ``W0 = REF(7)``
+   * - 7
+     - 7
+     - 6
+     - 5
+     - 4
+     - 3
+     - ``V(2)``, ``R(2)``
+     - ``W(1)``
+     - ``W(0) + 7*R(0) = REF(8)``
+   * - 8
+     - 8
+     - 7
+     - 6
+     - 5
+     - 4
+     - ``V(3)``, ``R(3)``
+     - ``W(2)``
+     - ``REF(9)``
+
+Beat 8 at the input therefore reads ``REF(8)``. The five detector stages, the loop stage, the W stage and the REF stage give exactly ``TRACK_LAG`` = 8, and a change in any of them changes the lag and breaks the bit match with the model.
+
+Clear and bypass
+----------------
+
+A valid beat with ``sb.first`` clears the tracker as it passes the input. The clear applies to that beat itself.
+
+* The input selects ``W0 = INIT_OFFSET << 4`` as ``REF(0)``, and the REF register loads ``W0``. It holds ``W0`` while the W stage carries no live beat, which gives ``REF(1)`` to ``REF(7)``.
+* ``V`` and ``R`` are set to zero, which are ``V(-1)`` and ``R(-1)``.
+* The live bits of tree, total, scale, shift, loop and W are cleared, so no measurement taken before the clear reaches the loop. The fold stage takes beat 0 as live.
+* The beat counter restarts at 0, and lane 0 of beat 0 is paired with a predecessor that is treated as zero magnitude, so its pair is masked out.
+* The ramp selects ``B(0) = 0``.
+
+With ``sb.settings.bypass`` set, ``W0`` is 0, the input selects 0 as the reference of every beat, the REF register is loaded with 0 and the fold stage takes no beat as live. ``V`` and ``R`` keep their cleared value, ``w`` is 0 and the phase passes through unrotated.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - module
+     - property
+   * - ``magnitude_kept_a``
+     - ``pcr_cfo``
+     - every field except the phase is unchanged three clocks later
+   * - ``first_kept_a``
+     - ``pcr_cfo``
+     - the sideband is unchanged three clocks later
+   * - ``input_legal_a``
+     - ``pcr_cfo``
+     - a valid beat has known symbols and sideband and no ring value 3
+   * - ``valid_known_a``
+     - ``pcr_cfo``
+     - valid bits are never unknown
+   * - ``state_hold_a``
+     - ``pcr_cfo_tracker``
+     - REF, V, R and the live bits change only on valid beats
+   * - ``clear_state_a``
+     - ``pcr_cfo_tracker``
+     - after a clear ``V`` and ``R`` are zero and no loop result is live
+   * - ``bypass_zero_a``
+     - ``pcr_cfo_tracker``
+     - the reference of a bypassed beat is zero
+   * - ``carry_free_a``
+     - ``pcr_cfo_tracker``, ``pcr_cfo_detector``
+     - the low carry bit that takes a +1 correction is zero
+   * - ``count_range_a``
+     - ``pcr_cfo_detector``
+     - ``N <= 2*LANES``
+   * - ``shift_range_a``
+     - ``pcr_cfo_detector``
+     - ``12 - s`` lies in 2 .. 8 when ``N > 0``
+   * - ``gear_once_a``
+     - ``pcr_cfo_detector``
+     - the acquisition gear never returns within a run
+   * - ``stages_hold_a``
+     - ``pcr_cfo_detector``
+     - live bits and the beat counter change only on valid beats
+   * - ``tree_sum``
+     - ``pcr_cfo_csa``
+     - sum and carry of the tree add up to the plain sum of the operands

@@ -1,0 +1,258 @@
+`include "pcr_assert.svh"
+
+module pcr_cfo
+  import pcr_pkg::*;
+#(
+    parameter int unsigned LANES = 48
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              valid_i,
+    input  polar_t      [NUM_POL-1:0][LANES-1:0]              polar_i,
+    input  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
+    input  sideband_t                                         sb_i,
+    output logic                                              valid_o,
+    output polar_t      [NUM_POL-1:0][LANES-1:0]              polar_o,
+    output sideband_t                                         sb_o,
+    output logic signed [    W_W-1:0]                         w_est_o
+);
+
+  localparam int unsigned ROT_SHIFT = RAMP_W - PHASE_W;
+  localparam logic [RAMP_W-1:0] ROT_ROUND = RAMP_W'(1) << (ROT_SHIFT - 1);
+
+  function automatic int unsigned count_ones(input int unsigned value);
+    int unsigned ones;
+    ones = 0;
+    for (int unsigned bit_index = 0; bit_index < 32; bit_index++) ones += (value >> bit_index) & 1;
+    return ones;
+  endfunction
+
+  // position of the set bit with the given rank
+  function automatic int unsigned bit_position(input int unsigned value, input int unsigned rank);
+    int unsigned seen;
+    int unsigned position;
+    seen = 0;
+    position = 0;
+    for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
+      if (((value >> bit_index) & 1) != 0) begin
+        if (seen == rank) position = bit_index;
+        seen++;
+      end
+    end
+    return position;
+  endfunction
+
+  // non-adjacent form of a lane index, value = plus - minus
+  function automatic int unsigned naf_plus(input int unsigned value);
+    int unsigned half;
+    half = value >> 1;
+    return (value + half) & (half ^ (value + half));
+  endfunction
+
+  function automatic int unsigned naf_minus(input int unsigned value);
+    int unsigned half;
+    half = value >> 1;
+    return half & (half ^ (value + half));
+  endfunction
+
+  // tracker
+  logic [W_W-1:0] w_now;
+
+  pcr_cfo_tracker #(
+      .LANES(LANES)
+  ) u_tracker (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (valid_i),
+      .first_i      (sb_i.first),
+      .bypass_i     (sb_i.settings.bypass),
+      .modulation_i (sb_i.settings.modulation),
+      .init_offset_i(sb_i.settings.init_offset),
+      .gains_i      (sb_i.settings.gains),
+      .polar_i      (polar_i),
+      .dphi_i       (dphi_i),
+      .w_o          (w_now)
+  );
+
+  // ramp B(n+1) = B(n) + LANES*w(n)
+  localparam int unsigned LANE_TERMS = count_ones(LANES);
+
+  logic [  RAMP_W-1:0]             ramp_q;
+  logic [  RAMP_W-1:0]             ramp_now;
+  logic [LANE_TERMS:0][RAMP_W-1:0] ramp_operand;
+  logic [  RAMP_W-1:0]             ramp_sum;
+  logic [  RAMP_W-1:0]             ramp_carry;
+
+  assign ramp_now = sb_i.first ? '0 : ramp_q;
+  assign ramp_operand[0] = ramp_now;
+
+  for (genvar term = 0; term < LANE_TERMS; term++) begin : g_ramp_term
+    assign ramp_operand[term+1] = RAMP_W'(w_now) << bit_position(LANES, term);
+  end
+
+  pcr_cfo_csa #(
+      .OPERANDS(LANE_TERMS + 1),
+      .WIDTH   (RAMP_W)
+  ) u_ramp_tree (
+      .operand_i(ramp_operand),
+      .sum_o    (ramp_sum),
+      .carry_o  (ramp_carry)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ramp_q <= '0;
+    end else if (valid_i) begin
+      ramp_q <= ramp_sum + ramp_carry;
+    end
+  end
+
+  // c1 capture w(n) and B(n)
+  logic                               valid1_q;
+  polar_t    [NUM_POL-1:0][LANES-1:0] polar1_q;
+  sideband_t                          sb1_q;
+  logic      [    W_W-1:0]            w1_q;
+  logic      [ RAMP_W-1:0]            ramp1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w1_q    <= '0;
+      ramp1_q <= '0;
+    end else if (valid_i) begin
+      w1_q    <= w_now;
+      ramp1_q <= ramp_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      polar1_q <= polar_i;
+      sb1_q    <= sb_i;
+    end
+  end
+
+  // c2 theta per lane, rounded to the rotation
+  logic                                 valid2_q;
+  polar_t    [NUM_POL-1:0][  LANES-1:0] polar2_q;
+  sideband_t                            sb2_q;
+  logic      [  LANES-1:0][PHASE_W-1:0] rot2_q;
+  logic      [  LANES-1:0][PHASE_W-1:0] rot;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_theta
+    localparam int unsigned PLUS = naf_plus(lane);
+    localparam int unsigned MINUS = naf_minus(lane);
+    localparam int unsigned TERMS = count_ones(PLUS | MINUS);
+
+    logic [ TERMS+1:0][RAMP_W-1:0] operand;
+    logic [RAMP_W-1:0]             theta_sum;
+    logic [RAMP_W-1:0]             theta_carry;
+
+    // every complemented term needs a +1, added with the rounding constant
+    assign operand[0] = ramp1_q;
+    assign operand[1] = ROT_ROUND + RAMP_W'(count_ones(MINUS));
+
+    for (genvar term = 0; term < TERMS; term++) begin : g_term
+      localparam int unsigned POSITION = bit_position(PLUS | MINUS, term);
+      if (((MINUS >> POSITION) & 1) != 0) begin : g_minus
+        assign operand[term+2] = ~(RAMP_W'(w1_q) << POSITION);
+      end else begin : g_plus
+        assign operand[term+2] = RAMP_W'(w1_q) << POSITION;
+      end
+    end
+
+    pcr_cfo_csa #(
+        .OPERANDS(TERMS + 2),
+        .WIDTH   (RAMP_W)
+    ) u_theta_tree (
+        .operand_i(operand),
+        .sum_o    (theta_sum),
+        .carry_o  (theta_carry)
+    );
+
+    assign rot[lane] = PHASE_W'((theta_sum + theta_carry) >> ROT_SHIFT);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid1_q) begin
+      polar2_q <= polar1_q;
+      sb2_q    <= sb1_q;
+      rot2_q   <= rot;
+    end
+  end
+
+  // c3 derotate
+  polar_t [NUM_POL-1:0][LANES-1:0] derotated;
+
+  always_comb begin
+    derotated = polar2_q;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        derotated[pol][lane].phase = polar2_q[pol][lane].phase - rot2_q[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid2_q) begin
+      polar_o <= derotated;
+      sb_o    <= sb2_q;
+    end
+  end
+
+  // valid bits and the applied frequency
+  logic signed [W_W-1:0] w_est_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid1_q <= 1'b0;
+      valid2_q <= 1'b0;
+      valid_o  <= 1'b0;
+      w_est_q  <= '0;
+    end else begin
+      valid1_q <= valid_i;
+      valid2_q <= valid1_q;
+      valid_o  <= valid2_q;
+      if (valid1_q) w_est_q <= w1_q;
+    end
+  end
+
+  assign w_est_o = w_est_q;
+
+  // checks
+  `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid1_q, valid2_q, valid_o})
+`ifndef SYNTHESIS
+  logic ring_legal;
+
+  always_comb begin
+    ring_legal = 1'b1;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (polar_i[pol][lane].ring == 2'd3) ring_legal = 1'b0;
+      end
+    end
+  end
+
+  `PCR_ASSERT(input_legal_a, valid_i |-> !$isunknown(polar_i) && !$isunknown(sb_i) && ring_legal)
+
+  // everything but the phase passes through
+
+  localparam int unsigned KEEP_W = $bits(polar_t) - PHASE_W;
+
+  logic [NUM_POL-1:0][LANES-1:0][KEEP_W-1:0] keep_in;
+  logic [NUM_POL-1:0][LANES-1:0][KEEP_W-1:0] keep_out;
+
+  always_comb begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        keep_in[pol][lane]  = polar_i[pol][lane][KEEP_W-1:0];
+        keep_out[pol][lane] = polar_o[pol][lane][KEEP_W-1:0];
+      end
+    end
+  end
+
+  `PCR_ASSERT(magnitude_kept_a, valid_i |-> ##(LAT_CFO) valid_o && keep_out == $past(keep_in,
+                                                                                     LAT_CFO))
+  `PCR_ASSERT(first_kept_a, valid_i |-> ##(LAT_CFO) sb_o == $past(sb_i, LAT_CFO))
+`endif
+
+endmodule
