@@ -38,7 +38,7 @@ msdd_MODE := all
 msdd_RANDOM_INIT_MODULE := pcr_msdd
 
 VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
-  -CFLAGS -O1 --build-jobs $(JOBS)
+  -CFLAGS -O0 --build-jobs $(JOBS)
 
 .DELETE_ON_ERROR:
 .PHONY: all tools lint elab nomul test plan sim-builds mutants-draw mutants clean
@@ -71,7 +71,7 @@ nomul: tools $(RTL_F)
 	@mkdir -p $(BUILD)/nomul
 	@set -e; for lanes in $(LINT_LANES); do \
 	  echo "multiplier check $(RTL_F) LANES=$$lanes"; \
-	  yosys -q -l $(BUILD)/nomul/lanes$$lanes.log -p "read_slang --no-proc --keep-hierarchy \
+	  yosys -q -l $(BUILD)/nomul/lanes$$lanes.log -p "read_slang --no-proc --keep-hierarchy --unroll-limit 1000000 \
 	    -f $(RTL_F) --top $(TOP) -G LANES=$$lanes; script syn/nomul.ys" >/dev/null; \
 	done
 
