@@ -1,0 +1,5 @@
+--timescale 1ns/1ps
+-f rtl/pcr_cont.f
+dv/tb/pcr_tb_if.sv
+dv/tb/pcr_tb_pkg.sv
+dv/tb/pcr_tb.sv
