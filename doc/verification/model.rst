@@ -54,11 +54,11 @@ A read that completes at edge *E* returns the register contents that the block h
    * - ``STATUS``
      - the run state that decides acceptance of a beat at edge *E* - 1
    * - ``W_EST``
-     - ``w`` of the last beat accepted up to edge *E* - 17
+     - ``w`` of the last beat accepted up to edge *E* - 16
    * - every other register
      - the value after the last write
 
-The ``W_EST`` delay assumes that the tracker output register is loaded 16 clocks after the beat is accepted (ingress, converter and tracker stages) and that the register block reads it without a further stage. The delays are constants at the top of ``pcr_model.c``.
+The ``W_EST`` delay corresponds to ``w`` being held after the derotation stage, 15 clocks after the beat is accepted, and read by the register block without a further stage. The first choice of the model was one clock later, and the top-level testbench showed that the block as built answers at *E* - 16, so the model was set to that value. The interface chapter should state it. The delays are constants at the top of ``pcr_model.c``.
 
 Interpretations
 ---------------

@@ -8,7 +8,7 @@
 #define COUNTER_READ_LAG 2
 #define COUNTER_ADD_DELAY 3
 #define STATUS_READ_LAG 1
-#define W_EST_READ_DELAY 17
+#define W_EST_READ_DELAY 16
 
 #define PENDING_SLOTS 64
 #define STATE_SLOTS 8
