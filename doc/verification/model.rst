@@ -58,7 +58,7 @@ A read that completes at edge *E* returns the register contents that the block h
    * - every other register
      - the value after the last write
 
-The ``W_EST`` delay corresponds to ``w`` being held after the derotation stage, 15 clocks after the beat is accepted, and read by the register block without a further stage. The first choice of the model was one clock later, and the top-level testbench showed that the block as built answers at *E* - 16, so the model was set to that value. The interface chapter should state it. The delays are constants at the top of ``pcr_model.c``.
+The ``W_EST`` delay corresponds to ``w`` being loaded into a register 14 clocks after the beat is accepted (the second tracker stage) and read by the register block without a further stage. The first choice of the model was one clock later, and the top-level testbench showed that the block as built answers at *E* - 16, so the model was set to that value. The interface chapter should state it. The delays are constants at the top of ``pcr_model.c``.
 
 Interpretations
 ---------------
