@@ -194,7 +194,7 @@ module pcr_regs
             config_d.ctrl.modulation = mod_e'(pwdata_i[CTRL_MOD_BIT]);
             config_d.ctrl.lsel = pwdata_i[CTRL_LSEL_LSB+:2];
             config_d.ctrl.bypass = pwdata_i[CTRL_BYPASS_BIT];
-            config_d.ctrl.rate_seed = BURST && pwdata_i[CTRL_RATE_SEED_BIT];
+            config_d.ctrl.rate_seed = pwdata_i[CTRL_RATE_SEED_BIT];
           end
         end
         SEL_ALIGN: begin

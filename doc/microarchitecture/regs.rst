@@ -78,7 +78,7 @@ Decoding
 
 The full 12 bit address is compared with the eleven registers of the continuous build. Every other address gives ``pslverr_o``, which covers addresses that are not word aligned, addresses outside the map and the burst-build registers. Such a write changes nothing and such a read returns zero. A write to ``ID``, ``BUILD``, ``STATUS`` or ``W_EST`` is completed without error and ignored.
 
-Writes honour ``pstrb_i``. ``CTRL`` and the two delays of ``ALIGN`` each lie within one byte, ``GAIN`` is written byte by byte and ``INIT_OFFSET`` takes its three low bytes. Unlisted bits read as zero. ``CTRL.RATE_SEED`` belongs to the burst build, so it reads as zero and is not stored when ``BURST`` is 0.
+Writes honour ``pstrb_i``. ``CTRL`` and the two delays of ``ALIGN`` each lie within one byte, ``GAIN`` is written byte by byte and ``INIT_OFFSET`` takes its three low bytes. Unlisted bits read as zero. ``CTRL.RATE_SEED`` is stored and read back in both builds, although only the burst build acts on it.
 
 Settings
 --------
