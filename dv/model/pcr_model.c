@@ -404,8 +404,7 @@ void pcr_model_beat_in(void* h, long long edge, const svBitVecVal* tdata) {
 }
 
 /* registers */
-static int decode(const pcr_model_t* st, int addr) {
-  (void)st;
+static int decode(int addr) {
   if (addr & 3) return 0;
   return addr >= ADDR_ID && addr <= ADDR_ZERO_COUNT;
 }
@@ -422,7 +421,7 @@ unsigned pcr_model_apb_write(void* h, long long edge, int addr, unsigned data, i
   pcr_model_t* st = (pcr_model_t*)h;
   addr &= 0xFFF;
   settle(st, edge);
-  if (!decode(st, addr)) return 1;
+  if (!decode(addr)) return 1;
   switch (addr) {
     case ADDR_CTRL:
       st->regs.ctrl = merge(st->regs.ctrl, data, strb, CTRL_MASK);
@@ -455,7 +454,7 @@ unsigned pcr_model_apb_read(void* h, long long edge, int addr, unsigned* data) {
   addr &= 0xFFF;
   settle(st, edge);
   *data = 0;
-  if (!decode(st, addr)) return 1;
+  if (!decode(addr)) return 1;
   switch (addr) {
     case ADDR_ID:
       *data = ID_VALUE;
