@@ -53,7 +53,7 @@ Magnitude estimate
 
     a = max(mx, (30*mx + 12*mn) >> 5, (25*mx + 20*mn) >> 5)
 
-  This rotation-invariant estimate is within 1.4 % of the true magnitude at every angle and has almost no mean bias.
+  This rotation-invariant estimate is within 1.4 % plus one LSB of the true magnitude at every angle and has almost no mean bias.
 
 Envelope
   For each valid beat ``n`` the lane sum is ``S(n) = sum over lanes of a`` and the sample is ``u(n) = (57*S(n)) >> 6``, which is the mean magnitude in converter units with 6 fraction bits for LANES = 48. For other lane counts the sample is ``(57*S(n)*48/LANES) >> 6`` with the constant folded into the shift and add (LANES = 4 uses ``(57*S(n)*12) >> 6``). The 19 bit state ``E`` has 10 fraction bits::
@@ -77,7 +77,7 @@ Each symbol is converted by a shift-add vectoring converter with a pre-rotation 
     phase = uwrap10((Z + 8) >> 4)        with Z taken modulo 16384
     rho   = min(511, (13*X + 64) >> 7)
 
-``A = 2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5, 3, 1`` is atan(2^-i) in units of 2π/16384. X and Y need 15 bit signed registers. A symbol with zero magnitude gives phase 0, ``rho`` 0 and the zero flag, whatever the iterations produce.
+``A = 2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5, 3, 1`` is atan(2^-i) in units of 2π/16384. X and Y need 15 bit signed registers. A symbol with zero magnitude gives phase 0, ``rho`` 0 and the zero flag, whatever the iterations produce. Each iteration floors ``Y`` by up to one LSB of the scaled input, so the phase error is within 1 + 489/|v| LSB for an input of magnitude |v| (below 1.12 LSB above |v| = 256).
 
 Tentative ring class
   For 16-QAM, with ``T1 = (ENV*49) >> 9`` and ``T2 = (ENV*79) >> 9``, the class is inner when ``rho < T1``, outer when ``rho >= T2`` and middle otherwise. A symbol is *diagonal* when it is not zero magnitude and its class is inner or outer. For QPSK every symbol that is not zero magnitude is diagonal.
@@ -218,4 +218,4 @@ Reliability
 Transmitter convention
 ----------------------
 
-The differential precoder, which the channel model implements, keeps a quadrant ``Q(k) = (Q(k-1) + g(b1, b0)) mod 4`` with ``Q(-1) = 0`` and ``g`` the inverse of the Gray code above. The 16-QAM point in quadrant 0 is (1, 1) for inner, (1, 3) for middle+, (3, 1) for middle- and (3, 3) for outer, and the point of quadrant ``Q`` is that point rotated by ``Q`` times 90° counter-clockwise. QPSK sends (1, 1) rotated the same way. The receiver reproduces the data bits from symbol 1 on, since symbol 0 has no predecessor.
+The differential precoder, which the channel model implements, keeps a quadrant ``Q(k) = (Q(k-1) + g(b1, b0)) mod 4`` with ``Q(-1) = 0`` and ``g`` the inverse of the Gray code above. The 16-QAM point in quadrant 0 is (1, 1) for inner, (1, 3) for middle+, (3, 1) for middle- and (3, 3) for outer, and the point of quadrant ``Q`` is that point rotated by ``Q`` times 90° counter-clockwise. QPSK sends (1, 1) rotated the same way. Symbol 0 of a run has no predecessor, so its bits are undefined. For QPSK the receiver reproduces the data bits from symbol 1 on. For 16-QAM pass 1 has no reference before the first diagonal symbol of the run, so the bits are reproduced from L + 1 symbols after that symbol on.

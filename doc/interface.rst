@@ -114,7 +114,7 @@ A run starts when the block becomes active and ends when it becomes idle. An inp
 The data-path settings (``CTRL`` modulation, L and bypass, ``ALIGN``, ``GAIN``, ``INIT_OFFSET``) are copied into an active copy when the block becomes active. The active copy travels with the beats, so writes to these registers during a run change nothing until the next run. Reads return the written values, not the active copy.
 
 Activation
-  A write that sets ``CTRL.ENABLE`` completes at edge *E*. When the block is idle and not draining, it is active from edge *E* + 1 on, so the first beat that can be accepted arrives at edge *E* + 1. The active copy holds the register values after the write.
+  A write that sets ``CTRL.ENABLE`` completes at edge *E*. When the block is idle and not draining, it is active from edge *E* + 1 on, so the first beat that can be accepted arrives at edge *E* + 1. The active copy holds the register values after every write that completes before the first edge of the run, so an activation that waits for a drain uses the values written during the drain.
 
 Deactivation
   A write that clears ``CTRL.ENABLE`` completing at edge *E* makes the beat at edge *E* the last one that can be accepted. The block then drains for ``LATENCY_CONT`` + 2 clocks (edges *E* + 1 .. *E* + ``LATENCY_CONT`` + 2), during which every accepted beat leaves the output. ``CTRL.ENABLE`` set again during the drain takes effect at the first edge after the drain at which it is still set, so the next run's first beat can arrive at edge *E* + ``LATENCY_CONT`` + 3 at the earliest.
@@ -320,7 +320,7 @@ Fields
    * - ``CTRL``
      - 5
      - ``RATE_SEED``
-     - rate seed enable (burst build)
+     - rate seed enable (burst build), stored without effect in the continuous build
    * - ``ALIGN``
      - 5:0
      - ``DELAY0``
@@ -373,7 +373,10 @@ Fields
 Unlisted bits read as zero and ignore writes. The burst-build fields are defined in the burst chapter.
 
 Counters
-  ``BEAT_COUNT`` counts accepted input beats, ``SAT_COUNT`` saturated symbols and ``ZERO_COUNT`` zero-magnitude symbols of accepted beats, over both polarizations. Each counter saturates at 2^32 - 1. A beat accepted at edge *t* is added to the counters at edge *t* + 3, and a read that completes at edge *E* returns the counts of every beat accepted up to edge *E* - 5 and of none after it. A write of any value clears the counter, and an increment in the clock of the write is discarded.
+  ``BEAT_COUNT`` counts accepted input beats, ``SAT_COUNT`` saturated symbols and ``ZERO_COUNT`` zero-magnitude symbols of accepted beats, over both polarizations and before lane alignment, so the zeros that alignment inserts are not counted. Each counter saturates at 2^32 - 1. A beat accepted at edge *t* is added to the counters at edge *t* + 3, and a read that completes at edge *E* returns the counts of every beat accepted up to edge *E* - 5 and of none after it. A write of any value clears the counter whatever the byte strobes, and an increment in the clock of the write is discarded.
+
+Live status
+  A read of ``STATUS`` that completes at edge *E* shows the run state that decides whether a beat at edge *E* - 1 is accepted. A read of ``W_EST`` that completes at edge *E* returns ``w`` of the last beat accepted at or before edge *E* - 16, and keeps its value between runs.
 
 Interrupt
   ``irq_o`` is low in the continuous build.
