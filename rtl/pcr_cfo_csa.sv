@@ -50,7 +50,9 @@ module pcr_cfo_csa #(
     localparam int unsigned TRIPLES = COUNT / 3;
 
     for (genvar triple = 0; triple < TRIPLES; triple++) begin : g_triple
-      logic [WIDTH-1:0] a, b, c;
+      logic [WIDTH-1:0] a;
+      logic [WIDTH-1:0] b;
+      logic [WIDTH-1:0] c;
       logic [WIDTH-2:0] majority;
 
       assign a = node[IN+3*triple];
@@ -82,7 +84,7 @@ module pcr_cfo_csa #(
     for (int unsigned index = 0; index < OPERANDS; index++) total += operand_i[index];
     if (!$isunknown(operand_i)) begin
       tree_sum :
-      assert (WIDTH'(sum_o + carry_o) == total)
+      assert final (WIDTH'(sum_o + carry_o) == total)
       else $error("%m: carry-save tree disagrees with the plain sum");
     end
   end

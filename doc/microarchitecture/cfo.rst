@@ -117,7 +117,7 @@ The tracker has eight register stages, each enabled by ``valid_i``. A stage hold
      - ``n+7``
      - ``REF(n+8) = W(n) + 7*R(n)``
 
-Each detector stage carries ``REF(n+1)``, the negated ``dref(n)``, the gain pair and a live bit beside the measurement. The beat counter saturates at 65535, which gives the same gear for every ``GEAR_LEN`` because the field is 16 bits wide.
+The fold stage keeps ``REF(n)`` for the tree stage. From the tree stage on, every stage carries ``REF(n+1)``, the negated ``dref(n)``, the gain pair and a live bit beside the measurement. The beat counter saturates at 65535, which gives the same gear for every ``GEAR_LEN`` because the field is 16 bits wide.
 
 The loop stage holds the only one-beat feedback of the unit. ``V(n-1) >>> kw`` and ``V(n-1) >>> kr`` are shifted from the loop register by registered gain values, gated to zero when the beat has no measurement, and complemented. The five operands of ``V`` (``V``, ``-dref``, ``R``, ``eps >>> kw`` and ``-(V >>> kw)``) pass three 3:2 levels into one 28 bit adder, and the three operands of ``R`` pass one level into another. The +1 of each complement goes into the low bit of the carry vector, which a 3:2 level always leaves zero. Only ``V``, ``eps`` and ``R`` are ever shifted. They are small, and a wrapped difference of two large references is never shifted, which is the reason the state is held as ``V`` and not as ``W``.
 
