@@ -21,6 +21,8 @@ module pcr_msdd
   localparam int unsigned WINDOW = TAPS + LANES;
   localparam int unsigned PREFIX_LEVELS = $clog2(LANES + 1);
   localparam int unsigned NUM_BINS = 8;
+  localparam int unsigned BIN_W = $clog2(NUM_BINS);
+  localparam int unsigned LSEL_W = 2;
   localparam int unsigned THRESHOLD_W = 13;
   localparam int unsigned FACTOR_W = 10;
   localparam int unsigned SCALE_W = 22;
@@ -103,7 +105,7 @@ module pcr_msdd
     return phase;
   endfunction
 
-  function automatic logic [TAPS-1:0] tap_limit(input logic [1:0] lsel);
+  function automatic logic [TAPS-1:0] tap_limit(input logic [LSEL_W-1:0] lsel);
     logic [TAPS-1:0] limit;
     for (int tap = 0; tap < TAPS; tap++) limit[tap] = tap < (1 << lsel);
     return limit;
@@ -280,8 +282,8 @@ module pcr_msdd
     logic qpsk;
     qpsk = sb_4_q.settings.modulation == MOD_QPSK;
     for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [            7:0] folded;
-      logic        [            2:0] bin;
+      logic signed [     DIFF_W-1:0] folded;
+      logic        [      BIN_W-1:0] bin;
       logic        [THRESHOLD_W-1:0] mag;
 
       folded = fold8(error_4_q[lane]);

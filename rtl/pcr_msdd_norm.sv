@@ -21,6 +21,7 @@ module pcr_msdd_norm
   localparam int unsigned SUM_W = 15;
   localparam int unsigned PROD_W = 20;
   localparam int unsigned TOTAL_W = 7;
+  localparam int unsigned WEIGHT_W = 4;
   localparam int unsigned M_W = 5;
   localparam int unsigned S_W = 4;
 
@@ -38,11 +39,11 @@ module pcr_msdd_norm
     return result;
   endfunction
 
-  function automatic logic [3:0] ring_weight(input ring_e ring);
+  function automatic logic [WEIGHT_W-1:0] ring_weight(input ring_e ring);
     unique case (ring)
-      RING_MIDDLE: return 4'd4;
-      RING_OUTER:  return 4'd8;
-      default:     return 4'd1;
+      RING_MIDDLE: return WEIGHT_W'(4);
+      RING_OUTER:  return WEIGHT_W'(8);
+      default:     return WEIGHT_W'(1);
     endcase
   endfunction
 
@@ -72,16 +73,16 @@ module pcr_msdd_norm
   // weighted sum and total weight
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      wide_t      [   TAPS-1:0]              terms;
-      logic       [   TAPS-1:0][        3:0] weights;
-      redundant_t                            level_a;
-      redundant_t                            level_b;
-      redundant_t                            level_c;
-      redundant_t                            level_d;
-      redundant_t                            level_e;
-      redundant_t                            level_f;
-      logic       [ TAPS/2-1:0][TOTAL_W-1:0] pairs;
-      logic       [TOTAL_W-1:0]              total;
+      wide_t      [   TAPS-1:0]               terms;
+      logic       [   TAPS-1:0][WEIGHT_W-1:0] weights;
+      redundant_t                             level_a;
+      redundant_t                             level_b;
+      redundant_t                             level_c;
+      redundant_t                             level_d;
+      redundant_t                             level_e;
+      redundant_t                             level_f;
+      logic       [ TAPS/2-1:0][ TOTAL_W-1:0] pairs;
+      logic       [TOTAL_W-1:0]               total;
 
       for (int tap = 0; tap < TAPS; tap++) begin
         terms[tap]   = tap_i[lane][tap] ? weighted_term(diff_i[lane][tap], ring_i[lane][tap]) : '0;
