@@ -67,12 +67,17 @@ elab: tools nomul $(RTL_F)
 	@mkdir -p $(BUILD)/elab
 	$(call elab_lint,$(TOP),$(BUILD)/elab/,$(RTL_F))
 
+# the coarse steps take minutes at full size, so LANES=48 stops after proc
+NOMUL_STEPS_48 := :coarse
+NOMUL_STEPS_4 :=
+
 nomul: tools $(RTL_F)
 	@mkdir -p $(BUILD)/nomul
 	@set -e; for lanes in $(LINT_LANES); do \
 	  echo "multiplier check $(RTL_F) LANES=$$lanes"; \
+	  steps=$$(test $$lanes = 48 && echo "$(NOMUL_STEPS_48)" || echo "$(NOMUL_STEPS_4)"); \
 	  yosys -q -l $(BUILD)/nomul/lanes$$lanes.log -p "read_slang --no-proc --keep-hierarchy --unroll-limit 1000000 \
-	    -f $(RTL_F) --top $(TOP) -G LANES=$$lanes; script syn/nomul.ys" >/dev/null; \
+	    -f $(RTL_F) --top $(TOP) -G LANES=$$lanes; script syn/nomul.ys $$steps" >/dev/null; \
 	done
 
 # tests
