@@ -1,0 +1,242 @@
+"""Floating-point models of the serial algorithm and the known-carrier chain."""
+
+import numpy as np
+from scipy.special import erfc
+
+GRAY = np.array([0, 1, 3, 2])          # quadrant step -> bits b1 b0
+GRAY_INV = np.array([0, 1, 3, 2])      # bits b1 b0 -> quadrant step
+# ring bits: inner 00, middle+ 01, middle- 10, outer 11; quadrant-0 points
+RING_POINTS = {0: (1, 1), 1: (1, 3), 2: (3, 1), 3: (3, 3)}
+
+
+def constellation(modulation):
+    """Points indexed by 4 * quadrant + ring bits, unit mean energy."""
+    points = []
+    for quadrant in range(4):
+        rotation = 1j ** quadrant
+        for ring in range(4):
+            if modulation == "qpsk":
+                base = complex(1, 1)
+            else:
+                base = complex(*RING_POINTS[ring])
+            points.append(base * rotation)
+    points = np.array(points)
+    return points / np.sqrt(np.mean(np.abs(points) ** 2))
+
+
+def transmit(nibbles, modulation):
+    """Differential precoder of the transmitter convention."""
+    steps = GRAY_INV[nibbles & 3]
+    quadrants = np.cumsum(steps) % 4
+    rings = (nibbles >> 2) & 3 if modulation == "16qam" else np.zeros_like(nibbles)
+    return constellation(modulation)[4 * quadrants + rings], quadrants
+
+
+def bits_per_symbol(modulation):
+    return 4 if modulation == "16qam" else 2
+
+
+def bit_errors(sent, decided):
+    diff = (np.asarray(sent) ^ np.asarray(decided)).astype(np.uint8)
+    return int(np.unpackbits(diff[:, None], axis=1).sum())
+
+
+def known_carrier_chain(esn0_db, modulation, count, rng):
+    """Cartesian decisions with the carrier known, then differential decoding."""
+    nibbles = rng.integers(0, 16 if modulation == "16qam" else 4, count)
+    symbols, _ = transmit(nibbles, modulation)
+    sigma = np.sqrt(10 ** (-esn0_db / 10) / 2)
+    received = symbols + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    points = constellation(modulation)
+    nearest = np.argmin(np.abs(received[:, None] - points[None, :]), axis=1)
+    quadrants = nearest // 4
+    rings = nearest % 4
+    steps = (quadrants - np.concatenate(([0], quadrants[:-1]))) % 4
+    decided = (rings << 2 | GRAY[steps]) if modulation == "16qam" else GRAY[steps]
+    errors = bit_errors(nibbles[1:], decided[1:])
+    return errors / ((count - 1) * bits_per_symbol(modulation))
+
+
+def pam4_transitions(esn0_db):
+    """P(decided level | sent level) per dimension of square 16-QAM, levels -3 -1 1 3."""
+    d = np.sqrt(1 / 10)
+    sigma = np.sqrt(10 ** (-esn0_db / 10) / 2)
+    levels = np.array([-3, -1, 1, 3]) * d
+    edges = np.array([-np.inf, -2 * d, 0, 2 * d, np.inf])
+    cdf = lambda x: 0.5 * erfc(-x / (np.sqrt(2) * sigma))
+    table = np.zeros((4, 4))
+    for sent in range(4):
+        for decided in range(4):
+            table[sent, decided] = cdf(edges[decided + 1] - levels[sent]) - cdf(edges[decided] - levels[sent])
+    return table
+
+
+def theory_ber(esn0_db, modulation):
+    """Exact BER of Cartesian decisions with differential quadrant decoding in AWGN."""
+    points = constellation(modulation)
+    if modulation == "qpsk":
+        sigma = np.sqrt(10 ** (-esn0_db / 10) / 2)
+        p = 0.5 * erfc((1 / np.sqrt(2)) / (np.sqrt(2) * sigma))
+        level_table = np.array([[1 - p, p], [p, 1 - p]])
+        level_of = lambda z: (0 if z.real < 0 else 1, 0 if z.imag < 0 else 1)
+        grid = [-1, 1]
+    else:
+        level_table = pam4_transitions(esn0_db)
+        d = np.sqrt(1 / 10)
+        level_of = lambda z: (int(round((z.real / d + 3) / 2)), int(round((z.imag / d + 3) / 2)))
+        grid = [-3, -1, 1, 3]
+    # decision distribution of each sent point over all points
+    index_of = {}
+    for index, point in enumerate(points):
+        index_of[level_of(point)] = index
+    decide = np.zeros((16, 16))
+    for sent, point in enumerate(points):
+        li, lq = level_of(point)
+        for di in range(len(grid)):
+            for dq in range(len(grid)):
+                decide[sent, index_of[(di, dq)]] += level_table[li, di] * level_table[lq, dq]
+    weights = 1 / 16
+    ring_errors = 0.0
+    step_errors = 0.0
+    quadrant_prob = np.zeros((16, 4))
+    for sent in range(16):
+        for decided in range(16):
+            quadrant_prob[sent, decided // 4] += decide[sent, decided]
+            if modulation == "16qam":
+                ring_errors += weights * decide[sent, decided] * bin((sent % 4) ^ (decided % 4)).count("1")
+    for previous in range(16):
+        for sent in range(16):
+            true_step = (sent // 4 - previous // 4) % 4
+            for q_prev in range(4):
+                for q_now in range(4):
+                    step = (q_now - q_prev) % 4
+                    flips = bin(GRAY[step] ^ GRAY[true_step]).count("1")
+                    step_errors += (weights * weights * quadrant_prob[previous, q_prev]
+                                    * quadrant_prob[sent, q_now] * flips)
+    return (ring_errors + step_errors) / bits_per_symbol(modulation)
+
+
+def snr_ref(modulation, target=1e-3):
+    """Es/N0 in dB at which the theory gives the target BER."""
+    low, high = 0.0, 30.0
+    for _ in range(60):
+        middle = (low + high) / 2
+        if theory_ber(middle, modulation) > target:
+            low = middle
+        else:
+            high = middle
+    return (low + high) / 2
+
+
+def channel(nibbles, modulation, esn0_db, rng, offset=0.0, chirp=0.0, linewidth=0.0, phase=0.0):
+    """AWGN, static offset and linear sweep in Rs units, Wiener phase noise (linewidth * T)."""
+    symbols, _ = transmit(nibbles, modulation)
+    count = len(symbols)
+    k = np.arange(count)
+    carrier = 2 * np.pi * (offset * k + 0.5 * chirp * k * k) + phase
+    if linewidth > 0:
+        carrier = carrier + np.cumsum(rng.standard_normal(count) * np.sqrt(2 * np.pi * linewidth))
+    sigma = np.sqrt(10 ** (-esn0_db / 10) / 2)
+    noise = sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    return symbols * np.exp(1j * carrier) + noise
+
+
+def fold(angle, period=np.pi / 2):
+    return (angle + period / 2) % period - period / 2
+
+
+def ring_of(magnitude, folded, modulation):
+    """Cartesian ring rule of square 16-QAM in the frame of the folded phase; 0 inner 1 middle 2 outer."""
+    if modulation == "qpsk":
+        return np.full(np.shape(magnitude), 2)
+    d = np.sqrt(1 / 10)
+    alpha = np.pi / 4 + folded
+    coordinate_max = magnitude * np.maximum(np.abs(np.cos(alpha)), np.abs(np.sin(alpha)))
+    coordinate_min = magnitude * np.minimum(np.abs(np.cos(alpha)), np.abs(np.sin(alpha)))
+    return np.where(coordinate_max < 2 * d, 0, np.where(coordinate_min >= 2 * d, 2, 1))
+
+
+def tracker(received, modulation, lanes=48, kw=(1, 5), kr=(5, 11), gear=64, w0=0.0, bypass=False):
+    """The block's frequency tracker in floating point; returns the derotated phases."""
+    count = len(received) // lanes * lanes
+    phase = np.angle(received[:count])
+    magnitude = np.abs(received[:count])
+    if modulation == "16qam":
+        d = np.sqrt(1 / 10)
+        tentative = np.where(magnitude < 2.288 * d, 0, np.where(magnitude >= 3.703 * d, 2, 1))
+        diagonal = tentative != 1
+    else:
+        diagonal = np.ones(count, bool)
+    step = np.diff(phase, prepend=0.0)
+    pair = diagonal & np.concatenate(([False], diagonal[:-1]))
+    beats = count // lanes
+    w_hist, r_hist = {}, {}
+    w_prev, r_prev = w0, 0.0
+    applied = np.zeros(beats)
+    for n in range(beats):
+        ref = 0.0 if bypass else w_hist.get(n - 8, w0) + 7 * r_hist.get(n - 8, 0.0)
+        applied[n] = ref
+        if bypass:
+            continue
+        mask = pair[n * lanes:(n + 1) * lanes]
+        gain_w, gain_r = (kw[0], kr[0]) if n < gear else (kw[1], kr[1])
+        if mask.any():
+            residual = fold(step[n * lanes:(n + 1) * lanes][mask] - 2 * np.pi * ref)
+            measured = ref + residual.mean() / (2 * np.pi)
+            innovation = measured - w_prev
+        else:
+            innovation = 0.0
+        r_new = r_prev + innovation / 2 ** gain_r
+        w_new = w_prev + r_prev + innovation / 2 ** gain_w
+        w_hist[n], r_hist[n] = w_new, r_new
+        w_prev, r_prev = w_new, r_new
+    ramp = np.zeros(count)
+    base = 0.0
+    for n in range(beats):
+        ramp[n * lanes:(n + 1) * lanes] = base + np.arange(lanes) * applied[n]
+        base += lanes * applied[n]
+    return np.angle(np.exp(1j * (phase - 2 * np.pi * ramp))), magnitude
+
+
+RING_BITS = {0: 0, 2: 3}
+
+
+def serial_msdd(psi, magnitude, modulation, length):
+    """Serial polar MSDD whose final decisions chain symbol by symbol; returns decided nibbles."""
+    count = len(psi)
+    weights = {0: 1.0, 1: 4.0, 2: 8.0} if modulation == "16qam" else {0: 1.0, 1: 1.0, 2: 1.0}
+    offset = np.arctan(3) - np.pi / 4
+    x = np.zeros(count)
+    ring = np.zeros(count, int)
+    nibbles = np.zeros(count, int)
+    for k in range(count):
+        taps = range(max(0, k - length), k)
+        if k == 0:
+            reference = 0.0
+        else:
+            anchor = x[k - 1]
+            total = sum(weights[ring[i]] for i in taps)
+            mean = sum(weights[ring[i]] * fold(x[i] - anchor) for i in taps) / total
+            reference = anchor + mean
+        differential = psi[k] - reference
+        folded = fold(differential)
+        ring[k] = int(ring_of(magnitude[k], folded, modulation))
+        sub = 0.0
+        ring_bits = RING_BITS.get(ring[k], 0)
+        if ring[k] == 1:
+            sub = offset if folded >= 0 else -offset
+            ring_bits = 1 if folded >= 0 else 2
+        step = int(np.round((differential - sub) / (np.pi / 2))) % 4
+        x[k] = psi[k] - sub
+        nibbles[k] = (ring_bits << 2 | GRAY[step]) if modulation == "16qam" else GRAY[step]
+    return nibbles
+
+
+def serial_ber(esn0_db, modulation, length, count, rng, bypass=True, **channel_args):
+    nibbles = rng.integers(0, 16 if modulation == "16qam" else 4, count)
+    received = channel(nibbles, modulation, esn0_db, rng, **channel_args)
+    psi, magnitude = tracker(received, modulation, bypass=bypass)
+    decided = serial_msdd(psi, magnitude, modulation, length)
+    used = len(decided)
+    skip = 48 * 80
+    return bit_errors(nibbles[skip:used], decided[skip:used]) / ((used - skip) * bits_per_symbol(modulation))
