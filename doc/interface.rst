@@ -398,4 +398,4 @@ Requests that meet
    * - counter clear while counting
      - clear wins, the increment of that clock is discarded
    * - ``W_EST`` read during a run
-     - ``w`` of the most recent beat that had reached the derotator
+     - ``w`` of the last beat accepted at or before edge *E* - 16
