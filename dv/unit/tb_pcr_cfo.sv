@@ -403,9 +403,9 @@ module tb_pcr_cfo;
     end
     found = 1'b0;
     foreach (frequency_window[entry]) begin
-      if (frequency_window[entry].edge_in < cycle && w_est_o === W_W'(frequency_window[entry].w)) begin
-        found = 1'b1;
-      end
+      frequency_entry_t candidate;
+      candidate = frequency_window[entry];
+      if (candidate.edge_in < cycle && w_est_o === W_W'(candidate.w)) found = 1'b1;
     end
     if (!found) begin
       report_error(
@@ -475,6 +475,9 @@ module tb_pcr_cfo;
 
   task automatic drain();
     int waited;
+
+    // the last beat driven is sampled at the next edge, so wait for it first
+    drive_idle();
     waited = 0;
     while ((expected.size() > 0 || frequency_window.size() > 1) && waited < 1000) begin
       drive_idle();
@@ -733,6 +736,44 @@ module tb_pcr_cfo;
     end_test();
   endtask
 
+  // phase noise beyond the fold limit, so many pairs wrap in the detector
+  task automatic run_fold();
+    if (!wanted("cfo_detector_fold")) return;
+    begin_test("cfo_detector_fold", 13);
+    run_settings = default_settings(MOD_QPSK);
+    start_carrier(0.08, 0.0);
+    phase_noise = 150;
+    add_run(80);
+    run_settings = default_settings(MOD_QAM16);
+    start_carrier(-0.11, 0.0);
+    phase_noise = 100;
+    add_run(80);
+    bubble_percent = 10;
+    drive_stimulus();
+    end_test();
+  endtask
+
+  task automatic run_random_gains();
+    if (!wanted("cfo_random_gains")) return;
+    begin_test("cfo_random_gains", 14);
+    for (int run = 0; run < 8; run++) begin
+      run_settings = default_settings(run % 2 == 0 ? MOD_QAM16 : MOD_QPSK);
+      run_settings.gains.acq_kw = 4'(random_range(0, 15));
+      run_settings.gains.acq_kr = 4'(random_range(0, 15));
+      run_settings.gains.trk_kw = 4'(random_range(0, 15));
+      run_settings.gains.trk_kr = 4'(random_range(0, 15));
+      run_settings.gains.gear_len = 16'(random_range(0, 40));
+      run_settings.init_offset = W_W'(random_word());
+      start_carrier(0.2 * (real'(random_range(-1000, 1000)) / 1000.0), 0.0);
+      phase_noise  = random_range(0, 60);
+      zero_percent = random_range(0, 10);
+      add_run(random_range(20, 60));
+    end
+    bubble_percent = 15;
+    drive_stimulus();
+    end_test();
+  endtask
+
   task automatic run_reset();
     if (!wanted("cfo_reset_in_flight")) return;
     begin_test("cfo_reset_in_flight", 12);
@@ -740,14 +781,17 @@ module tb_pcr_cfo;
     start_carrier(0.02, 0.0);
     add_run(20);
     drive_stimulus();
+
+    // upstream valid registers are reset too, so no beat arrives during reset
     rst_ni <= 1'b0;
     @(posedge clk_i);
     rst_ni <= 1'b1;
-    @(posedge clk_i);
-    run_settings = default_settings(MOD_QAM16);
+
+    // first beat of the new run in the first clock after reset
+    bubble_percent = 0;
+    run_settings   = default_settings(MOD_QAM16);
     start_carrier(-0.02, 0.0);
     add_run(30);
-    bubble_percent = 10;
     drive_stimulus();
     end_test();
   endtask
@@ -778,6 +822,8 @@ module tb_pcr_cfo;
     run_zero();
     run_wrap();
     run_reset();
+    run_fold();
+    run_random_gains();
 
     if (matched_tests == 0) begin
       failed_tests++;

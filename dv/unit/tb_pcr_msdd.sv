@@ -114,6 +114,7 @@ module tb_pcr_msdd;
   bit random_symbols;
   int pattern;
   int phase_noise;
+  int magnitude_noise;
   int zero_percent;
   int zero_beat_percent;
   int point_scale[NUM_POL];
@@ -158,6 +159,7 @@ module tb_pcr_msdd;
     pattern = class_pattern;
     carrier_slope = longint'(slope * 4194304.0);
     phase_noise = 0;
+    magnitude_noise = 0;
     zero_percent = 0;
     zero_beat_percent = 0;
     set_scale(40, 50);
@@ -200,7 +202,11 @@ module tb_pcr_msdd;
       end
     end
     if (random_symbols) begin
-      for (int pol = 0; pol < NUM_POL; pol++) env_value[pol] = random_range(40, 4000);
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        env_value[pol] = random_range(40, 4000);
+        if (random_percent(5)) env_value[pol] = 0;
+        if (random_percent(5)) env_value[pol] = (1 << ENV_W) - 1;
+      end
     end
 
     for (int pol = 0; pol < NUM_POL; pol++) begin
@@ -242,6 +248,9 @@ module tb_pcr_msdd;
         endcase
         psi = int'((carrier_phase[pol] + 64'sd2097152) >>> 22) + angle + 256 * quadrant;
         if (phase_noise > 0) psi = psi + random_range(-phase_noise, phase_noise);
+        if (magnitude_noise > 0) begin
+          magnitude = magnitude + random_range(-magnitude_noise, magnitude_noise);
+        end
         if (random_symbols) begin
           psi = random_range(0, 1023);
           magnitude = random_range(1, 511);
@@ -256,11 +265,12 @@ module tb_pcr_msdd;
         truth[pol][lane].point = 2'(point);
         truth[pol][lane].ring = ring;
         truth[pol][lane].ring_known = !random_symbols && !zero && phase_noise == 0 &&
-            carrier_slope == 0 && run_settings.modulation == MOD_QAM16 &&
+            magnitude_noise == 0 && carrier_slope == 0 && run_settings.modulation == MOD_QAM16 &&
             first_diagonal[pol] >= 0;
         truth[pol][lane].step = 2'(quadrant - previous_quadrant[pol]);
         truth[pol][lane].step_known = !random_symbols && !zero && !previous_zero[pol] &&
-            phase_noise == 0 && carrier_slope == 0 && first_diagonal[pol] >= 0 &&
+            phase_noise == 0 && magnitude_noise == 0 && carrier_slope == 0 &&
+            first_diagonal[pol] >= 0 &&
             symbol_index[pol] - (1 << run_settings.lsel) > first_diagonal[pol];
 
         if (diagonal && first_diagonal[pol] < 0) first_diagonal[pol] = symbol_index[pol];
@@ -534,6 +544,9 @@ module tb_pcr_msdd;
 
   task automatic drain();
     int waited;
+
+    // the last beat driven is sampled at the next edge, so wait for it first
+    drive_idle();
     waited = 0;
     while (expected.size() > 0 && waited < 1000) begin
       drive_idle();
@@ -721,6 +734,24 @@ module tb_pcr_msdd;
     end_test(1'b0);
   endtask
 
+  task automatic run_noisy(mod_e modulation, int lsel, int seed);
+    string name;
+    string suffix;
+    if (modulation == MOD_QPSK) suffix = "qpsk";
+    else suffix = "qam16";
+    name = $sformatf("msdd_noisy_L%0d_%s", 1 << lsel, suffix);
+    if (!wanted(name)) return;
+    begin_test(name, seed);
+    run_settings = make_settings(modulation, lsel);
+    start_stream(1'b0, PATTERN_RANDOM, 0.7);
+    phase_noise = 24;
+    magnitude_noise = 12;
+    zero_percent = 3;
+    add_run(40);
+    drive_stimulus();
+    end_test(1'b0);
+  endtask
+
   task automatic run_reset();
     if (!wanted("msdd_reset_in_flight")) return;
     begin_test("msdd_reset_in_flight", 27);
@@ -728,11 +759,15 @@ module tb_pcr_msdd;
     start_stream(1'b1, PATTERN_RANDOM, 0.0);
     add_run(15);
     drive_stimulus();
+
+    // upstream valid registers are reset too, so no beat arrives during reset
     rst_ni <= 1'b0;
     @(posedge clk_i);
     rst_ni <= 1'b1;
-    @(posedge clk_i);
-    run_settings = make_settings(MOD_QAM16, 1);
+
+    // first beat of the new run in the first clock after reset
+    bubble_percent = 0;
+    run_settings   = make_settings(MOD_QAM16, 1);
     start_stream(1'b0, PATTERN_RANDOM, 0.0);
     add_run(15);
     drive_stimulus();
@@ -765,6 +800,9 @@ module tb_pcr_msdd;
     run_middle_runs();
     run_slope();
     run_reset();
+    run_noisy(MOD_QAM16, 3, 30);
+    run_noisy(MOD_QAM16, 1, 31);
+    run_noisy(MOD_QPSK, 2, 32);
 
     if (matched_tests == 0) begin
       failed_tests++;
