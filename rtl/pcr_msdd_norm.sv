@@ -22,6 +22,8 @@ module pcr_msdd_norm
   localparam int unsigned PROD_W = 20;
   localparam int unsigned TOTAL_W = 7;
   localparam int unsigned WEIGHT_W = 4;
+  localparam int CORRECTION_MIN = -135;
+  localparam int CORRECTION_MAX = 134;
   localparam int unsigned M_W = 5;
   localparam int unsigned S_W = 4;
 
@@ -55,6 +57,11 @@ module pcr_msdd_norm
       RING_OUTER:  return term <<< 3;
       default:     return term;
     endcase
+  endfunction
+
+  function automatic wide_t rounded_shift(input logic [PROD_W-1:0] product,
+                                          input logic [S_W-1:0] shift);
+    return $signed(product) >>> shift;
   endfunction
 
   logic                            valid_sum_q;
@@ -136,7 +143,7 @@ module pcr_msdd_norm
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [PHASE_W-1:0] correction;
-      correction = PHASE_W'($signed(prod_q[lane]) >>> shift_prod_q[lane]);
+      correction = PHASE_W'(rounded_shift(prod_q[lane], shift_prod_q[lane]));
       phase_d[lane] = offset_prod_q[lane] - correction;
     end
   end
@@ -173,6 +180,14 @@ module pcr_msdd_norm
                 valid_sum_q |-> prod_d[lane] == PROD_W'(scale_by_m(
                     32'($signed(sum_q[lane])), recip_q[lane].m
                 ) + (32'sd1 <<< (recip_q[lane].s - 1'b1))))
+  end
+
+  // a weighted mean of fold8 values, scaled by recip, stays within these bounds for every Wt
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_bound
+    `PCR_ASSERT(CorrectionBounded,
+                valid_prod_q |-> int'(rounded_shift(
+                    prod_q[lane], shift_prod_q[lane]
+                )) inside {[CORRECTION_MIN : CORRECTION_MAX]})
   end
 
   `PCR_ASSERT_KNOWN(ValidKnown, valid_i)

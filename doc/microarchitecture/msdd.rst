@@ -170,4 +170,4 @@ Pass 1 decides middle-ring sub-points without the final decisions of the symbols
 Assertions
 ----------
 
-The unit checks that ``valid_i`` and the fields of every valid input beat that it uses are known, that the history registers hold their value in clocks without a valid beat, that both normalization blocks stay aligned with the valid pipeline, that every valid output beat is known, that the carry-save products equal the package's shift-add product and that the pipelined thresholds equal the package's threshold functions.
+The unit checks that ``valid_i`` and the fields of every valid input beat that it uses are known, that the history registers hold their value in clocks without a valid beat, that both normalization blocks stay aligned with the valid pipeline, that every valid output beat is known, that the carry-save products equal the package's shift-add product and that the pipelined thresholds equal the package's threshold functions. Every correction must lie in -135 .. 134, the range of a weighted mean of ``fold8`` values scaled by ``recip`` for any ``Wt`` up to 64, so ``d`` stays within that distance of ``psi - base2``.
