@@ -163,8 +163,10 @@ module pcr_regs
       end
       SEL_GAIN: read_data = config_q.gain;
       SEL_INIT_OFFSET: read_data[W_W-1:0] = config_q.init_offset;
+      // a beat is accepted whenever enable is set outside the drain, which includes the clock in
+      // which the ingress is still idle after a drain
       SEL_STATUS: begin
-        read_data[STATUS_ACTIVE_BIT] = active_i;
+        read_data[STATUS_ACTIVE_BIT] = config_q.ctrl.enable && !draining_i;
         read_data[STATUS_DRAINING_BIT] = draining_i;
         read_data[STATUS_GATE_BIT] = 1'b0;
       end
@@ -288,6 +290,7 @@ module pcr_regs
   `PCR_ASSERT(ErrorReadsZero, pslverr_o |-> prdata_o == '0)
   `PCR_ASSERT(WriteReadsZero, pready_o && pwrite_i |-> prdata_o == '0)
   `PCR_ASSERT(NoIrq, !irq_o)
+  `PCR_ASSERT(ActiveNeedsEnable, active_i |-> $past(enable_o))
   `PCR_ASSERT(ClearWins, write_done && select == SEL_BEAT_COUNT |=> counters_q.beats == '0)
   `PCR_ASSERT(CountersSaturate,
               count_valid_i && !write_done && counters_q.beats == '1 |=> counters_q.beats == '1)

@@ -48,7 +48,7 @@ Ports
    * - ``active_i``, ``draining_i``
      - in
      - ``logic``
-     - run state for ``STATUS``
+     - run state of the ingress
    * - ``w_est_i``
      - in
      - ``logic signed [23:0]``
@@ -85,6 +85,11 @@ Settings
 
 ``settings_o`` carries the register fields to the ingress unchanged, except that a delay above 47 in ``ALIGN`` is given as 47. A read of ``ALIGN`` still returns the written value.
 
+Status
+------
+
+``STATUS.ACTIVE`` is ``CTRL.ENABLE`` outside the drain, which is exactly the condition under which the ingress accepts a beat. It is not taken from ``active_i``, because the ingress is still idle in the clock in which the first beat after a drain is accepted. ``STATUS.DRAINING`` is ``draining_i``. Both are sampled with the rest of the read data at the end of the first access clock, so a read completing at edge *E* shows the state that decides acceptance at edge *E* - 1. ``W_EST`` is ``w_est_i`` sampled at the same time, and the tracker loads ``w_est_i`` at edge *t* + 14 for a beat accepted at edge *t*, so the read returns ``w`` of the last beat accepted at or before edge *E* - 16.
+
 Counters
 --------
 
@@ -112,6 +117,8 @@ Assertions
      - no read data with an error or on a write
    * - ``NoIrq``
      - ``irq_o`` stays low
+   * - ``ActiveNeedsEnable``
+     - the ingress is active only after a clock with ``CTRL.ENABLE`` set
    * - ``ClearWins``
      - a write to ``BEAT_COUNT`` leaves it zero, even with an increment in that clock
    * - ``CountersSaturate``
