@@ -21,6 +21,7 @@ module pcr_slice
   localparam int unsigned FOLD_ABS_W = 8;
   localparam int unsigned SHIFT_W = 3;
   localparam int unsigned QUADRANT_W = 2;
+  localparam int unsigned QUADRANT_SHIFT = PHASE_W - QUADRANT_W;
   localparam logic [PHASE_W-1:0] ROUND_NONE = 10'd128;
   localparam logic [PHASE_W-1:0] ROUND_PLUS = 10'd128 - 10'(MIDDLE_OFFSET);
   localparam logic [PHASE_W-1:0] ROUND_MINUS = 10'd128 + 10'(MIDDLE_OFFSET);
@@ -97,10 +98,12 @@ module pcr_slice
       shift_fold_d[pol] = margin_shift(sb_i.env[pol][ENV_W-1-:4]);
 
       for (int lane = 0; lane < LANES; lane++) begin
-        logic signed [7:0] folded;
-        logic              previous_zero;
+        logic signed [        7:0] folded;
+        logic        [PHASE_W-1:0] phase;
+        logic                      previous_zero;
 
-        folded = fold8(polar_i[pol][lane].phase);
+        phase  = polar_i[pol][lane].phase;
+        folded = fold8(phase);
         if (lane == 0) previous_zero = sb_i.first || last_zero_q[pol];
         else previous_zero = polar_i[pol][lane-1].zero;
 
@@ -109,9 +112,9 @@ module pcr_slice
         fold_d[pol][lane].bin = angle_bin(folded);
         fold_d[pol][lane].mag = polar_i[pol][lane].mag;
         fold_d[pol][lane].rel_clear = polar_i[pol][lane].zero || previous_zero;
-        fold_d[pol][lane].quadrant_none = QUADRANT_W'((polar_i[pol][lane].phase + ROUND_NONE) >> 8);
-        fold_d[pol][lane].quadrant_plus = QUADRANT_W'((polar_i[pol][lane].phase + ROUND_PLUS) >> 8);
-        fold_d[pol][lane].quadrant_minus = QUADRANT_W'((polar_i[pol][lane].phase + ROUND_MINUS) >> 8);
+        fold_d[pol][lane].quadrant_none = QUADRANT_W'((phase + ROUND_NONE) >> QUADRANT_SHIFT);
+        fold_d[pol][lane].quadrant_plus = QUADRANT_W'((phase + ROUND_PLUS) >> QUADRANT_SHIFT);
+        fold_d[pol][lane].quadrant_minus = QUADRANT_W'((phase + ROUND_MINUS) >> QUADRANT_SHIFT);
       end
     end
   end
@@ -262,9 +265,19 @@ module pcr_slice
 
   `PCR_ASSERT_KNOWN(ValidKnown, valid_o)
   `PCR_ASSERT_KNOWN(OutputKnown, valid_o ? {nibble_o, rel_o, sb_o.first} : '0)
-  `PCR_ASSERT(
-      QpskUpperBitsZero,
-      valid_o && sb_o.settings.modulation == MOD_QPSK |-> nibble_o[0][0][3:2] == 2'b00 && nibble_o[NUM_POL-1][LANES-1][3:2] == 2'b00)
+`ifndef SYNTHESIS
+  logic upper_bits_set;
+
+  always_comb begin
+    upper_bits_set = 1'b0;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) upper_bits_set |= |nibble_o[pol][lane][3:2];
+    end
+  end
+
+  `PCR_ASSERT(QpskUpperBitsZero,
+              valid_o && sb_o.settings.modulation == MOD_QPSK |-> !upper_bits_set)
+`endif
   `PCR_ASSERT(FirstSymbolUnreliable,
               valid_o && sb_o.first |-> rel_o[0][0] == '0 && rel_o[NUM_POL-1][0] == '0)
 
