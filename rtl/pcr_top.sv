@@ -204,18 +204,27 @@ module pcr_top
   end
 
   `PCR_ASSERT(FixedLatency, m_tvalid_o == accepted_q[LATENCY_CONT-1])
+
+  logic                  access_waiting;
+  logic [  APB_ADDR_W:0] apb_control;
+  logic [APB_DATA_W+3:0] apb_write_data;
+
+  assign access_waiting = psel_i && penable_i && !pready_o;
+  assign apb_control = {pwrite_i, paddr_i};
+  assign apb_write_data = {pwdata_i, pstrb_i};
 `endif
 
   // apb protocol
   `PCR_ASSERT(EnableNeedsSelect, penable_i |-> psel_i)
   `PCR_ASSERT(SetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
   `PCR_ASSERT(AccessAfterSetup, $rose(penable_i) |-> $past(psel_i && !penable_i))
-  `PCR_ASSERT(AccessHeld, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
-                          (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
+  `PCR_ASSERT(AccessHeld, access_waiting |=> psel_i && penable_i && $stable(apb_control))
+  `PCR_ASSERT(WriteDataHeld, access_waiting && pwrite_i |=> $stable(apb_write_data))
   `PCR_ASSERT(AccessEnds, psel_i && penable_i && pready_o |=> !penable_i)
   `PCR_ASSERT(ReadyOnlyInAccess, pready_o |-> psel_i && penable_i)
   `PCR_ASSERT_KNOWN(ApbControlKnown, {psel_i, penable_i})
-  `PCR_ASSERT_KNOWN(ApbRequestKnown, psel_i ? {pwrite_i, paddr_i, pwdata_i, pstrb_i} : '0)
+  `PCR_ASSERT_KNOWN(ApbRequestKnown, psel_i ? {pwrite_i, paddr_i} : '0)
+  `PCR_ASSERT_KNOWN(ApbWriteKnown, psel_i && pwrite_i ? {pwdata_i, pstrb_i} : '0)
   `PCR_ASSERT_KNOWN(ApbResponseKnown, {pready_o, prdata_o, pslverr_o})
 
   // output stream
