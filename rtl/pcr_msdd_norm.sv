@@ -64,6 +64,13 @@ module pcr_msdd_norm
     return $signed(product) >>> shift;
   endfunction
 
+  function automatic logic correction_in_range(input logic [PROD_W-1:0] product,
+                                               input logic [S_W-1:0] shift);
+    wide_t correction;
+    correction = rounded_shift(product, shift);
+    return correction >= wide_t'(CORRECTION_MIN) && correction <= wide_t'(CORRECTION_MAX);
+  endfunction
+
   logic                            valid_sum_q;
   logic                            valid_prod_q;
   logic   [LANES-1:0][  SUM_W-1:0] sum_d;
@@ -185,9 +192,7 @@ module pcr_msdd_norm
   // a weighted mean of fold8 values, scaled by recip, stays within these bounds for every Wt
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_bound
     `PCR_ASSERT(CorrectionBounded,
-                valid_prod_q |-> int'(rounded_shift(
-                    prod_q[lane], shift_prod_q[lane]
-                )) inside {[CORRECTION_MIN : CORRECTION_MAX]})
+                valid_prod_q |-> correction_in_range(prod_q[lane], shift_prod_q[lane]))
   end
 
   `PCR_ASSERT_KNOWN(ValidKnown, valid_i)
