@@ -19,10 +19,11 @@ SHARES = {
     "egress": (1, 2),
 }
 UNIT_SUITE = {"cfo": "cfo", "msdd": "msdd"}
-PREFERRED_TEST = {"regs": "reg"}
+PREFERRED_TEST = {"regs": ["reg_reset"]}
+TOP_TESTS = ["random", "static_offset", "smoke"]
 CONTROL = re.compile(
     r"valid|first|state|enable|active|drain|count|clear|rst_n|psel|penable|pready|pwrite"
-    r"|pslverr|paddr|pstrb|gear|bypass|zero|\bsat|modulation|lsel|irq|live|mask|\bif\s*\(")
+    r"|pslverr|paddr|pstrb|gear|bypass|zero|\bsat\b|\bsat_|modulation|lsel|irq|live|mask|\bif\s*\(")
 SKIP = re.compile(
     r"^(input|output|logic|wire|localparam|parameter|typedef|module|import|function|"
     r"endfunction|task|endtask|for\s*\(|always|end|begin|case|unique|priority|endcase|"
@@ -54,7 +55,15 @@ def region(code):
 
 
 def outside_brackets(code, position):
-    return code[:position].count("[") == code[:position].count("]")
+    """Not inside an index, a replication count or the width of a cast."""
+    if code[:position].count("[") != code[:position].count("]"):
+        return False
+    depth = 0
+    for index in range(position, len(code)):
+        depth += {"(": 1, ")": -1}.get(code[index], 0)
+        if depth < 0:
+            return not re.match(r"\)\s*['{]", code[index:])
+    return True
 
 
 def replace_first(code, pattern, make, start=None, brackets=False):
@@ -191,11 +200,15 @@ def read_table(path):
 
 def pick_test(unit, plan):
     suite = UNIT_SUITE.get(unit, "top")
+    if suite + ".sim" in plan:
+        return suite + ".sim"
     tests = [name for name in plan if name.startswith(suite + ".sim.") and "random_init" not in name]
     if not tests:
-        sys.exit(f"no simulator test of suite {suite} in the plan")
-    wanted = PREFERRED_TEST.get(unit, "random")
-    return next((name for name in tests if wanted in name), tests[0])
+        sys.exit(f"no simulator run of suite {suite} in the plan")
+    for wanted in PREFERRED_TEST.get(unit, []) + TOP_TESTS:
+        if f"{suite}.sim.{wanted}" in tests:
+            return f"{suite}.sim.{wanted}"
+    return tests[0]
 
 
 def main():
