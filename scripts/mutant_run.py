@@ -82,7 +82,7 @@ def main():
         shutil.copytree(base, copy)
         result, evidence, seconds = run_test(copy, test, 1800)
         baseline[test] = (result, seconds)
-        print(f"baseline {test}: {'passed' if result == 'survived' else result} "
+        print(f"baseline {test}: { {'survived': 'passed', 'killed': 'failed'}.get(result, result)} "
               f"({seconds:.0f} s) {' '.join(evidence)}", flush=True)
 
     def one(row):
