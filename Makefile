@@ -122,14 +122,14 @@ vl_command = $(BUILD)/vl/$(1)/V$($(1)_TOP) $(2) +SEED=$(3) +verilator+seed+$(3)
 random_init_sim = $(call sim_random_init,$(RANDOM_INIT_SEED),$($(1)_RANDOM_INIT_MODULE))
 random_init_vl = +verilator+rand+reset+2
 
-# a suite in "each" mode runs every test alone, selected by +TEST
+# a suite in "each" mode runs every test alone, selected by +TEST, and names the run by test and seed
 each_runs = \
   $(foreach entry,$(call test_list,$($(1)_LIST)), \
-    $(call plan_line,$(1).sim.$(call entry_name,$(entry)),$(call entry_name,$(entry)),$(call sim_command,$(1),+TEST=$(call entry_name,$(entry)),$(call entry_seed,$(entry)))) \
-    $(call plan_line,$(1).verilator.$(call entry_name,$(entry)),$(call entry_name,$(entry)),$(call vl_command,$(1),+TEST=$(call entry_name,$(entry)),$(call entry_seed,$(entry))))) \
+    $(call plan_line,$(1).sim.$(call entry_name,$(entry)).$(call entry_seed,$(entry)),$(call entry_name,$(entry)),$(call sim_command,$(1),+TEST=$(call entry_name,$(entry)),$(call entry_seed,$(entry)))) \
+    $(call plan_line,$(1).verilator.$(call entry_name,$(entry)).$(call entry_seed,$(entry)),$(call entry_name,$(entry)),$(call vl_command,$(1),+TEST=$(call entry_name,$(entry)),$(call entry_seed,$(entry))))) \
   $(foreach entry,$(firstword $(call test_list,$($(1)_LIST))), \
-    $(call plan_line,$(1).sim.random_init.$(call entry_name,$(entry)),$(call entry_name,$(entry)),$(call sim_command,$(1),+TEST=$(call entry_name,$(entry)) $(call random_init_sim,$(1)),$(call entry_seed,$(entry)))) \
-    $(call plan_line,$(1).verilator.random_init.$(call entry_name,$(entry)),$(call entry_name,$(entry)),$(call vl_command,$(1),+TEST=$(call entry_name,$(entry)) $(random_init_vl),$(call entry_seed,$(entry)))))
+    $(call plan_line,$(1).sim.random_init.$(call entry_name,$(entry)).$(call entry_seed,$(entry)),$(call entry_name,$(entry)),$(call sim_command,$(1),+TEST=$(call entry_name,$(entry)) $(call random_init_sim,$(1)),$(call entry_seed,$(entry)))) \
+    $(call plan_line,$(1).verilator.random_init.$(call entry_name,$(entry)).$(call entry_seed,$(entry)),$(call entry_name,$(entry)),$(call vl_command,$(1),+TEST=$(call entry_name,$(entry)) $(random_init_vl),$(call entry_seed,$(entry)))))
 
 # a suite in "all" mode runs its whole list in one simulation
 all_runs = \

@@ -206,8 +206,9 @@ def pick_test(unit, plan):
     if not tests:
         sys.exit(f"no simulator run of suite {suite} in the plan")
     for wanted in PREFERRED_TEST.get(unit, []) + TOP_TESTS:
-        if f"{suite}.sim.{wanted}" in tests:
-            return f"{suite}.sim.{wanted}"
+        for name in tests:
+            if name.startswith(f"{suite}.sim.{wanted}."):
+                return name
     return tests[0]
 
 

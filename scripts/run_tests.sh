@@ -48,7 +48,7 @@ judge() {
   local blamed=
   for test in "${!status[@]}"; do
     local name=$run
-    [[ $run == *".$test" ]] || name=$run.$test
+    [[ $expected == "$test" ]] || name=$run.$test
     case ${status[$test]} in
       PASSED) echo "$name	ok $seconds s" ;;
       FAILED) echo "$name	reported FAILED" && blamed=1 ;;
