@@ -42,21 +42,24 @@ module pcr_msdd_norm
   endfunction
 
   function automatic logic [WEIGHT_W-1:0] ring_weight(input ring_e ring);
+    logic [WEIGHT_W-1:0] weight;
     unique case (ring)
-      RING_MIDDLE: return WEIGHT_W'(4);
-      RING_OUTER:  return WEIGHT_W'(8);
-      default:     return WEIGHT_W'(1);
+      RING_MIDDLE: weight = WEIGHT_W'(4);
+      RING_OUTER:  weight = WEIGHT_W'(8);
+      default:     weight = WEIGHT_W'(1);
     endcase
+    return weight;
   endfunction
 
   function automatic wide_t weighted_term(input logic [DIFF_W-1:0] diff, input ring_e ring);
     wide_t term;
     term = wide_t'($signed(diff));
     unique case (ring)
-      RING_MIDDLE: return term <<< 2;
-      RING_OUTER:  return term <<< 3;
-      default:     return term;
+      RING_MIDDLE: term = term <<< 2;
+      RING_OUTER:  term = term <<< 3;
+      default:     ;
     endcase
+    return term;
   endfunction
 
   function automatic wide_t rounded_shift(input logic [PROD_W-1:0] product,
