@@ -96,7 +96,7 @@ Output stream
 
 Lane ``j`` occupies byte ``m_tdata_o[8*j +: 8]``, whose low nibble is polarization 0 and high nibble polarization 1. Each nibble is ``{b3, b2, b1, b0}`` as defined in the algorithm chapter, with zeros in the upper two bits for QPSK. The 3 bit reliability of lane ``j`` and polarization ``p`` is ``m_tuser_o[3*(2*j + p) +: 3]``, and ``m_tuser_o[6*LANES]`` is the start marker.
 
-In the continuous build every accepted input beat produces exactly one output beat, a fixed number of clocks later, with every bit of ``m_tkeep_o`` set and ``m_tlast_o`` low. The start marker is set on the first output beat of each run. A bubble on the input gives a bubble on the output at the same distance.
+In the continuous build every accepted input beat produces exactly one output beat, a fixed number of clocks later, with every bit of ``m_tkeep_o`` set and ``m_tlast_o`` low. The start marker is set on the first output beat of each run. A bubble on the input gives a bubble on the output at the same distance. While ``m_tvalid_o`` is low, ``m_tdata_o``, ``m_tkeep_o``, ``m_tuser_o`` and ``m_tlast_o`` are zero.
 
 .. list-table:: Latency from input beat to output beat
    :header-rows: 1
