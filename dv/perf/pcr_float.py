@@ -240,3 +240,66 @@ def serial_ber(esn0_db, modulation, length, count, rng, bypass=True, **channel_a
     used = len(decided)
     skip = 48 * 80
     return bit_errors(nibbles[skip:used], decided[skip:used]) / ((used - skip) * bits_per_symbol(modulation))
+
+
+def serial_msdd_scalar(psi, magnitude, modulation, length):
+    """serial_msdd on Python floats, for long runs; its decisions must equal serial_msdd's."""
+    import math
+
+    qam = modulation == "16qam"
+    weights = (1.0, 4.0, 8.0) if qam else (1.0, 1.0, 1.0)
+    offset = math.atan(3) - math.pi / 4
+    quarter = math.pi / 2
+    eighth = math.pi / 4
+    d = math.sqrt(1 / 10)
+    psi = [float(value) for value in psi]
+    magnitude = [float(value) for value in magnitude]
+    count = len(psi)
+    x = [0.0] * count
+    ring = [0] * count
+    nibbles = np.zeros(count, int)
+    gray = [int(value) for value in GRAY]
+    for k in range(count):
+        if k == 0:
+            reference = 0.0
+        else:
+            anchor = x[k - 1]
+            total = 0.0
+            weighted = 0.0
+            for i in range(max(0, k - length), k):
+                weight = weights[ring[i]]
+                total += weight
+                weighted += weight * ((x[i] - anchor + eighth) % quarter - eighth)
+            reference = anchor + weighted / total
+        differential = psi[k] - reference
+        folded = (differential + eighth) % quarter - eighth
+        if qam:
+            alpha = eighth + folded
+            c = abs(math.cos(alpha))
+            s = abs(math.sin(alpha))
+            coordinate_max = magnitude[k] * max(c, s)
+            coordinate_min = magnitude[k] * min(c, s)
+            ring_k = 0 if coordinate_max < 2 * d else (2 if coordinate_min >= 2 * d else 1)
+        else:
+            ring_k = 2
+        ring[k] = ring_k
+        sub = 0.0
+        ring_bits = RING_BITS.get(ring_k, 0)
+        if ring_k == 1:
+            sub = offset if folded >= 0 else -offset
+            ring_bits = 1 if folded >= 0 else 2
+        step = int(round((differential - sub) / quarter)) % 4
+        x[k] = psi[k] - sub
+        nibbles[k] = (ring_bits << 2 | gray[step]) if qam else gray[step]
+    return nibbles
+
+
+def serial_errors(esn0_db, modulation, length, count, rng, skip=48 * 80, detector=None, **channel_args):
+    """Bit errors and bits counted of the serial chain with the tracker bypassed."""
+    detector = detector or serial_msdd_scalar
+    nibbles = rng.integers(0, 16 if modulation == "16qam" else 4, count)
+    received = channel(nibbles, modulation, esn0_db, rng, **channel_args)
+    psi, magnitude = tracker(received, modulation, bypass=True)
+    decided = detector(psi, magnitude, modulation, length)
+    used = len(decided)
+    return bit_errors(nibbles[skip:used], decided[skip:used]), (used - skip) * bits_per_symbol(modulation)

@@ -1,0 +1,320 @@
+#!/usr/bin/env python3
+"""Measure the performance figures of the continuous build and check them against the targets."""
+
+import argparse
+import math
+import os
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import pcr_float  # noqa: E402
+
+MODULATIONS = ("qam16", "qpsk")
+FLOAT_NAME = {"qam16": "16qam", "qpsk": "qpsk"}
+LABEL = {"qam16": "16-QAM", "qpsk": "QPSK"}
+SNR_REF_SPEC = {"qam16": 16.97, "qpsk": 10.35}
+
+TARGET_BER = 1e-3
+SKIP_BEATS = 128
+LANES = 48
+SYMBOL_RATE = 28.8e9
+
+# beats per bit-exact point, about 3.1 million bits after the skip for both modulations
+POINT_BEATS = {"qam16": 8192, "qpsk": 16384}
+# symbols per serial point, about one million bits
+SERIAL_SYMBOLS = {"qam16": 1 << 18, "qpsk": 1 << 19}
+
+PENALTY_LIMIT_DB = 0.5
+CAPTURE_RATIO = 2.0
+CAPTURE_OFFSETS = [round(0.02 * step, 2) for step in range(-6, 7)]
+CAPTURE_CENTRES = (0.0, 0.3)
+CAPTURE_LOCK_RS = 0.01
+CHIRP_HZ_PER_S = 80e9 / 1e-6
+CHIRP_SYMBOLS = 1 << 20
+CHIRP_LINEWIDTH_HZ = 100e3
+CHIRP_RUN_LIMIT = 16
+CHIRP_SEEDS = (7, 8, 9, 10)
+REVIEW_BER = 2e-3
+SEED = 7
+
+
+class Miss(Exception):
+    pass
+
+
+def run_driver(driver, modulation, esn0_db, beats, seed=SEED, lsel=3, bypass=False, offset=0.0,
+               init_offset=0.0, chirp=0.0, linewidth=0.0, skip=SKIP_BEATS):
+    command = [driver, "-m", modulation, "-l", str(lsel), "-e", f"{esn0_db:.4f}", "-f", repr(offset),
+               "-i", repr(init_offset), "-c", repr(chirp), "-w", repr(linewidth), "-n", str(beats),
+               "-s", str(skip), "-S", str(seed)]
+    if bypass:
+        command.append("-b")
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"{' '.join(command)} exited with {result.returncode}: {result.stderr.strip()}")
+    lines = result.stdout.strip().splitlines()
+    if len(lines) != 1:
+        raise RuntimeError(f"unexpected driver output: {result.stdout!r}")
+    fields = {}
+    for item in lines[0].split():
+        key, separator, value = item.partition("=")
+        if not separator:
+            raise RuntimeError(f"unparsed driver field {item!r}")
+        fields[key] = value
+    for key in ("bits", "bit_errors", "longest_run", "start_bits", "start_bit_errors", "known_bits",
+                "known_bit_errors"):
+        fields[key] = int(fields[key])
+    for key in ("ber", "w_final_rs", "channel_frequency_rs", "known_ber", "start_ber"):
+        fields[key] = float(fields[key])
+    if fields["bits"] <= 0:
+        raise RuntimeError("driver counted no bits")
+    return fields
+
+
+def interpolate(points):
+    """Es/N0 at TARGET_BER, log-linear between the closest points on either side."""
+    above = [p for p in points if p[1] > TARGET_BER]
+    below = [p for p in points if 0 < p[1] <= TARGET_BER]
+    if not above or not below:
+        raise RuntimeError("BER 1e-3 is not bracketed by measured points with errors")
+    low = max(above, key=lambda p: p[0])
+    high = min((p for p in below if p[0] > low[0]), key=lambda p: p[0], default=None)
+    if high is None:
+        raise RuntimeError("measured BER does not fall through 1e-3")
+    slope = (math.log10(high[1]) - math.log10(low[1])) / (high[0] - low[0])
+    return low[0] + (math.log10(TARGET_BER) - math.log10(low[1])) / slope
+
+
+def threshold(measure, start, step=1.0, limit=12):
+    """Walk in steps of one dB until BER 1e-3 is bracketed, halve the bracket twice, interpolate."""
+    points = []
+    bits = 0
+
+    def point(esn0):
+        nonlocal bits
+        errors, counted = measure(esn0)
+        bits = counted
+        points.append((esn0, errors / counted, errors))
+        return errors / counted
+
+    esn0 = round(start * 4) / 4
+    ber = point(esn0)
+    direction = 1 if ber > TARGET_BER else -1
+    for _ in range(limit):
+        esn0 += direction * step
+        if (point(esn0) > TARGET_BER) != (direction > 0):
+            break
+    else:
+        raise RuntimeError(f"BER 1e-3 not reached within {limit} dB of {start:.2f} dB")
+    for _ in range(2):
+        low = max(p[0] for p in points if p[1] > TARGET_BER)
+        high = min(p[0] for p in points if p[1] <= TARGET_BER and p[0] > low)
+        point((low + high) / 2)
+    return interpolate(points), sorted(points), bits
+
+
+def bit_exact_measure(driver, modulation, **settings):
+    def measure(esn0):
+        fields = run_driver(driver, modulation, esn0, POINT_BEATS[modulation], **settings)
+        return fields["bit_errors"], fields["bits"]
+    return measure
+
+
+def serial_measure(modulation, length):
+    def measure(esn0):
+        rng = np.random.default_rng([SEED, length, int(round(esn0 * 100))])
+        return pcr_float.serial_errors(esn0, FLOAT_NAME[modulation], length, SERIAL_SYMBOLS[modulation], rng)
+    return measure
+
+
+def wrapped(frequency):
+    return (frequency + 0.5) % 1.0 - 0.5
+
+
+def snr_ref(modulation):
+    return pcr_float.snr_ref(FLOAT_NAME[modulation])
+
+
+def format_points(points):
+    return ", ".join(f"{esn0:.2f} dB {ber:.3e}" for esn0, ber, _ in points)
+
+
+# targets
+
+def target_theory(driver):
+    misses = []
+    print("reference Es/N0 at BER 1e-3 (theory of differentially decoded Cartesian decisions)")
+    print(f"{'modulation':<10} {'SNR_ref':>8} {'stated':>7} {'MC chain BER':>13} {'C channel BER':>14} "
+          f"{'theory BER':>11} {'bits':>9}")
+    for modulation in MODULATIONS:
+        reference = snr_ref(modulation)
+        rng = np.random.default_rng([SEED, 1])
+        count = 1 << 20
+        chain = pcr_float.known_carrier_chain(reference, FLOAT_NAME[modulation], count, rng)
+        chain_bits = (count - 1) * pcr_float.bits_per_symbol(FLOAT_NAME[modulation])
+        fields = run_driver(driver, modulation, reference, POINT_BEATS[modulation], bypass=True)
+        theory = pcr_float.theory_ber(reference, FLOAT_NAME[modulation])
+        print(f"{LABEL[modulation]:<10} {reference:8.3f} {SNR_REF_SPEC[modulation]:7.2f} {chain:13.3e} "
+              f"{fields['known_ber']:14.3e} {theory:11.3e} {fields['known_bits']:9d}")
+        if abs(reference - SNR_REF_SPEC[modulation]) > 0.01:
+            misses.append(f"{LABEL[modulation]} SNR_ref {reference:.3f} dB differs from {SNR_REF_SPEC[modulation]} dB")
+        # four standard deviations, with errors taken to come in independent events of three bits
+        spread = 4 * math.sqrt(3 * TARGET_BER / chain_bits)
+        if abs(chain - theory) > spread:
+            misses.append(f"{LABEL[modulation]} Monte Carlo chain BER {chain:.3e} is not within {spread:.1e} of theory")
+        # the C channel quantizes to 10 bits, allow 0.1 dB of implementation loss
+        upper = pcr_float.theory_ber(reference - 0.1, FLOAT_NAME[modulation])
+        lower = pcr_float.theory_ber(reference + 0.1, FLOAT_NAME[modulation])
+        if not lower <= fields["known_ber"] <= upper:
+            misses.append(f"{LABEL[modulation]} C channel known-carrier BER {fields['known_ber']:.3e} "
+                          f"outside {lower:.3e} .. {upper:.3e}")
+    return misses
+
+
+def target_penalty(driver):
+    misses = []
+    print("tracker penalty at BER 1e-3, L = 8, zero offset, bit-exact model")
+    print(f"{'modulation':<10} {'bypass':>8} {'tracker':>8} {'penalty':>8} {'limit':>6} {'bits/point':>11}")
+    for modulation in MODULATIONS:
+        start = snr_ref(modulation) + 3.0
+        bypass, bypass_points, bits = threshold(bit_exact_measure(driver, modulation, bypass=True), start)
+        tracked, tracked_points, _ = threshold(bit_exact_measure(driver, modulation), bypass)
+        penalty = tracked - bypass
+        print(f"{LABEL[modulation]:<10} {bypass:8.2f} {tracked:8.2f} {penalty:8.2f} {PENALTY_LIMIT_DB:6.1f} {bits:11d}")
+        print(f"  bypass points: {format_points(bypass_points)}")
+        print(f"  tracker points: {format_points(tracked_points)}")
+        if penalty > PENALTY_LIMIT_DB:
+            misses.append(f"{LABEL[modulation]} tracker penalty {penalty:.2f} dB exceeds {PENALTY_LIMIT_DB} dB "
+                          f"by {penalty - PENALTY_LIMIT_DB:.2f} dB")
+    return misses
+
+
+def target_capture(driver):
+    misses = []
+    for modulation in MODULATIONS:
+        esn0 = snr_ref(modulation) + 1.0
+        reference = run_driver(driver, modulation, esn0, POINT_BEATS[modulation])
+        limit = CAPTURE_RATIO * reference["ber"]
+        print(f"static offset capture, {LABEL[modulation]}, L = 8, {esn0:.2f} dB, first {SKIP_BEATS} beats skipped, "
+              f"zero-offset BER {reference['ber']:.3e}, limit {limit:.3e}, {reference['bits']} bits per point")
+        print(f"{'INIT_OFFSET':>11} {'offset':>8} {'BER':>10} {'ratio':>6} {'final w':>9} {'result':>6}")
+        for centre in CAPTURE_CENTRES:
+            for relative in CAPTURE_OFFSETS:
+                offset = round(centre + relative, 4)
+                fields = run_driver(driver, modulation, esn0, POINT_BEATS[modulation], offset=offset,
+                                    init_offset=centre)
+                locked = abs(wrapped(fields["w_final_rs"] - offset)) <= CAPTURE_LOCK_RS
+                good = fields["ber"] <= limit and locked
+                print(f"{centre:11.2f} {offset:8.3f} {fields['ber']:10.3e} {fields['ber'] / reference['ber']:6.2f} "
+                      f"{fields['w_final_rs']:9.5f} {'pass' if good else 'MISS':>6}")
+                if not good:
+                    misses.append(f"{LABEL[modulation]} offset {offset:+.3f} Rs about {centre:+.2f} Rs: BER "
+                                  f"{fields['ber']:.3e} ({fields['ber'] / reference['ber']:.2f} times zero offset), "
+                                  f"final w {fields['w_final_rs']:+.5f} Rs")
+    return misses
+
+
+def target_chirp(driver):
+    misses = []
+    beats = -(-CHIRP_SYMBOLS // LANES) + 1
+    print(f"linear sweep of {CHIRP_HZ_PER_S / 1e15:.0f} GHz/us from symbol 0, {CHIRP_LINEWIDTH_HZ / 1e3:.0f} kHz "
+          f"linewidth, L = 8, {beats - 1} beats ({(beats - 1) * LANES} symbols per polarization) from beat 1, "
+          f"one run per seed, each run once without the sweep for comparison")
+    print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'sweep':>6} {'longest run':>12} {'BER':>10} "
+          f"{'BER after skip':>15} {'w error':>8} {'bits':>8}")
+    for modulation in MODULATIONS:
+        esn0 = snr_ref(modulation) + 1.0
+        for seed in CHIRP_SEEDS:
+            for chirp in (0.0, CHIRP_HZ_PER_S):
+                fields = run_driver(driver, modulation, esn0, beats, seed=seed, chirp=chirp,
+                                    linewidth=CHIRP_LINEWIDTH_HZ)
+                error = wrapped(fields["w_final_rs"] - fields["channel_frequency_rs"])
+                print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {'on' if chirp else 'off':>6} "
+                      f"{fields['longest_run']:12d} {fields['start_ber']:10.3e} {fields['ber']:15.3e} "
+                      f"{error:8.5f} {fields['start_bits']:8d}")
+                if chirp and fields["longest_run"] > CHIRP_RUN_LIMIT:
+                    misses.append(f"{LABEL[modulation]} seed {seed}: longest run of symbol errors "
+                                  f"{fields['longest_run']} exceeds {CHIRP_RUN_LIMIT} by "
+                                  f"{fields['longest_run'] - CHIRP_RUN_LIMIT}")
+    return misses
+
+
+def target_lookahead(driver):
+    # the scalar serial detector is used for the long runs, so it is first checked against serial_msdd
+    for modulation in MODULATIONS:
+        for lsel in range(4):
+            length = 1 << lsel
+            rng = np.random.default_rng([SEED, 99, length])
+            count = 48 * 100
+            nibbles = rng.integers(0, 16 if modulation == "qam16" else 4, count)
+            esn0 = snr_ref(modulation)
+            received = pcr_float.channel(nibbles, FLOAT_NAME[modulation], esn0, rng)
+            psi, magnitude = pcr_float.tracker(received, FLOAT_NAME[modulation], bypass=True)
+            slow = pcr_float.serial_msdd(psi, magnitude, FLOAT_NAME[modulation], length)
+            fast = pcr_float.serial_msdd_scalar(psi, magnitude, FLOAT_NAME[modulation], length)
+            if not np.array_equal(slow, fast):
+                raise RuntimeError(f"scalar serial detector differs from serial_msdd ({LABEL[modulation]}, L = {length})")
+    print("block look-ahead penalty at BER 1e-3, tracker bypassed, zero offset")
+    print(f"{'modulation':<10} {'L':>2} {'serial':>7} {'block':>7} {'penalty':>8} {'serial bits':>12} {'block bits':>11}")
+    for modulation in MODULATIONS:
+        for lsel in range(4):
+            length = 1 << lsel
+            serial, serial_points, serial_bits = threshold(serial_measure(modulation, length), snr_ref(modulation) + 1)
+            block, block_points, block_bits = threshold(
+                bit_exact_measure(driver, modulation, lsel=lsel, bypass=True), serial + 1)
+            print(f"{LABEL[modulation]:<10} {length:2d} {serial:7.2f} {block:7.2f} {block - serial:8.2f} "
+                  f"{serial_bits:12d} {block_bits:11d}")
+            print(f"  serial points: {format_points(serial_points)}")
+            print(f"  block points: {format_points(block_points)}")
+    return None
+
+
+def target_review(driver):
+    esn0 = snr_ref("qam16")
+    fields = run_driver(driver, "qam16", esn0, POINT_BEATS["qam16"])
+    print(f"16-QAM, L = 8, zero offset, tracker on, {esn0:.2f} dB (SNR_ref), first {SKIP_BEATS} beats skipped")
+    print(f"{'BER':>10} {'target':>8} {'known carrier':>14} {'bits':>9}")
+    print(f"{fields['ber']:10.3e} {REVIEW_BER:8.1e} {fields['known_ber']:14.3e} {fields['bits']:9d}")
+    if fields["ber"] > REVIEW_BER:
+        return [f"16-QAM BER {fields['ber']:.3e} at SNR_ref is {fields['ber'] / REVIEW_BER:.1f} times the "
+                f"burst acquisition target {REVIEW_BER:.0e}"]
+    return []
+
+
+TARGETS = {
+    "theory": target_theory,
+    "penalty": target_penalty,
+    "capture": target_capture,
+    "chirp": target_chirp,
+    "lookahead": target_lookahead,
+    "review": target_review,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("target", choices=sorted(TARGETS))
+    parser.add_argument("--driver", required=True, help="bit-exact model driver")
+    args = parser.parse_args()
+    started = time.time()
+    try:
+        misses = TARGETS[args.target](os.path.abspath(args.driver))
+    except RuntimeError as error:
+        print(f"error: {args.target}: {error}", file=sys.stderr)
+        return 2
+    elapsed = time.time() - started
+    if misses is None:
+        print(f"{args.target}: figures measured, no limit is stated, {elapsed:.0f} s")
+        return 0
+    for miss in misses:
+        print(f"MISS: {miss}")
+    print(f"{args.target}: {'target missed' if misses else 'target met'}, {elapsed:.0f} s")
+    return 1 if misses else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
