@@ -163,3 +163,22 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# performance figures of the bit-exact model, one target per figure
+
+PERF_DIR := $(BUILD)/perf
+PERF_DRIVER := $(PERF_DIR)/pcr_perf
+PERF_TARGETS := theory penalty capture chirp lookahead review
+
+.PHONY: perf $(PERF_TARGETS)
+
+$(PERF_DRIVER): dv/perf/pcr_perf.c $(wildcard dv/model/*.[ch])
+	@mkdir -p $(@D)
+	rm -f $@
+	gcc -std=c99 -O2 -Wall -Werror -DPCR_MODEL_NO_SVDPI -DPCR_CHANNEL_NO_SVDPI -Idv/model -o $@ \
+	  dv/perf/pcr_perf.c $(MODEL_C) -lm
+
+$(PERF_TARGETS): $(PERF_DRIVER)
+	python3 -B dv/perf/pcr_targets.py $@ --driver $(PERF_DRIVER)
+
+perf: $(PERF_TARGETS)
