@@ -148,7 +148,7 @@ Pass 1 (tentative decisions)
     ref1 = wrap10(base1 + corr(S1, Wt1))
     t1   = fold8(psi(k) - ref1)
 
-  For 16-QAM the pass-1 decision of a symbol that is not zero magnitude is the ring of (``rho``, ``t1``) by the slicer's ring rule below, and the sub-point offset ``o1`` is +76 for a middle-ring symbol with ``t1 >= 0``, -76 for one with ``t1 < 0`` and 0 otherwise. For QPSK ``o1 = 0``. The class used as a weight in pass 2 is this pass-1 ring, not the tentative class.
+  For 16-QAM the pass-1 decision of a symbol that is not zero magnitude is the ring of (``rho``, ``t1``) by the slicer's ring rule below, and the sub-point offset ``o1`` is +76 for a middle-ring symbol with ``t1 >= 0``, -76 for one with ``t1 < 0`` and 0 otherwise. For QPSK and for a zero-magnitude symbol ``o1 = 0`` and the pass-1 ring is inner. The class used as a weight in pass 2 is this pass-1 ring, not the tentative class.
 
 Pass 2 (output)
   ``x(k) = wrap10(psi(k) - o1(k))``. ``T2`` is the set of ``i`` in 1 .. L for which symbol ``k-i`` is not zero magnitude. When ``T2`` is empty ``ref2 = ref1``. Otherwise, with ``i0 = min T2``::

@@ -82,8 +82,6 @@ The model makes the following choices where the specification leaves room.
      - the delay acts on the symbol stream as written, and may reach back more than one beat
    * - envelope with fewer than 48 lanes
      - ``(57*S*(48/LANES)) >> 6``, so ``LANES`` must divide 48
-   * - pass-1 ring of QPSK and zero-magnitude symbols
-     - the ring rule applied to ``rho`` and ``t1`` as for 16-QAM, with no effect on ``d``
    * - burst build
      - not modelled, ``pcr_model_new`` returns a null handle
 

@@ -73,7 +73,8 @@ void pcr_msdd_model_beat(void* h, int mod, int lsel, int env, const int* psi, co
     }
     ref1 = weight1 ? (int)pcr_uwrap(base1 + pcr_corr(sum1, weight1), 10) : base1;
     folded1 = pcr_fold8(now->psi - ref1);
-    now->ring1 = pcr_ring_rule(mag[lane], env, folded1);
+    now->ring1 = (mod == PCR_MOD_QAM16 && !now->zero) ? pcr_ring_rule(mag[lane], env, folded1)
+                                                      : PCR_RING_INNER;
     if (mod == PCR_MOD_QAM16 && !now->zero && now->ring1 == PCR_RING_MIDDLE)
       offset1 = folded1 >= 0 ? PCR_MIDDLE_OFFSET : -PCR_MIDDLE_OFFSET;
     now->x = (int)pcr_uwrap(now->psi - offset1, 10);
