@@ -1,22 +1,172 @@
 Burst build
 ===========
 
-The burst build adds the burst gate, preamble acquisition, per-burst clear, burst markers and the report FIFO to the continuous data path. It is not built yet. The rules below bind it, and the register map in the interface chapter already reserves its registers.
+The burst build (``BURST`` = 1) receives bursts separated by guard intervals. Each burst opens the burst gate, starts with a preamble from which the preamble unit seeds the tracker and finds the payload start, and ends with a report. Every rule of the algorithm chapter holds for the burst build, with a run replaced by a burst as stated below.
+
+Burst format
+------------
+
+Every burst starts with a preamble of 256 symbols on both polarizations, all on the diagonals, followed by the payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - symbols
+     - quadrant steps
+     - rings (16-QAM)
+   * - part A
+     - 192
+     - 2 (a step of π) on every symbol
+     - outer where ``i mod 16`` is 0, 2, 4, 6, 8, 9, 11, 13 or 15, inner otherwise
+   * - part B
+     - 64
+     - ``SYNC[i]`` = 1 when bit ``i`` of 0x7D59_BB49_C5E5_1841 is 0, and 3 when it is 1
+     - as part A
+   * - payload
+     - ``PAYLOAD_LEN``
+     - differentially precoded, ``Q(-1)`` = quadrant of the last sync symbol
+     - data
+
+``i`` counts the preamble symbols from 0. The first symbol of part A steps from quadrant 0, so its quadrant is 2. The ring pattern makes the mean magnitude of part A 3.005 d against 2.995 d for the payload. QPSK uses the same quadrant steps. Bits 0 to 62 of the sync constant are the output of the shift register ``x^6 + x^5 + 1`` started at 1, and bit 63 is 0. The guard between bursts is at least 192 symbols.
+
+Burst gate
+----------
+
+The gate is part of the ingress and works on the aligned symbols. With ``a`` the magnitude estimate of the algorithm chapter, the energy of symbol ``k`` is the sum of ``a`` over both polarizations and the 32 symbols ``k-31 .. k``. A closed gate opens at the first symbol whose energy is at least ``GATE_OPEN``. An open gate closes at the symbol where the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols. After reset, after enable and after every close, the gate first waits until the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, so a burst whose start was not seen is ignored and produces no report.
+
+A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope (with the fast gain for that beat and the five after it), converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters. Symbols of the burst-start beat that precede the gate-opening symbol belong to the burst.
 
 Burst settings
 --------------
 
-Every setting that a burst depends on is copied into the active copy on the burst-start beat and travels with the beats of that burst: modulation, L, bypass, lane alignment, gains and gear length, ``INIT_OFFSET``, ``PAYLOAD_LEN``, ``PREAMBLE_TH``, ``SYNC_TH``, ``SYNC_TIMEOUT`` and ``CTRL.RATE_SEED``. A write to any of them while a burst is in flight therefore applies from the next burst on, and the burst in flight keeps the length it started with. The gate thresholds and hold time (``GATE_OPEN``, ``GATE_CLOSE``, ``GATE_HOLD``) act on the gate itself and take effect at the next beat boundary.
+Every setting that a burst depends on is copied into the active copy on the burst-start beat and travels with the beats of that burst: modulation, L, bypass, lane alignment, gains and gear length, ``INIT_OFFSET``, ``PAYLOAD_LEN``, ``PREAMBLE_TH``, ``SYNC_TH``, ``SYNC_TIMEOUT`` and ``CTRL.RATE_SEED``. A write to any of them while a burst is in flight applies from the next burst on, and the burst in flight keeps the length it started with. ``ALIGN`` is the exception that cannot wait for a burst, because the gate works on aligned symbols, so it is copied on enable as in the continuous build. The gate thresholds and hold time act on the gate itself and take effect at the next beat boundary.
 
-Seeds
------
+Preamble unit
+-------------
 
-A seed from the preamble unit names the beat ``s`` on which it acts. From that beat the tracker behaves as after a clear whose initial state is the seed: the fold reference of beat ``s`` and of the seven beats after it is the seeded frequency extrapolated by the seeded rate (``REF(n) = w_seed + (n - s) r_seed``), every measurement of a beat before ``s`` that is still in flight is discarded, and the recursion resumes from the first measurement formed on or after beat ``s``. The fold stage therefore never compares a beat on or after the seed with a reference formed before it, and the stale folds that would pull the tracker to an alias Rs/4 away cannot occur. The acquisition gains restart at the seed.
+The preamble unit takes the converter output of both polarizations. For symbol ``k`` of polarization ``p`` the step deviation is ``z(k) = wrap10(dphi(k) - 512)``. A pair is usable when neither symbol has zero magnitude.
+
+Part A detection
+  ``agree(k)`` is 1 when the pairs ending at ``k`` and ``k-1`` are usable and ``|wrap10(z(k) - z(k-1))| < 128``. ``C(k)`` is the sum of ``agree`` over both polarizations and the 64 symbols ``k-63 .. k``, so it ranges from 0 to 128, and symbols before the burst-start beat count as 0. Part A is detected at the first symbol ``kd`` of the burst with ``C(kd) >= PREAMBLE_TH``. On random data and on noise ``agree`` is 1 with a probability of about 1/4, and on part A it is 1 with a probability close to 1.
+
+Offset seed
+  The seed window is the 64 symbols ``kd+1 .. kd+64`` on both polarizations. With ``zb = z(kd)`` of polarization 0::
+
+    S1 = sum over both polarizations and kd+1 .. kd+32 of wrap10(z - zb)
+    S2 = sum over both polarizations and kd+33 .. kd+64 of wrap10(z - zb)
+    w_seed = (zb << 14) + ((S1 + S2) << 7)                     (24 bit, wrapping)
+    r_seed = ((S2 - S1) << 12) + ((S2 - S1) << 11)             (28 bit) when CTRL.RATE_SEED, else 0
+
+  ``w_seed`` is the mean step deviation in ``w`` units, which is unambiguous over ±Rs/2 because ``z`` is a full-circle phase. ``r_seed`` is the difference of the two half means per 32 symbols, scaled to a beat of 48 symbols and to the units of ``R``.
+
+Seed binding
+  The seed window ends in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat the tracker behaves as after a clear whose initial state is the seed: ``REF(n) = (w_seed << 4) + (n - m - 1) r_seed`` for ``m + 1 <= n <= m + 8``, every measurement of a beat before ``m + 1`` that is still in flight is discarded, ``V`` is 0, ``R`` is ``r_seed``, and the acquisition gains restart at beat ``m + 1``. The fold stage therefore never compares a beat on or after the seed with a reference formed before it, and the stale folds that would pull the tracker to an alias Rs/4 away cannot occur. The ramp accumulator is not cleared by a seed.
+
+Sync search
+  From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_seed >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
+
+Timeout
+  If no sync is found within ``SYNC_TIMEOUT`` symbols after ``kd + 64``, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
+
+The delay line between the converters and the tracker holds ``LAT_DELAY`` = 8 clocks, so the seed, formed within 8 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 8 = 37 clocks from an input beat to its output beat.
+
+Payload and end of burst
+------------------------
+
+The payload is the symbols ``ks + 1`` to ``ks + PAYLOAD_LEN``. When the gate closes first, the burst is truncated: the payload ends before lane 0 of the beat that holds the gate-closing symbol, and that beat is the closing beat. The end-of-burst beat is the beat that holds the last payload symbol, the closing beat of a truncated burst, or the beat that holds the symbol where the sync search stopped.
+
+In the burst build the output carries only payload lanes. A beat without a payload lane is not delivered (``m_tvalid_o`` stays low), except the closing beat of a truncated burst. ``m_tkeep_o`` marks the payload lanes, the start marker is set on the beat that holds payload symbol 0, and ``m_tlast_o`` is set on the beat that holds the last payload symbol when the payload reaches ``PAYLOAD_LEN``. The closing beat of a truncated burst is delivered with ``m_tkeep_o`` all zero and ``m_tlast_o`` set. A burst without sync delivers nothing.
+
+Reports
+-------
+
+At the end of each burst a report is pushed into the report FIFO, carried to the register block by the end-of-burst beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+   * - ``REPORT_OFFSET``
+     - 23:0
+     - ``w`` applied to the end-of-burst beat, sign extended
+   * - ``REPORT_LOCK``
+     - 15:0
+     - burst symbol index ``b`` of payload symbol 0 (0 without sync), saturating at 65535
+   * - ``REPORT_SAT``
+     - 15:0
+     - saturated symbols of the burst on both polarizations, up to the end-of-burst beat, saturating
+   * - ``REPORT_FLAGS``
+     - 0
+     - valid (a report is at the head of the FIFO)
+   * - ``REPORT_FLAGS``
+     - 1
+     - no sync
+   * - ``REPORT_FLAGS``
+     - 2
+     - truncated
+   * - ``REPORT_FLAGS``
+     - 3
+     - tracker out of range: ``|w - w_seed|`` of the end-of-burst beat at least Rs/8 (2^21)
+   * - ``REPORT_FLAGS``
+     - 4
+     - reports were lost between the previous stored report and this one
+
+The FIFO holds 16 reports. ``REPORT_*`` read the oldest report, and read as zero when the FIFO is empty. A write of any value to ``REPORT_POP`` removes the oldest report, and does nothing when the FIFO is empty. A report that arrives while the FIFO is full is dropped, ``LOST_COUNT`` counts it, and the next stored report carries the lost flag. A pop and a push in the same clock are both carried out, the pop first, so a push into a full FIFO that meets a pop is stored.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - meaning
+   * - ``GATE_OPEN``, ``GATE_CLOSE``
+     - 15:0
+     - energy thresholds, sums of ``a`` over 64 magnitude estimates
+   * - ``GATE_HOLD``
+     - 15:0
+     - symbols below ``GATE_CLOSE`` before the gate closes, minus one
+   * - ``PAYLOAD_LEN``
+     - 19:0
+     - payload symbols per burst
+   * - ``PREAMBLE_TH``
+     - 7:0
+     - part A detection threshold, 0 .. 128
+   * - ``SYNC_TH``
+     - 7:0
+     - sync threshold, 0 .. 128
+   * - ``SYNC_TIMEOUT``
+     - 15:0
+     - symbols searched for sync after the seed window
+   * - ``BURST_COUNT``
+     - 31:0
+     - gate openings
+   * - ``LOST_COUNT``
+     - 31:0
+     - reports dropped on a full FIFO
+   * - ``NOSYNC_COUNT``
+     - 31:0
+     - bursts ended without sync
+   * - ``IRQ_EN``
+     - 0
+     - enable of the report interrupt
+   * - ``IRQ_STATUS``
+     - 0
+     - a report is waiting (FIFO not empty)
+
+``irq_o`` is ``IRQ_STATUS[0] & IRQ_EN[0]``.
+
+Reset in mid-burst
+------------------
+
+A reset loses every beat and report in flight and empties the FIFO. After it the gate waits for quiet as described above, so the burst in progress produces neither output nor report, and the next burst is received normally.
 
 Test plan
 ---------
 
-The burst testbench will contain these cases:
-
-- A burst at +0.2 Rs with the tracker starting at 0, seeded on part A: the tracker holds 0.2 Rs from the seed beat on and the payload decodes without a quadrant error.
-- ``PAYLOAD_LEN`` written for the next burst while the current burst has delivered part of its payload: the current burst keeps its length, and the next burst uses the new one.
+The burst testbench contains, each as a named test: a burst starting on lane 47; back-to-back bursts with the minimum guard and offsets of opposite sign, where no state of one burst reaches the next and each report belongs to its burst; preamble look-alikes in noise-only input; reset in mid-burst followed by an APB access in the first clock after reset; the gate closing during the preamble and during the payload; the sync timeout; the report FIFO full while a push and a pop meet; register writes in mid-burst, including ``PAYLOAD_LEN`` written for the next burst while the current one is delivering its payload; bubbles inside the preamble and the payload; and a burst at +0.2 Rs with the tracker starting at 0, seeded on part A, which holds 0.2 Rs from the seed beat on and decodes the payload without a quadrant error.

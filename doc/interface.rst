@@ -96,7 +96,7 @@ Output stream
 
 Lane ``j`` occupies byte ``m_tdata_o[8*j +: 8]``, whose low nibble is polarization 0 and high nibble polarization 1. Each nibble is ``{b3, b2, b1, b0}`` as defined in the algorithm chapter, with zeros in the upper two bits for QPSK. The 3 bit reliability of lane ``j`` and polarization ``p`` is ``m_tuser_o[3*(2*j + p) +: 3]``, and ``m_tuser_o[6*LANES]`` is the start marker.
 
-In the continuous build every accepted input beat produces exactly one output beat, a fixed number of clocks later, with every bit of ``m_tkeep_o`` set and ``m_tlast_o`` low. The start marker is set on the first output beat of each run. A bubble on the input gives a bubble on the output at the same distance. While ``m_tvalid_o`` is low, ``m_tdata_o``, ``m_tkeep_o``, ``m_tuser_o`` and ``m_tlast_o`` are zero.
+The burst build delivers only the payload of each burst, as the burst chapter describes. In the continuous build every accepted input beat produces exactly one output beat, a fixed number of clocks later, with every bit of ``m_tkeep_o`` set and ``m_tlast_o`` low. The start marker is set on the first output beat of each run. A bubble on the input gives a bubble on the output at the same distance. While ``m_tvalid_o`` is low, ``m_tdata_o``, ``m_tkeep_o``, ``m_tuser_o`` and ``m_tlast_o`` are zero.
 
 .. list-table:: Latency from input beat to output beat
    :header-rows: 1
@@ -105,6 +105,8 @@ In the continuous build every accepted input beat produces exactly one output be
      - clocks
    * - continuous
      - ``LATENCY_CONT`` = 29
+   * - burst
+     - ``LATENCY_BURST`` = 37, for beats that are delivered
 
 Runs and settings
 -----------------
@@ -370,7 +372,7 @@ Fields
      - ``W``
      - applied frequency ``w`` of the most recent beat derotated, sign extended to 32 bits
 
-Unlisted bits read as zero and ignore writes. The burst-build fields are defined in the burst chapter.
+Unlisted bits read as zero and ignore writes. The burst-build fields, the report FIFO and the interrupt of the burst build are defined in the burst chapter.
 
 Counters
   ``BEAT_COUNT`` counts accepted input beats, ``SAT_COUNT`` saturated symbols and ``ZERO_COUNT`` zero-magnitude symbols of accepted beats, over both polarizations and before lane alignment, so the zeros that alignment inserts are not counted. Each counter saturates at 2^32 - 1. A beat accepted at edge *t* is added to the counters at edge *t* + 3, and a read that completes at edge *E* returns the counts of every beat accepted up to edge *E* - 5 and of none after it. A write of any value clears the counter whatever the byte strobes, and an increment in the clock of the write is discarded.
@@ -380,6 +382,9 @@ Live status
 
 Interrupt
   ``irq_o`` is low in the continuous build.
+
+Burst build
+  In the burst build the block is active while ``CTRL.ENABLE`` is set, as in the continuous build, and every accepted beat enters the pipeline. Runs are replaced by bursts, which the burst gate opens and closes. The burst-build registers answer without error.
 
 Requests that meet
 ------------------
