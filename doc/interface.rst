@@ -119,7 +119,7 @@ Activation
   A write that sets ``CTRL.ENABLE`` completes at edge *E*. When the block is idle and not draining, it is active from edge *E* + 1 on, so the first beat that can be accepted arrives at edge *E* + 1. The active copy holds the register values after every write that completes before the first edge of the run, so an activation that waits for a drain uses the values written during the drain.
 
 Deactivation
-  A write that clears ``CTRL.ENABLE`` completing at edge *E* makes the beat at edge *E* the last one that can be accepted. The block then drains for ``LATENCY_CONT`` + 2 clocks (edges *E* + 1 .. *E* + ``LATENCY_CONT`` + 2), during which every accepted beat leaves the output. ``CTRL.ENABLE`` set again during the drain takes effect at the first edge after the drain at which it is still set, so the next run's first beat can arrive at edge *E* + ``LATENCY_CONT`` + 3 at the earliest.
+  A write that clears ``CTRL.ENABLE`` completing at edge *E* makes the beat at edge *E* the last one that can be accepted. The block then drains for ``LATENCY_CONT`` + 2 clocks (edges *E* + 1 .. *E* + ``LATENCY_CONT`` + 2), during which every accepted beat leaves the output. The burst build drains for ``LATENCY_BURST`` + 2 clocks, and its later edges shift by the same amount. ``CTRL.ENABLE`` set again during the drain takes effect at the first edge after the drain at which it is still set, so the next run's first beat can arrive at edge *E* + ``LATENCY_CONT`` + 3 at the earliest.
 
 ``STATUS.ACTIVE`` and ``STATUS.DRAINING`` show the state.
 

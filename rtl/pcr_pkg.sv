@@ -74,14 +74,52 @@ package pcr_pkg;
     logic [5:0]             delay1;
     gains_t                 gains;
     logic signed [W_W-1:0]  init_offset;
+    logic [19:0]            payload_len;
+    logic [7:0]             preamble_th;
+    logic [7:0]             sync_th;
+    logic [15:0]            sync_timeout;
   } settings_t;
+
+  // gate controls, live rather than latched
+  typedef struct packed {
+    logic [15:0] open_th;
+    logic [15:0] close_th;
+    logic [15:0] hold;
+  } gate_t;
+
+  // burst events and per-burst results, bound to the beat that carries them
+  typedef struct packed {
+    logic                     gate_close;
+    logic [5:0]               gate_close_lane;
+    logic [15:0]              sat_count;
+    logic                     seed;
+    logic signed [W_W-1:0]    w_seed;
+    logic signed [FREQ_W-1:0] r_seed;
+    logic                     sync;
+    logic [5:0]               sync_lane;
+    logic                     nosync;
+    logic signed [W_W-1:0]    w;
+    logic                     out_of_range;
+  } burst_sb_t;
 
   // travels with every beat
   typedef struct packed {
     logic                      first;
     logic [NUM_POL-1:0][ENV_W-1:0] env;
     settings_t                 settings;
+    burst_sb_t                 burst;
   } sideband_t;
+
+  typedef struct packed {
+    logic signed [W_W-1:0] offset;
+    logic [15:0]           lock;
+    logic [15:0]           sat;
+    logic                  nosync;
+    logic                  truncated;
+    logic                  out_of_range;
+  } report_t;
+
+  localparam int unsigned REPORT_DEPTH = 16;
 
   // register map
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
