@@ -107,7 +107,7 @@ The penalty compares the block with the tracker running against the same block w
 Capture
 -------
 
-The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so the sweep covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.82e-3 for 16-QAM and 5.17e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every one of the 26 offsets passes in both modulations. The ±0.25 Rs capture of the requirements needs the preamble seed of the burst build and is not measured here.
+The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so the sweep covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.82e-3 for 16-QAM and 5.17e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every one of the 26 offsets passes in both modulations. Outside the blind range the tracker locks to the alias 0.25 Rs away, as the capture analysis predicts: with QPSK at 11.34 dB, offsets of +0.14 and +0.2 Rs about ``INIT_OFFSET`` = 0 end with ``W_EST`` at -0.110 and -0.050 Rs and a BER of 0.5. The ±0.25 Rs capture of the requirements needs the preamble seed of the burst build and is not measured here.
 
 Chirp
 -----
