@@ -278,6 +278,12 @@ module pcr_regs
   assign settings_o.gains.gear_len = config_q.gain[GAIN_GEAR_LEN_LSB+:16];
   assign settings_o.init_offset = config_q.init_offset;
 
+  // burst settings, held at zero until the burst registers exist
+  assign settings_o.payload_len = '0;
+  assign settings_o.preamble_th = '0;
+  assign settings_o.sync_th = '0;
+  assign settings_o.sync_timeout = '0;
+
   assign irq_o = 1'b0;
 
   logic unused_prot;
