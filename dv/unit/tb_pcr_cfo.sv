@@ -210,6 +210,7 @@ module tb_pcr_cfo;
       end
       carrier_frequency = carrier_frequency + carrier_sweep;
     end
+    sb = '0;
     sb.first = first;
     sb.env[0] = ENV_W'(random_word());
     sb.env[1] = ENV_W'(random_word());
@@ -227,11 +228,17 @@ module tb_pcr_cfo;
   int bubble_percent;
   int long_gap_percent;
 
+  function automatic sideband_t random_sideband();
+    logic [$bits(sideband_t)+31:0] bits;
+    for (int index = 0; index < $bits(sideband_t); index += 32) bits[index+:32] = random_word();
+    return bits[$bits(sideband_t)-1:0];
+  endfunction
+
   // bubbles carry junk, including a first flag, which the unit must ignore
   task automatic drive_idle();
     polar_beat_t polar;
     phase_beat_t dphi;
-    logic [127:0] junk;
+    logic [31:0] junk;
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         junk[31:0] = random_word();
@@ -239,11 +246,10 @@ module tb_pcr_cfo;
         dphi[pol][lane] = junk[31:32-PHASE_W];
       end
     end
-    junk = {random_word(), random_word(), random_word(), random_word()};
     valid_i <= 1'b0;
     polar_i <= polar;
     dphi_i <= dphi;
-    sb_i <= junk[$bits(sideband_t)-1:0];
+    sb_i <= random_sideband();
     @(posedge clk_i);
   endtask
 

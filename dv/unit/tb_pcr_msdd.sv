@@ -287,6 +287,7 @@ module tb_pcr_msdd;
       end
     end
 
+    sb = '0;
     sb.first = first;
     sb.env[0] = ENV_W'(env_value[0]);
     sb.env[1] = ENV_W'(env_value[1]);
@@ -304,20 +305,25 @@ module tb_pcr_msdd;
   int bubble_percent;
   int long_gap_percent;
 
+  function automatic sideband_t random_sideband();
+    logic [$bits(sideband_t)+31:0] bits;
+    for (int index = 0; index < $bits(sideband_t); index += 32) bits[index+:32] = random_word();
+    return bits[$bits(sideband_t)-1:0];
+  endfunction
+
   // bubbles carry junk, including a first flag, which the unit must ignore
   task automatic drive_idle();
     polar_beat_t polar;
-    logic [127:0] junk;
+    logic [31:0] junk;
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         junk[31:0] = random_word();
         polar[pol][lane] = junk[$bits(polar_t)-1:0];
       end
     end
-    junk = {random_word(), random_word(), random_word(), random_word()};
     valid_i <= 1'b0;
     polar_i <= polar;
-    sb_i <= junk[$bits(sideband_t)-1:0];
+    sb_i <= random_sideband();
     truth_i <= '0;
     @(posedge clk_i);
   endtask
@@ -425,8 +431,7 @@ module tb_pcr_msdd;
                        sent.phase
                        ));
         end
-        if (entry.sb.settings.modulation == MOD_QAM16 && !sent.zero &&
-            seen.ring !== entry.ring1[pol][lane]) begin
+        if (seen.ring !== entry.ring1[pol][lane]) begin
           report_error($sformatf(
                        "beat %0d pol %0d lane %0d: ring1 %0d, expected %0d",
                        entry.index,
