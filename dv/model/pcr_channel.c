@@ -10,7 +10,8 @@
 #define IQ_MAX 511
 #define TWO_PI 6.283185307179586
 
-/* a distorted symbol stays in the detector's history for up to eight successors */
+/* a distorted symbol is the pass-1 base until the next diagonal symbol, and stays in the
+   windows of the detector for up to eight symbols after that */
 #define SPOIL_SYMBOLS 8
 
 enum { RING_INNER = 0, RING_MIDDLE_PLUS = 1, RING_MIDDLE_MINUS = 2, RING_OUTER = 3 };
@@ -48,6 +49,7 @@ typedef struct {
   int cartesian_previous[NUM_POL];
   int cartesian_valid[NUM_POL];
   int spoil_next[NUM_POL];
+  int spoil_base[NUM_POL];
 
   int* force;
   int* sent;
@@ -338,9 +340,16 @@ void pcr_channel_beat(void* h, svBitVecVal* tdata) {
         iq_i = quantize(xr + noise_i);
         iq_q = quantize(yr + noise_q);
 
-        if (c->spoil_next[pol] > 0 && kind != PCR_FORCE_ZERO) {
+        if ((c->spoil_base[pol] || c->spoil_next[pol] > 0) && kind != PCR_FORCE_ZERO) {
           nibble = PCR_NIBBLE_NONE;
-          c->spoil_next[pol]--;
+          if (c->spoil_base[pol]) {
+            if (ring == RING_INNER || ring == RING_OUTER) {
+              c->spoil_base[pol] = 0;
+              c->spoil_next[pol] = SPOIL_SYMBOLS;
+            }
+          } else {
+            c->spoil_next[pol]--;
+          }
         }
         if (sent_index == 0) nibble = PCR_NIBBLE_NONE;
 
@@ -356,12 +365,12 @@ void pcr_channel_beat(void* h, svBitVecVal* tdata) {
           corner = fabs(remainder(corner, TWO_PI));
           if (corner > 10.0 * TWO_PI / 360.0) {
             nibble = PCR_NIBBLE_NONE;
-            c->spoil_next[pol] = SPOIL_SYMBOLS;
+            c->spoil_base[pol] = 1;
           }
         } else if (kind == PCR_FORCE_RAIL_I) {
           iq_i = (xr < 0.0) ? IQ_MIN : IQ_MAX;
           nibble = PCR_NIBBLE_NONE;
-          c->spoil_next[pol] = SPOIL_SYMBOLS;
+          c->spoil_base[pol] = 1;
         }
 
         /* decision of a receiver that knows the carrier phase */

@@ -131,6 +131,10 @@ package pcr_tb_pkg;
     return int'(code) & 32'h00FF_FFFF;
   endfunction
 
+  function automatic int signed_iq(bit [9:0] value);
+    return value[9] ? int'(value) - 1024 : int'(value);
+  endfunction
+
   function automatic real wrap_rs(real value);
     real result;
     result = value;
@@ -511,11 +515,13 @@ package pcr_tb_pkg;
     // input samples and sent nibbles ahead of a decode error
     function void show_history(int pol, int source);
       string line = "";
-      for (int index = source - 9; index <= source; index++) begin
+      int history_length = 10;
+      void'($value$plusargs("HISTORY=%d", history_length));
+      for (int index = source - history_length + 1; index <= source; index++) begin
         if (index < 0) continue;
         line = {line, $sformatf(" [%0d] I %0d Q %0d sent %0d", index,
-                                signed'(rx_sample[pol][index][9:0]),
-                                signed'(rx_sample[pol][index][19:10]), rx_sent[pol][index])};
+                                signed_iq(rx_sample[pol][index][9:0]),
+                                signed_iq(rx_sample[pol][index][19:10]), rx_sent[pol][index])};
       end
       $display("  pol %0d history:%s", pol, line);
     endfunction
@@ -1045,46 +1051,49 @@ package pcr_tb_pkg;
   class test_zero_sat extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 400;
-      min_nibbles = 300 * 96;
+      min_beats = 600;
+      min_nibbles = 350 * 90;
     endfunction
+
+    // rails in I distort the phase of their symbol, so that run is compared with the model only
+    task one_run(bit qpsk, int lsel, bit rails, int beats);
+      env.new_channel(seed + 2 * int'(rails) + int'(qpsk), qpsk);
+      pcr_channel_set_phase(env.channel, 0.0, 0.0, 0.0);
+      env.configure(qpsk, lsel, 0, 0, 0, GAIN_RESET, 0.0);
+      env.scoreboard.decode_mode = rails ? 0 : 1;
+      env.scoreboard.decode_from_beat = 1;
+      env.start_run();
+      for (int beat = 0; beat < beats; beat++) begin
+        int forced = env.random.range(0, 4);
+        for (int index = 0; index < forced; index++) begin
+          int kind = env.random.range(0, rails ? 2 : 1);
+          int lane = env.random.range(1, TB_LANES - 1);
+          pcr_channel_force(env.channel, env.random.below(2), lane, kind);
+        end
+        if (beat == 49) begin
+          pcr_channel_force(env.channel, 0, TB_LANES - 1, FORCE_OUTER);
+          pcr_channel_force(env.channel, 1, TB_LANES - 1, FORCE_OUTER);
+        end
+        if (beat == 50) begin
+          // a whole beat of zero magnitude
+          for (int lane = 0; lane < TB_LANES; lane++) begin
+            pcr_channel_force(env.channel, 0, lane, FORCE_ZERO);
+            pcr_channel_force(env.channel, 1, lane, FORCE_ZERO);
+          end
+        end
+        env.stream.drive(env.channel);
+        @(negedge env.vif.clk);
+      end
+      env.stream.idle();
+      env.wait_quiet();
+      env.stop_run();
+    endtask
 
     virtual task body();
       bit [31:0] data;
-      bit err;
-      for (bit [1:0] mode = 0; mode < 2; mode++) begin
-        bit qpsk = mode[0];
-        env.new_channel(seed + int'(qpsk), qpsk);
-        pcr_channel_set_phase(env.channel, 0.0, 0.0, 0.0);
-        env.configure(qpsk, qpsk ? 3 : 1, 0, 0, 0, GAIN_RESET, 0.0);
-        env.scoreboard.decode_mode = 1;
-        env.scoreboard.decode_from_beat = 1;
-        env.start_run();
-        for (int beat = 0; beat < 200; beat++) begin
-          int forced = env.random.range(0, 4);
-          for (int index = 0; index < forced; index++) begin
-            int kind = env.random.range(0, 2);
-            int lane = env.random.range(1, TB_LANES - 1);
-            pcr_channel_force(env.channel, env.random.below(2), lane, kind);
-          end
-          if (beat == 49) begin
-            pcr_channel_force(env.channel, 0, TB_LANES - 1, FORCE_OUTER);
-            pcr_channel_force(env.channel, 1, TB_LANES - 1, FORCE_OUTER);
-          end
-          if (beat == 50) begin
-            // a whole beat of zero magnitude
-            for (int lane = 0; lane < TB_LANES; lane++) begin
-              pcr_channel_force(env.channel, 0, lane, FORCE_ZERO);
-              pcr_channel_force(env.channel, 1, lane, FORCE_ZERO);
-            end
-          end
-          env.stream.drive(env.channel);
-          @(negedge env.vif.clk);
-        end
-        env.stream.idle();
-        env.wait_quiet();
-        env.stop_run();
-      end
+      one_run(0, 1, 0, 200);
+      one_run(1, 3, 0, 200);
+      one_run(0, 1, 1, 200);
       env.read_ok(ADDR_BEAT_COUNT, data);
       env.require(data == 32'(env.scoreboard.accepted_beats), "BEAT_COUNT differs from the beats sent");
       env.read_ok(ADDR_SAT_COUNT, data);
@@ -1093,7 +1102,7 @@ package pcr_tb_pkg;
       env.read_ok(ADDR_ZERO_COUNT, data);
       env.require(data == 32'(env.scoreboard.accepted_zero),
                   $sformatf("ZERO_COUNT %0d, counted %0d", data, env.scoreboard.accepted_zero));
-      env.require(env.scoreboard.rel_zero_checked > 200, "too few zero-magnitude symbols checked");
+      env.require(env.scoreboard.rel_zero_checked > 400, "too few zero-magnitude symbols checked");
     endtask
   endclass
 
@@ -1239,7 +1248,7 @@ package pcr_tb_pkg;
         begin
           env.clocks(40);
           // none of these reach the running beats
-          env.write_ok(ADDR_GAIN, 32'h0010_0000);
+          env.write_ok(ADDR_GAIN, 32'h0030_B662);
           env.write_ok(ADDR_INIT_OFFSET, offset_code(-0.2));
           env.write_ok(ADDR_ALIGN, 32'h0000_0A05);
           env.write_ok(ADDR_CTRL, 32'h0000_0017);

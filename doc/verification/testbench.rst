@@ -1,0 +1,190 @@
+Top-level testbench
+===================
+
+The top-level testbench drives ``pcr_top`` at 48 lanes in the continuous build. Stimulus comes from a channel model written in C, and every output beat is compared with the bit-exact reference model, which is called over DPI with the same input beats and APB accesses. Where a test states that decoding must be exact, the decoded nibbles are also compared with the nibbles that the channel model sent, which is a check that does not depend on the reference model.
+
+The testbench is the module ``tb`` in ``dv/tb/pcr_tb.sv``. Its classes are in the package ``pcr_tb_pkg`` and the port bundle is the interface ``pcr_tb_if``. The file lists in ``dv/tb`` hold the sources for Verilator and for the simulator, and ``dv/tb/tests.txt`` holds the test list with one name and seed per line.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - function
+   * - ``pcr_apb_driver``
+     - APB4 accesses with a random idle gap of 0 to 3 clocks and random ``pprot``
+   * - ``pcr_stream_driver``
+     - input beats from the channel model, with random bubbles where a test asks for them
+   * - ``pcr_scoreboard``
+     - reference model calls, output and APB comparison, decode and reliability checks
+   * - ``pcr_env``
+     - register shadows, run start and stop, reset and the end-of-test watchdog
+   * - ``pcr_test`` and its subclasses
+     - one class per test, selected by ``+TEST``
+
+Drivers change the inputs at the falling clock edge. The scoreboard samples every port at each rising edge from an ``always`` block in ``tb``, before any register of the design updates. It counts rising edges from time 0, and this count is the edge number passed to the reference model. At each edge it calls ``pcr_model_beat_in`` for a valid input beat outside reset, then the APB function for an access that completes at that edge, and then collects every beat that ``pcr_model_beat_out`` returns.
+
+Each expected beat carries the edge at which it must be sampled. The input beat that produced it is found at that edge minus ``LATENCY_CONT``, and a missing input beat is an error. The run of each beat follows the start marker of the expected beat, and the ``ALIGN`` delays of the run are those written before the enable.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - source of the expected value
+   * - ``m_tvalid`` at exactly the expected edges, no beat missing or extra
+     - reference model
+   * - ``m_tdata``, ``m_tkeep``, ``m_tuser`` and ``m_tlast`` of every beat
+     - reference model
+   * - ``m_tkeep`` all ones, ``m_tlast`` low, no unknown bit on a valid beat
+     - interface chapter
+   * - reliability 0 for a zero-magnitude symbol, its successor and symbol 0 of a run
+     - algorithm chapter, from the sampled input and the run's delays
+   * - decoded nibble equals sent nibble, where the test asks for exact decoding
+     - channel model
+   * - ``pready`` low in the first clock of the access phase and high in the second
+     - interface chapter
+   * - ``prdata`` and ``pslverr`` zero while ``pready`` is low
+     - interface chapter
+   * - ``prdata`` of reads and ``pslverr`` of every access
+     - reference model
+   * - ``m_tvalid``, ``pready`` and ``irq`` low in reset
+     - interface chapter
+
+A test fails when any check fails, when fewer output beats or decoded nibbles were compared than the test requires, or when expected beats are still owed. The end of each test waits at most ``LATENCY_CONT`` + 64 clocks for owed beats, and a cycle watchdog stops any test after 400,000 clocks (``+CLOCKS`` changes it). Each run ends with the line ``TEST <name> PASSED`` or ``TEST <name> FAILED``, and a failed run exits with a non-zero status through ``$fatal``.
+
+Decoded nibbles are compared from symbol 1 of each run on, because symbol 0 has no predecessor. A symbol whose aligned source lies before the run, a zero-magnitude symbol, and a symbol that the channel model marks as distorted are not compared. A test may also skip the first beats of each run, which is its settle point in the test table.
+
+Channel model
+-------------
+
+The channel model (``dv/model/pcr_channel.c``) is deterministic for a given seed. It uses its own xoshiro256** generator and Box-Muller Gaussian samples, and needs only the C library.
+
+.. list-table::
+   :header-rows: 1
+
+   * - function
+     - effect
+   * - ``pcr_channel_set_modulation``
+     - 16-QAM or QPSK with the differential precoder of the algorithm chapter
+   * - ``pcr_channel_set_scale``
+     - amplitude in input LSB per unit, 100 for 16-QAM and 250 for QPSK by default
+   * - ``pcr_channel_set_ring_weights``, ``pcr_channel_set_ring_pattern``
+     - random rings with given weights, or a fixed ring sequence of up to 16 symbols
+   * - ``pcr_channel_set_noise``
+     - AWGN at a given Es/N0
+   * - ``pcr_channel_set_phase``
+     - carrier phase of each polarization and Wiener phase noise (linewidth times symbol period)
+   * - ``pcr_channel_set_frequency``
+     - static offset in Rs and linear chirp in Hz/s at Rs = 28.8 GBd
+   * - ``pcr_channel_set_skew``
+     - delay of each polarization in symbols, with zero samples ahead of the data
+   * - ``pcr_channel_force``
+     - forces one symbol of the next beat (see below)
+   * - ``pcr_channel_beat``
+     - one input beat, quantized to 10 bits with saturation
+   * - ``pcr_channel_sent``, ``pcr_channel_cartesian``
+     - the sent nibble of each symbol of that beat, and the decision of a receiver that knows the carrier phase
+
+Both polarizations share the frequency offset and the laser phase noise. A forced zero is an erasure at the transmitter, so the precoder holds its quadrant and the successor still carries its own data. For 16-QAM the symbol ahead of a forced zero in the same beat is sent on the outer ring, so that pass 1 of the detector has a diagonal reference next to the erasure. A forced corner sends an outer point and replaces it with the full-scale corner of its quadrant (511 or -512 in I and Q). It is compared only when the corner lies within 10 degrees of the point. A forced rail sets I to full scale and leaves Q. A rail, and a corner away from its point, mark the symbols of that polarization as not compared up to the next inner or outer symbol and for eight symbols after it, because the distorted symbol can serve as the pass-1 base until then. A forced outer symbol is sent on the outer ring without distortion.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - stimulus
+     - checks beyond the model comparison
+   * - ``smoke``
+     - 11
+     - 16-QAM, L = 2, no noise, 20 % bubbles, 120 beats
+     - exact decoding from beat 1
+   * - ``reg_reset``
+     - 1
+     - reset values, all-ones writes, byte strobes, errored and read-only addresses, a 24-beat run
+     - reset values and masks of the register map, ``pslverr`` with zero read data on unaligned, unmapped and burst-build addresses, read-only writes ignored, counters against the testbench's own tally, clear on write
+   * - ``latency``
+     - 2
+     - single beats and short trains after idle, and the first beat of a run at the first edge it can arrive
+     - first output at exactly ``LATENCY_CONT`` clocks, measured at the ports
+   * - ``static_offset``
+     - 3
+     - no noise, both modulations, every L, ``INIT_OFFSET`` of 0, 0.12, -0.3 and 0.45 Rs with offsets of 0, +0.05, -0.08 and +0.1 Rs from it, 160 beats each
+     - exact decoding from beat 1 at zero offset and from beat 96 otherwise
+   * - ``wrap``
+     - 4
+     - 16-QAM, L = 2, no noise, chirp from 0.45 Rs through the wrap to -0.45 Rs over 1200 beats, ``INIT_OFFSET`` 0.45 Rs
+     - exact decoding from beat 64, eight ``W_EST`` reads within 0.01 Rs of the channel
+   * - ``zero_sat``
+     - 5
+     - no noise, up to four forced zeros and corners per beat and one whole beat of zeros, in 16-QAM at L = 2 and QPSK at L = 8, then a 16-QAM run that adds rails in I
+     - exact decoding from beat 1 in the first two runs, ``SAT_COUNT`` and ``ZERO_COUNT`` against the testbench's own tally of the input
+   * - ``bubbles``
+     - 6
+     - 16-QAM, L = 4, 20 dB, phase noise, ``ALIGN`` 5, run once without and once with 30 % bubbles
+     - identical output beat sequences
+   * - ``reset_mid``
+     - 7
+     - reset asserted between clock edges in mid-run, an ID read whose setup phase is the first clock after release, a new run with 7 symbols of skew
+     - read completes normally with the ID value, registers at reset values, exact decoding of the new run from beat 8
+   * - ``apb_midstream``
+     - 8
+     - ``GAIN``, ``INIT_OFFSET``, ``ALIGN`` and ``CTRL`` written during a 16-QAM run, then disable and enable again inside the drain with QPSK input
+     - exact decoding of both runs, read-back values, ``STATUS`` active, draining and active again
+   * - ``random``
+     - 21, 22, 23
+     - three runs each of random modulation, L, gains, skew and ``ALIGN``, ``INIT_OFFSET``, offset within 0.06 Rs of it, Es/N0 of 15 to 26 dB (9 to 26 dB for QPSK), phase noise, bubbles and register reads
+     - none
+   * - ``dr02``
+     - 31
+     - 16-QAM, L = 1, no noise, rings inner, middle+, middle-, inner repeated
+     - exact decoding from beat 1
+   * - ``dr03``
+     - 32
+     - 16-QAM with six in seven symbols on the middle ring, no noise, every L
+     - exact decoding from beat 1
+   * - ``dr04``
+     - 33
+     - 16-QAM, carrier phase 45 degrees, no noise, L = 1, 2 and 4
+     - exact decoding from beat 1
+   * - ``dr09``
+     - 34
+     - QPSK, L = 8, 12 dB, offset and chirp, runs of up to 12 bubbles
+     - identical output beat sequences with and without bubbles
+   * - ``dr10``
+     - 35
+     - 16-QAM, L = 8, 18 dB, 1500 beats
+     - symbol error rate at most twice that of the known-carrier receiver plus 2e-4, ring error rate at most 1.5 times plus 2e-4, from beat 64
+   * - ``dr13``
+     - 36
+     - QPSK, no noise, offsets of 0.06, -0.09, 0.11 and -0.03 Rs from ``INIT_OFFSET`` 0, one per L
+     - exact decoding from beat 96
+   * - ``dr14``
+     - 37
+     - 16-QAM, L = 1 and 4, no noise, a forced zero every 3 to 12 lanes
+     - reliability 0 on each zero and its successor, exact decoding of every successor
+   * - ``dr15``
+     - 38
+     - no noise, carrier phase 0, both modulations, full-scale corners on every 2 to 9 lanes and a rail in I every tenth beat
+     - exact decoding around the corners
+
+The first test of the list also runs from a random initial state of ``pcr_top``.
+
+Running
+-------
+
+The testbench is built once and the test is chosen at run time with ``+TEST=name`` and ``+SEED=n``. The reference model and the channel model are compiled as C. With Verilator::
+
+    verilator --binary --timing --assert --x-initial unique --x-assign unique \
+      -f dv/tb/top_verilator.f libmodel.a -LDFLAGS -lm --top-module tb -o Vtb
+    Vtb +TEST=static_offset +SEED=3
+    Vtb +TEST=smoke +SEED=11 +verilator+rand+reset+2
+
+``libmodel.a`` holds every file of ``dv/model`` except the model self-test. The commands of the simulator, including the run from a random start state, are in the make include of ``tools/``, and ``make test`` runs the whole list on both simulators.
