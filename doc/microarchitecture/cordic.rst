@@ -1,0 +1,102 @@
+Converter
+=========
+
+``pcr_cordic`` converts every aligned symbol to polar form. It holds ``2*LANES`` instances of the single-symbol converter ``pcr_cordic_lane`` and adds the per-beat ring thresholds and the phase step between neighbouring symbols. The arithmetic is that of the Converter section of the algorithm chapter, bit for bit. The unit has exactly ``LAT_CORDIC`` = 8 register stages and no stall, and a bubble passes as a bubble.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - function
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - ``logic``
+     - clock and asynchronous reset, active low
+   * - ``valid_i``
+     - in
+     - ``logic``
+     - input beat valid
+   * - ``sample_i``
+     - in
+     - ``sample_t [NUM_POL-1:0][LANES-1:0]``
+     - aligned symbols
+   * - ``sat_i``
+     - in
+     - ``logic [NUM_POL-1:0][LANES-1:0]``
+     - saturation flags, passed through
+   * - ``sb_i``
+     - in
+     - ``sideband_t``
+     - uses ``first`` and ``env``
+   * - ``valid_o``
+     - out
+     - ``logic``
+     - output beat valid, ``valid_i`` delayed by 8 clocks
+   * - ``polar_o``
+     - out
+     - ``polar_t [NUM_POL-1:0][LANES-1:0]``
+     - phase, magnitude ``rho``, tentative ring, zero and saturation flags
+   * - ``dphi_o``
+     - out
+     - ``logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0]``
+     - phase step to the previous symbol of the same polarization
+   * - ``sb_o``
+     - out
+     - ``sideband_t``
+     - ``sb_i`` of the same beat
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - logic
+     - registers loaded
+   * - 1
+     - pre-rotation (negate on 15 bits), zero detect, tentative thresholds ``T1`` and ``T2`` from ``sb_i.env``
+     - ``X``, ``Y``, ``Z``, zero flag, thresholds
+   * - 2
+     - micro-rotations 0 and 1, ring biases ``64 - 128*T``
+     - ``X``, ``Y``, ``Z``, biases
+   * - 3 to 6
+     - micro-rotations 2 to 9, two per stage
+     - ``X``, ``Y``, ``Z``
+   * - 7
+     - micro-rotations 10 and 11
+     - ``X``, ``Z``
+   * - 8
+     - phase rounding, magnitude scaling, ring compares, zero handling, phase steps
+     - ``polar_o``, ``dphi_o``, ``valid_o``, ``sb_o``, last phase
+
+A micro-rotation is one 15 bit add or subtract on ``X`` and on ``Y`` in parallel, selected by the sign of ``Y``, with a 14 bit constant add on ``Z``. Two of them in series make one stage. The saturation flags, the sideband and the per-beat biases travel beside the converters and load only on valid beats.
+
+Output stage
+------------
+
+The phase is ``Z[13:4] + Z[3]``, which equals ``uwrap10((Z + 8) >> 4)`` for a 14 bit ``Z``. The magnitude is ``(13*X + 64) >> 7`` with ``13*X`` written as three shifted terms, limited to 511. ``X`` stays below 4,800 for every input, so the limit is never reached, and it is kept to match the specification.
+
+The ring compares do not wait for the magnitude. Stage 2 turns each threshold into a bias ``64 - 128*T``, and the class follows from the sign of ``13*X + bias`` computed beside the magnitude adder. ``rho < T1`` is the same as ``13*X + 64 - 128*T1 < 0``. ``rho >= T2`` is the same test against ``T2``, and it is suppressed when ``T2`` exceeds 511 because the limited magnitude can never reach it. A zero-magnitude symbol has ``X`` = 0 and gets the class of ``rho`` = 0. The class is computed for QPSK as well.
+
+A zero-magnitude input (I = Q = 0) forces phase 0 and ``rho`` 0 and sets the zero flag, whatever the iterations give.
+
+Phase steps
+-----------
+
+``dphi`` of lane ``j`` is ``wrap10(phase(j) - phase(j - 1))`` on the rounded, zero-forced phases of the output stage, so the stage holds two 10 bit subtractions in series. Lane 0 takes its predecessor from the last-phase register of its polarization, which holds lane ``LANES - 1`` of the previous valid beat. On the beat that carries ``first`` the predecessor is read as 0, which is the phase of a zero-magnitude symbol, so ``dphi`` of symbol 0 is its own phase. The unit does not flag that predecessor as zero magnitude. The frequency tracker keeps its own predecessor flags and clears them on ``first``.
+
+Cross-beat state
+----------------
+
+The last-phase register (one 10 bit value per polarization) is the only state carried between beats. It loads on valid beats at stage 8, is read as zero on the ``first`` beat and is reset. The valid bits and the sideband pipeline are reset, and the converter data registers are not.
+
+Assertions
+----------
+
+The unit checks that ``valid_o`` is known after reset, that a zero flag comes with phase 0 and magnitude 0, that every ring class is legal, that ``dphi`` of lane 0 on a ``first`` beat equals its phase, and that the last-phase register changes only on valid beats. Each converter checks that the pre-rotation leaves ``X`` non-negative and that a zero input keeps ``X`` at 0.

@@ -1,0 +1,69 @@
+module pcr_ingress_compress #(
+    parameter int unsigned OPERANDS = 3,
+    parameter int unsigned WIDTH    = 8
+) (
+    input  logic [OPERANDS-1:0][WIDTH-1:0] operand_i,
+    output logic [   WIDTH-1:0]            sum_o,
+    output logic [   WIDTH-1:0]            carry_o
+);
+
+  // rows left after each level of 3:2 counters
+  function automatic int unsigned row_count(input int unsigned level);
+    int unsigned rows;
+    rows = OPERANDS;
+    for (int unsigned step = 0; step < level; step++) rows = rows - rows / 3;
+    return rows;
+  endfunction
+
+  function automatic int unsigned level_count();
+    int unsigned levels;
+    levels = 0;
+    while (row_count(levels) > 2) levels++;
+    return levels;
+  endfunction
+
+  function automatic int unsigned row_base(input int unsigned level);
+    int unsigned base;
+    base = 0;
+    for (int unsigned step = 0; step < level; step++) base += row_count(step);
+    return base;
+  endfunction
+
+  localparam int unsigned LEVELS = level_count();
+  localparam int unsigned LAST = row_base(LEVELS);
+  localparam int unsigned NODES = LAST + 2;
+
+  if (OPERANDS < 2 || WIDTH < 2) begin : g_bad_size
+    $error("pcr_ingress_compress needs at least two operands of two bits");
+  end
+
+  logic [NODES-1:0][WIDTH-1:0] node;
+
+  assign node[OPERANDS-1:0] = operand_i;
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned ROWS = row_count(level);
+    localparam int unsigned GROUPS = ROWS / 3;
+    localparam int unsigned BASE = row_base(level);
+    localparam int unsigned NEXT = row_base(level + 1);
+
+    for (genvar group = 0; group < GROUPS; group++) begin : g_counter
+      localparam int unsigned A = BASE + 3 * group;
+      assign node[NEXT+2*group] = node[A] ^ node[A+1] ^ node[A+2];
+      assign node[NEXT+2*group+1] = {
+        (node[A][WIDTH-2:0] & node[A+1][WIDTH-2:0])
+            | (node[A][WIDTH-2:0] & node[A+2][WIDTH-2:0])
+            | (node[A+1][WIDTH-2:0] & node[A+2][WIDTH-2:0]),
+        1'b0
+      };
+    end
+
+    for (genvar row = 3 * GROUPS; row < ROWS; row++) begin : g_pass
+      assign node[NEXT+2*GROUPS+row-3*GROUPS] = node[BASE+row];
+    end
+  end
+
+  assign sum_o   = node[LAST];
+  assign carry_o = node[LAST+1];
+
+endmodule
