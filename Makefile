@@ -164,6 +164,34 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
+# synthesis of the continuous build for ASAP7 at the slow corner
+
+SYN_DIR := $(BUILD)/synth
+SYN_SDC := syn/pcr_top.sdc
+SYN_PARAMS := LANES=48 BURST=0
+SYN_RESET := rst_ni
+SYN_THREADS ?= 2
+SYN_EFFORT ?= medium
+FLOW_HOME ?= /opt/orfs/flow
+SYN_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS := $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+include tools/synth.mk
+
+.PHONY: synth
+synth: tools $(RTL_F) $(SYN_SDC)
+	@rm -rf $(SYN_DIR)
+	@mkdir -p $(SYN_DIR)
+	@echo "synthesis of $(TOP) $(SYN_PARAMS), log in $(SYN_DIR)/synth.log"
+	@$(call synth_run,$(SYN_DIR),stage=read) > $(SYN_DIR)/read.log 2>&1 || { cat $(SYN_DIR)/read.log; exit 1; }
+	@start=$$(date +%s); \
+	$(call synth_run,$(SYN_DIR)) > $(SYN_DIR)/synth.out 2> $(SYN_DIR)/synth.log; status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(SYN_DIR)/runtime_s; \
+	if [ $$status -ne 0 ]; then tail -20 $(SYN_DIR)/synth.log; echo "error: synthesis exited with $$status" >&2; exit 1; fi
+	python3 scripts/synth_report.py $(SYN_DIR) $(SYN_REPORT_OPTIONS)
+
 # performance figures of the bit-exact model, one target per figure
 
 PERF_DIR := $(BUILD)/perf
