@@ -40,13 +40,13 @@ Results
      - met
    * - tracker penalty at BER 1e-3, 16-QAM
      - 0.5 dB
-     - 0.05 dB (19.97 dB bypassed, 20.02 dB tracking)
+     - worst 0.05 dB (L = 8)
      - ``penalty``
      - 3.1 M per point
      - met
    * - tracker penalty at BER 1e-3, QPSK
      - 0.5 dB
-     - 0.00 dB (10.89 dB both)
+     - worst 0.00 dB
      - ``penalty``
      - 3.1 M per point
      - met
@@ -64,15 +64,15 @@ Results
      - met
    * - 80 GHz/µs sweep, 16-QAM
      - no run above 16 symbols
-     - longest run 17 symbols, BER 7.5e-3
+     - longest run 19 symbols, BER up to 7.6e-3
      - ``chirp``
-     - 8.4 M per seed
-     - missed by 1
+     - 8.4 M per run
+     - missed by 3
    * - 80 GHz/µs sweep, QPSK
      - no run above 16 symbols
-     - longest run 4 symbols, BER 6.0e-4
+     - longest run 5 symbols, BER up to 6.0e-4
      - ``chirp``
-     - 4.2 M per seed
+     - 4.2 M per run
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3 (burst payload target)
@@ -81,25 +81,58 @@ Results
      - 3.1 M
      - missed by 6.2 times
 
-``make perf`` runs all six. On the shared build machine ``theory`` takes 4 s, ``penalty`` 10 s, ``capture`` 33 s, ``chirp`` 18 s, ``lookahead`` 71 s and ``review`` 1 s.
+``make perf`` runs all six. On the shared build machine ``theory`` takes 4 s, ``penalty`` 34 s, ``capture`` 33 s, ``chirp`` 30 s, ``lookahead`` 71 s and ``review`` 1 s.
 
 Tracker penalty
 ---------------
 
-The penalty compares the block with the tracker running against the same block with ``CTRL.BYPASS`` set, both at zero offset and carrier phase 0.
+The penalty compares the block with the tracker running against the same block with ``CTRL.BYPASS`` set, both at zero offset and carrier phase 0, for every L.
 
 .. list-table::
    :header-rows: 1
 
    * - modulation
+     - L
      - Es/N0 at 1e-3, bypassed
      - Es/N0 at 1e-3, tracking
      - penalty
    * - 16-QAM
+     - 1
+     - 23.86 dB
+     - 23.88 dB
+     - 0.02 dB
+   * - 16-QAM
+     - 2
+     - 23.05 dB
+     - 23.05 dB
+     - 0.00 dB
+   * - 16-QAM
+     - 4
+     - 21.77 dB
+     - 21.81 dB
+     - 0.04 dB
+   * - 16-QAM
+     - 8
      - 19.97 dB
      - 20.02 dB
      - 0.05 dB
    * - QPSK
+     - 1
+     - 12.19 dB
+     - 12.19 dB
+     - 0.00 dB
+   * - QPSK
+     - 2
+     - 11.93 dB
+     - 11.93 dB
+     - 0.00 dB
+   * - QPSK
+     - 4
+     - 11.25 dB
+     - 11.25 dB
+     - 0.00 dB
+   * - QPSK
+     - 8
      - 10.89 dB
      - 10.89 dB
      - 0.00 dB
@@ -112,67 +145,85 @@ The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the 
 Chirp
 -----
 
-The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero offset and ``INIT_OFFSET`` = 0, so the tracker learns the rate from the first beat. The laser linewidth is 100 kHz and Es/N0 is ``SNR_ref`` + 1 dB. Every seed runs 2^20 symbols per polarization from beat 1, and runs once more without the sweep to show the error runs that noise alone causes.
+The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero offset and ``INIT_OFFSET`` = 0, so the tracker learns the rate from the first beat. It runs upwards and downwards. The laser linewidth is 100 kHz and Es/N0 is ``SNR_ref`` + 1 dB. Every seed runs 2^20 symbols per polarization from beat 1 in each direction, and once more without the sweep to show the error runs that noise alone causes. The table gives the longest run of symbol errors and the BER from beat 1 on.
 
 .. list-table::
    :header-rows: 1
 
    * - modulation
      - seed
-     - longest run, swept
-     - longest run, not swept
-     - BER, swept
-     - BER, not swept
+     - longest run, no sweep
+     - longest run, up
+     - longest run, down
+     - BER, no sweep
+     - BER, up
+     - BER, down
    * - 16-QAM
      - 7
-     - 16
      - 15
-     - 7.55e-3
-     - 6.23e-3
-   * - 16-QAM
-     - 8
+     - 16
      - 17
+     - 6.23e-3
+     - 7.55e-3
+     - 7.29e-3
+   * - 16-QAM
+     - 8
      - 15
-     - 7.49e-3
+     - 17
+     - 13
      - 6.57e-3
+     - 7.49e-3
+     - 7.57e-3
    * - 16-QAM
      - 9
-     - 16
      - 13
-     - 7.39e-3
+     - 16
+     - 17
      - 6.21e-3
+     - 7.39e-3
+     - 7.46e-3
    * - 16-QAM
      - 10
-     - 14
      - 13
-     - 7.35e-3
+     - 14
+     - 19
      - 6.16e-3
+     - 7.35e-3
+     - 7.58e-3
    * - QPSK
      - 7
-     - 4
      - 3
-     - 5.68e-4
+     - 4
+     - 5
      - 5.55e-4
+     - 5.68e-4
+     - 5.62e-4
    * - QPSK
      - 8
-     - 4
      - 3
-     - 5.98e-4
+     - 4
+     - 4
      - 5.03e-4
+     - 5.98e-4
+     - 5.95e-4
    * - QPSK
      - 9
      - 2
      - 2
-     - 6.04e-4
+     - 2
      - 5.41e-4
+     - 6.04e-4
+     - 5.59e-4
    * - QPSK
      - 10
-     - 4
      - 3
-     - 5.83e-4
+     - 4
+     - 4
      - 5.23e-4
+     - 5.83e-4
+     - 5.93e-4
 
-The tracker stays locked in every run, and the final ``W_EST`` is within 0.003 Rs of the swept frequency. The 16-QAM target is missed by one symbol on seed 8. Runs of 13 to 15 symbols occur without the sweep, so the long runs come from error propagation in the detector at this Es/N0, where its BER is more than twenty times that of known-carrier decisions (see the look-ahead penalty below), and the sweep adds one to three symbols and about 20 % to the BER. The ramp holds ``w`` over the 48 lanes of a beat while the sweep moves the frequency by 0.0046 Rs within the beat, which bows the residual phase by about 10 degrees between the ends and the middle of a beat.
+The tracker stays locked in every run, and the final ``W_EST`` is within 0.0035 Rs of the swept frequency. The 16-QAM target is missed in four of the eight swept runs, by up to three symbols. Runs of 13 to 15 symbols occur without the sweep, so the long runs come mainly from error propagation in the detector at this Es/N0, where its BER is more than twenty times that of known-carrier decisions (see the look-ahead penalty below). The sweep adds up to four symbols to the longest run and about 20 % to the BER. The ramp holds ``w`` over the 48 lanes of a beat while the sweep moves the frequency by 0.0046 Rs within the beat, which bows the residual phase by about 10 degrees between the ends and the middle of a beat.
 
 Look-ahead penalty
 ------------------

@@ -177,19 +177,24 @@ def target_theory(driver):
 
 def target_penalty(driver):
     misses = []
-    print("tracker penalty at BER 1e-3, L = 8, zero offset, bit-exact model")
-    print(f"{'modulation':<10} {'bypass':>8} {'tracker':>8} {'penalty':>8} {'limit':>6} {'bits/point':>11}")
+    print("tracker penalty at BER 1e-3, zero offset, bit-exact model")
+    print(f"{'modulation':<10} {'L':>2} {'bypass':>8} {'tracker':>8} {'penalty':>8} {'limit':>6} {'bits/point':>11}")
     for modulation in MODULATIONS:
         start = snr_ref(modulation) + 3.0
-        bypass, bypass_points, bits = threshold(bit_exact_measure(driver, modulation, bypass=True), start)
-        tracked, tracked_points, _ = threshold(bit_exact_measure(driver, modulation), bypass)
-        penalty = tracked - bypass
-        print(f"{LABEL[modulation]:<10} {bypass:8.2f} {tracked:8.2f} {penalty:8.2f} {PENALTY_LIMIT_DB:6.1f} {bits:11d}")
-        print(f"  bypass points: {format_points(bypass_points)}")
-        print(f"  tracker points: {format_points(tracked_points)}")
-        if penalty > PENALTY_LIMIT_DB:
-            misses.append(f"{LABEL[modulation]} tracker penalty {penalty:.2f} dB exceeds {PENALTY_LIMIT_DB} dB "
-                          f"by {penalty - PENALTY_LIMIT_DB:.2f} dB")
+        for lsel in (3, 2, 1, 0):
+            length = 1 << lsel
+            bypass, bypass_points, bits = threshold(
+                bit_exact_measure(driver, modulation, lsel=lsel, bypass=True), start)
+            tracked, tracked_points, _ = threshold(bit_exact_measure(driver, modulation, lsel=lsel), bypass)
+            start = bypass
+            penalty = tracked - bypass
+            print(f"{LABEL[modulation]:<10} {length:2d} {bypass:8.2f} {tracked:8.2f} {penalty:8.2f} "
+                  f"{PENALTY_LIMIT_DB:6.1f} {bits:11d}")
+            print(f"  bypass points: {format_points(bypass_points)}")
+            print(f"  tracker points: {format_points(tracked_points)}")
+            if penalty > PENALTY_LIMIT_DB:
+                misses.append(f"{LABEL[modulation]} L = {length} tracker penalty {penalty:.2f} dB exceeds "
+                              f"{PENALTY_LIMIT_DB} dB by {penalty - PENALTY_LIMIT_DB:.2f} dB")
     return misses
 
 
@@ -223,21 +228,22 @@ def target_chirp(driver):
     beats = -(-CHIRP_SYMBOLS // LANES) + 1
     print(f"linear sweep of {CHIRP_HZ_PER_S / 1e15:.0f} GHz/us from symbol 0, {CHIRP_LINEWIDTH_HZ / 1e3:.0f} kHz "
           f"linewidth, L = 8, {beats - 1} beats ({(beats - 1) * LANES} symbols per polarization) from beat 1, "
-          f"one run per seed, each run once without the sweep for comparison")
+          f"one run per seed and direction, and one without the sweep for comparison")
     print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'sweep':>6} {'longest run':>12} {'BER':>10} "
           f"{'BER after skip':>15} {'w error':>8} {'bits':>8}")
     for modulation in MODULATIONS:
         esn0 = snr_ref(modulation) + 1.0
         for seed in CHIRP_SEEDS:
-            for chirp in (0.0, CHIRP_HZ_PER_S):
+            for chirp in (0.0, CHIRP_HZ_PER_S, -CHIRP_HZ_PER_S):
                 fields = run_driver(driver, modulation, esn0, beats, seed=seed, chirp=chirp,
                                     linewidth=CHIRP_LINEWIDTH_HZ)
                 error = wrapped(fields["w_final_rs"] - fields["channel_frequency_rs"])
-                print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {'on' if chirp else 'off':>6} "
+                print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {'up' if chirp > 0 else 'down' if chirp < 0 else 'off':>6} "
                       f"{fields['longest_run']:12d} {fields['start_ber']:10.3e} {fields['ber']:15.3e} "
                       f"{error:8.5f} {fields['start_bits']:8d}")
                 if chirp and fields["longest_run"] > CHIRP_RUN_LIMIT:
-                    misses.append(f"{LABEL[modulation]} seed {seed}: longest run of symbol errors "
+                    misses.append(f"{LABEL[modulation]} seed {seed}, sweep {'up' if chirp > 0 else 'down'}: "
+                                  f"longest run of symbol errors "
                                   f"{fields['longest_run']} exceeds {CHIRP_RUN_LIMIT} by "
                                   f"{fields['longest_run'] - CHIRP_RUN_LIMIT}")
     return misses
