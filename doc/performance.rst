@@ -1,7 +1,7 @@
 Performance
 ===========
 
-The figures in this chapter are measured on the bit-exact reference model of the continuous build, which the top-level tests hold equal to the RTL bit for bit. A C driver (``dv/perf/pcr_perf.c``) feeds the model with beats from the C channel model, one beat per clock, and compares every decoded nibble with the nibble that was sent. The floating-point models of the serial algorithm and of the known-carrier chain, and the BER theory of differentially decoded Cartesian decisions, are in ``dv/perf/pcr_float.py``. ``dv/perf/pcr_targets.py`` runs the points of each figure, prints the figure and exits with a non-zero status when a target is missed or a run cannot complete.
+The figures in this chapter are measured on the bit-exact reference model of the continuous build, which the top-level testbench compares with the RTL bit for bit. A C driver (``dv/perf/pcr_perf.c``) feeds the model with beats from the C channel model, one beat per clock, and compares every decoded nibble with the nibble that was sent. The floating-point models of the serial algorithm and of the known-carrier chain, and the BER theory of differentially decoded Cartesian decisions, are in ``dv/perf/pcr_float.py``. ``dv/perf/pcr_targets.py`` runs the points of each figure, prints the figure and exits with a non-zero status when a target is missed or a run cannot complete.
 
 Measurement
 -----------
@@ -12,7 +12,7 @@ A bit error is a differing bit of a compared nibble. Symbol 0 of the run is neve
 
 The Es/N0 at BER 1e-3 is found by steps of 1 dB from a starting point until BER 1e-3 is bracketed, then two halvings of the bracket, and log-linear interpolation between the nearest points on either side. Every point of the bit-exact model counts about 3.1 million bits (8192 beats of 16-QAM or 16384 beats of QPSK). Every point of the serial model counts about one million bits (2^18 symbols of 16-QAM or 2^19 of QPSK). All runs use fixed seeds, so a target prints the same figures on every run.
 
-``SNR_ref`` is the Es/N0 at which the known-carrier chain gives BER 1e-3. The theory gives 16.97 dB for 16-QAM and 10.34 dB for QPSK, and ``make theory`` checks the theory against a Monte Carlo run of the floating-point chain and against the known-carrier decisions of the C channel model, which include the 10 bit quantization.
+``SNR_ref`` is the Es/N0 at which the known-carrier chain gives BER 1e-3. The theory gives 16.97 dB for 16-QAM and 10.345 dB for QPSK, and ``make theory`` checks the theory against a Monte Carlo run of the floating-point chain and against the known-carrier decisions of the C channel model, which include the 10 bit quantization.
 
 Results
 -------
@@ -34,7 +34,7 @@ Results
      - met
    * - reference Es/N0, QPSK
      - 10.35 dB
-     - 10.34 dB, C channel 0.987e-3 at that Es/N0
+     - 10.345 dB, C channel 0.987e-3 at that Es/N0
      - ``theory``
      - 3.1 M
      - met
