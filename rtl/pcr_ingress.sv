@@ -176,8 +176,8 @@ module pcr_ingress
     end
   end
 
-  // status describes the coming edge, whose beat enable_i already decides
-  assign active_o   = enable_i && run_q != RUN_DRAINING;
+  // draining covers the coming edge, so it also holds in the clock after a disable
+  assign active_o   = run_q == RUN_ACTIVE;
   assign draining_o = run_q == RUN_DRAINING || (run_q == RUN_ACTIVE && !enable_i);
 
   // active copy of the settings
@@ -616,8 +616,7 @@ module pcr_ingress
               run_q == RUN_DRAINING && drain_q != '0 |=> run_q == RUN_DRAINING && drain_q == $past
               (drain_q) - 1'b1)
   `PCR_ASSERT(DrainEnd, run_q == RUN_DRAINING && drain_q == '0 |=> run_q == RUN_IDLE)
-  `PCR_ASSERT(StatusExclusive, !(active_o && draining_o))
-  `PCR_ASSERT(AcceptWhenActive, s_tvalid_i && active_o |=> valid_q[1])
+  `PCR_ASSERT(AcceptUnlessDraining, s_tvalid_i && enable_i && !draining_o |=> valid_q[1])
   `PCR_ASSERT(DisableDrains, run_q == RUN_ACTIVE && !enable_i |=> run_q == RUN_DRAINING)
   `PCR_ASSERT(AcceptOnlyWhenEnabled, valid_q[1] |-> $past(enable_i) && $past(run_q) != RUN_DRAINING)
   `PCR_ASSERT(FirstIsValid, (first_q & ~valid_q) == '0)
