@@ -137,6 +137,8 @@ The penalty compares the block with the tracker running against the same block w
      - 10.89 dB
      - 0.00 dB
 
+The make target uses seed 7. Runs of the same points with seeds 8, 9 and 10 give a 16-QAM penalty at L = 8 of 0.09, 0.09 and 0.10 dB and a QPSK penalty within 0.01 dB of zero, and move the thresholds by up to 0.07 dB, which is the accuracy of these figures.
+
 Capture
 -------
 
