@@ -60,7 +60,9 @@ module tb;
   endtask
 
   initial begin
-    bus.rst_n = 1'b0;
+    // a falling edge on the reset, so that registers that start from a random state see it
+    bus.rst_n = 1'b1;
+    #1 bus.rst_n = 1'b0;
     bus.s_tvalid = 1'b0;
     bus.s_tdata = '0;
     bus.psel = 1'b0;
@@ -75,7 +77,7 @@ module tb;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("test %s seed %0d", test_name, seed);
 
-    env = new(bus, test_name, seed);
+    env  = new(bus, test_name, seed);
     test = make_test(test_name, env, seed);
     if (test == null) begin
       $display("TEST %s FAILED", test_name);

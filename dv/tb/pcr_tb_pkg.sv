@@ -127,7 +127,7 @@ package pcr_tb_pkg;
     real scaled;
     longint code;
     scaled = offset_rs * 16777216.0;
-    code = longint'(scaled);
+    code   = longint'(scaled);
     return int'(code) & 32'h00FF_FFFF;
   endfunction
 
@@ -213,6 +213,7 @@ package pcr_tb_pkg;
 
     longint edge_count;
     bit in_reset;
+    bit verbose;
     int errors;
 
     pcr_expected expected[$];
@@ -268,6 +269,7 @@ package pcr_tb_pkg;
 
     function new(virtual pcr_tb_if vif);
       this.vif = vif;
+      verbose = $test$plusargs("VERBOSE");
       model = pcr_model_new(TB_LANES, 0);
       if (model == null) $fatal(1, "reference model did not start");
     endfunction
@@ -324,7 +326,7 @@ package pcr_tb_pkg;
         for (int lane = 0; lane < TB_LANES; lane++) begin
           bit [9:0] i_value = vif.s_tdata[(pol*TB_LANES+lane)*20+:10];
           bit [9:0] q_value = vif.s_tdata[(pol*TB_LANES+lane)*20+10+:10];
-          in_beat.zero[pol][lane] = (i_value == 0) && (q_value == 0);
+          in_beat.zero[pol][lane]   = (i_value == 0) && (q_value == 0);
           in_beat.sample[pol][lane] = {q_value, i_value};
           if (in_beat.zero[pol][lane]) in_beat.zero_count++;
           if (i_value == 10'h200 || i_value == 10'h1FF || q_value == 10'h200 || q_value == 10'h1FF)
@@ -340,7 +342,9 @@ package pcr_tb_pkg;
       out_user_t user;
       int last;
       longint out_edge;
-      while (pcr_model_beat_out(model, data, keep, user, last, out_edge) != 0) begin
+      while (pcr_model_beat_out(
+          model, data, keep, user, last, out_edge
+      ) != 0) begin
         pcr_expected beat = new();
         beat.edge_number = out_edge;
         beat.tdata = data;
@@ -360,8 +364,9 @@ package pcr_tb_pkg;
       longint stale[$];
 
       if (!inputs.exists(in_edge)) begin
-        error($sformatf("model output for edge %0d has no input beat at edge %0d", beat.edge_number,
-                        in_edge));
+        error($sformatf(
+              "model output for edge %0d has no input beat at edge %0d", beat.edge_number, in_edge
+              ));
         in_beat = new();
       end else begin
         in_beat = inputs[in_edge];
@@ -374,7 +379,7 @@ package pcr_tb_pkg;
       accepted_zero += longint'(in_beat.zero_count);
 
       if (beat.tuser[USER_BITS-1]) begin
-        run_beat = 0;
+        run_beat  = 0;
         run_delay = armed_delay;
         for (int pol = 0; pol < 2; pol++) begin
           rx_sent[pol].delete();
@@ -391,8 +396,8 @@ package pcr_tb_pkg;
       for (int pol = 0; pol < 2; pol++) begin
         for (int lane = 0; lane < TB_LANES; lane++) begin
           rx_sent[pol].push_back(in_beat.info != null ? in_beat.info.sent[pol][lane] : NIBBLE_NONE);
-          rx_cartesian[pol].push_back(in_beat.info != null ? in_beat.info.cartesian[pol][lane] :
-                                      NIBBLE_NONE);
+          rx_cartesian[pol].push_back(
+              in_beat.info != null ? in_beat.info.cartesian[pol][lane] : NIBBLE_NONE);
           rx_zero[pol].push_back(in_beat.zero[pol][lane]);
           rx_sample[pol].push_back(in_beat.sample[pol][lane]);
         end
@@ -405,7 +410,7 @@ package pcr_tb_pkg;
           bit zero_here = (source < 0) ? 1'b1 : rx_zero[pol][source];
           bit zero_before = (symbol == 0 || source < 1) ? 1'b1 : rx_zero[pol][source-1];
           beat.rel_zero[pol][lane] = zero_here || zero_before;
-          beat.source[pol][lane] = source;
+          beat.source[pol][lane]   = source;
           if (source >= 1 && run_beat >= decode_from_beat) begin
             beat.sent[pol][lane] = rx_sent[pol][source];
             beat.cartesian[pol][lane] = rx_cartesian[pol][source];
@@ -437,28 +442,49 @@ package pcr_tb_pkg;
       out_user_t user = vif.m_tuser;
       beats_checked++;
 
-      if ($isunknown(vif.m_tdata) || $isunknown(vif.m_tuser) || $isunknown(vif.m_tkeep) ||
-          $isunknown(vif.m_tlast))
+      if ($isunknown(
+              vif.m_tdata
+          ) || $isunknown(
+              vif.m_tuser
+          ) || $isunknown(
+              vif.m_tkeep
+          ) || $isunknown(
+              vif.m_tlast
+          ))
         error("unknown bits on a valid output beat");
 
       if (data != beat.tdata) begin
         for (int lane = 0; lane < TB_LANES; lane++) begin
           if (data[8*lane+:8] != beat.tdata[8*lane+:8]) begin
-            error($sformatf("run beat %0d lane %0d tdata %02h, model %02h", beat.run_beat, lane,
-                            data[8*lane+:8], beat.tdata[8*lane+:8]));
+            error($sformatf(
+                  "run beat %0d lane %0d tdata %02h, model %02h",
+                  beat.run_beat,
+                  lane,
+                  data[8*lane+:8],
+                  beat.tdata[8*lane+:8]
+                  ));
             break;
           end
         end
       end
       if (user != beat.tuser) begin
         if (user[USER_BITS-1] != beat.tuser[USER_BITS-1])
-          error($sformatf("run beat %0d start marker %b, model %b", beat.run_beat,
-                          user[USER_BITS-1], beat.tuser[USER_BITS-1]));
+          error($sformatf(
+                "run beat %0d start marker %b, model %b",
+                beat.run_beat,
+                user[USER_BITS-1],
+                beat.tuser[USER_BITS-1]
+                ));
         for (int index = 0; index < 2 * TB_LANES; index++) begin
           if (user[3*index+:3] != beat.tuser[3*index+:3]) begin
-            error($sformatf("run beat %0d lane %0d pol %0d reliability %0d, model %0d",
-                            beat.run_beat, index / 2, index % 2, user[3*index+:3],
-                            beat.tuser[3*index+:3]));
+            error($sformatf(
+                  "run beat %0d lane %0d pol %0d reliability %0d, model %0d",
+                  beat.run_beat,
+                  index / 2,
+                  index % 2,
+                  user[3*index+:3],
+                  beat.tuser[3*index+:3]
+                  ));
             break;
           end
         end
@@ -474,8 +500,13 @@ package pcr_tb_pkg;
           if (beat.rel_zero[pol][lane]) begin
             rel_zero_checked++;
             if (user[3*(2*lane+pol)+:3] != 0)
-              error($sformatf("run beat %0d lane %0d pol %0d reliability %0d after zero magnitude",
-                              beat.run_beat, lane, pol, user[3*(2*lane+pol)+:3]));
+              error($sformatf(
+                    "run beat %0d lane %0d pol %0d reliability %0d after zero magnitude",
+                    beat.run_beat,
+                    lane,
+                    pol,
+                    user[3*(2*lane+pol)+:3]
+                    ));
           end
         end
       end
@@ -497,8 +528,14 @@ package pcr_tb_pkg;
           nibbles_checked++;
           if (beat.decode_mode == 1) begin
             if (seen != sent) begin
-              error($sformatf("run beat %0d lane %0d pol %0d decoded %x, sent %x", beat.run_beat,
-                              lane, pol, seen, sent));
+              error($sformatf(
+                    "run beat %0d lane %0d pol %0d decoded %x, sent %x",
+                    beat.run_beat,
+                    lane,
+                    pol,
+                    seen,
+                    sent
+                    ));
               if (errors <= 3) show_history(pol, beat.source[pol][lane]);
             end
           end else begin
@@ -519,9 +556,20 @@ package pcr_tb_pkg;
       void'($value$plusargs("HISTORY=%d", history_length));
       for (int index = source - history_length + 1; index <= source; index++) begin
         if (index < 0) continue;
-        line = {line, $sformatf(" [%0d] I %0d Q %0d sent %0d", index,
-                                signed_iq(rx_sample[pol][index][9:0]),
-                                signed_iq(rx_sample[pol][index][19:10]), rx_sent[pol][index])};
+        line = {
+          line,
+          $sformatf(
+              " [%0d] I %0d Q %0d sent %0d",
+              index,
+              signed_iq(
+                  rx_sample[pol][index][9:0]
+              ),
+              signed_iq(
+                  rx_sample[pol][index][19:10]
+              ),
+              rx_sent[pol][index]
+          )
+        };
       end
       $display("  pol %0d history:%s", pol, line);
     endfunction
@@ -561,11 +609,24 @@ package pcr_tb_pkg;
           apb_err = vif.pslverr;
           apb_checked++;
           if (vif.pslverr !== model_err)
-            error($sformatf("%s 0x%03h pslverr %b, model %b", apb_write ? "write" : "read",
-                            apb_addr, vif.pslverr, model_err));
+            error($sformatf(
+                  "%s 0x%03h pslverr %b, model %b",
+                  apb_write ? "write" : "read",
+                  apb_addr,
+                  vif.pslverr,
+                  model_err
+                  ));
           if (!apb_write && vif.prdata !== model_rdata)
-            error($sformatf("read 0x%03h returned 0x%08h, model 0x%08h", apb_addr, vif.prdata,
-                            model_rdata));
+            error($sformatf(
+                  "read 0x%03h returned 0x%08h, model 0x%08h", apb_addr, vif.prdata, model_rdata));
+          if (verbose)
+            note($sformatf(
+                 "%s 0x%03h data 0x%08h pslverr %b",
+                 apb_write ? "write" : "read",
+                 apb_addr,
+                 apb_write ? apb_wdata : vif.prdata,
+                 vif.pslverr
+                 ));
           access_clocks = 0;
           apb_done = 1;
         end
@@ -608,8 +669,8 @@ package pcr_tb_pkg;
     endfunction
 
     // called at a falling edge, returns at a falling edge
-    task access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb, output bit [31:0] rdata,
-                output bit err, input bit no_gap = 0);
+    task access (bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                 output bit [31:0] rdata, output bit err, input bit no_gap = 0);
       int waited;
       if (!no_gap) repeat (random.range(0, max_gap)) @(negedge vif.clk);
       vif.psel = 1;
@@ -627,9 +688,10 @@ package pcr_tb_pkg;
         @(negedge vif.clk);
         waited++;
       end while (!scoreboard.apb_done && waited < 16);
-      if (!scoreboard.apb_done) scoreboard.error($sformatf("apb access to 0x%03h never completed", addr));
+      if (!scoreboard.apb_done)
+        scoreboard.error($sformatf("apb access to 0x%03h never completed", addr));
       rdata = scoreboard.apb_rdata;
-      err = scoreboard.apb_err;
+      err   = scoreboard.apb_err;
       idle();
     endtask
   endclass
@@ -647,7 +709,7 @@ package pcr_tb_pkg;
 
     function void idle();
       vif.s_tvalid = 0;
-      vif.s_tdata = '0;
+      vif.s_tdata  = '0;
     endfunction
 
     function in_beat_t junk();
@@ -674,13 +736,15 @@ package pcr_tb_pkg;
 
     function void bubble();
       vif.s_tvalid = 0;
-      vif.s_tdata = junk();
+      vif.s_tdata  = junk();
     endfunction
 
     task send(chandle channel, int beats, int bubble_percent = 0, int max_run = 4);
       for (int beat = 0; beat < beats; beat++) begin
         if (bubble_percent > 0 && random.chance(bubble_percent)) begin
-          repeat (random.range(1, max_run)) begin
+          repeat (random.range(
+              1, max_run
+          )) begin
             bubble();
             @(negedge vif.clk);
           end
@@ -759,7 +823,7 @@ package pcr_tb_pkg;
     endtask
 
     task configure(bit qpsk, int lsel, bit bypass, int delay0, int delay1, bit [31:0] gains,
-                 real offset_rs);
+                   real offset_rs);
       write_ok(ADDR_ALIGN, {18'd0, 6'(delay1), 2'd0, 6'(delay0)});
       write_ok(ADDR_GAIN, gains);
       write_ok(ADDR_INIT_OFFSET, offset_code(offset_rs));
@@ -798,7 +862,8 @@ package pcr_tb_pkg;
         waited++;
       end
       if (scoreboard.expected.size() > 0)
-        scoreboard.error($sformatf("%0d expected beats never appeared", scoreboard.expected.size()));
+        scoreboard.error($sformatf("%0d expected beats never appeared", scoreboard.expected.size()
+                         ));
       repeat (4) @(negedge vif.clk);
     endtask
 
@@ -851,11 +916,11 @@ package pcr_tb_pkg;
       $display("checks: %0d beats, %0d nibbles, %0d zero reliabilities, %0d apb accesses",
                sb.beats_checked, sb.nibbles_checked, sb.rel_zero_checked, sb.apb_checked);
       if (sb.beats_checked < min_beats)
-        sb.error($sformatf("only %0d output beats compared, %0d needed", sb.beats_checked,
-                           min_beats));
+        sb.error($sformatf("only %0d output beats compared, %0d needed", sb.beats_checked, min_beats
+                 ));
       if (sb.nibbles_checked < min_nibbles)
-        sb.error($sformatf("only %0d decoded nibbles compared, %0d needed", sb.nibbles_checked,
-                           min_nibbles));
+        sb.error($sformatf(
+                 "only %0d decoded nibbles compared, %0d needed", sb.nibbles_checked, min_nibbles));
       if (sb.expected.size() != 0)
         sb.error($sformatf("%0d expected beats left over", sb.expected.size()));
     endfunction
@@ -873,15 +938,16 @@ package pcr_tb_pkg;
       bit err;
       env.read(addr, data, err);
       env.require(!err, $sformatf("%s: read 0x%03h gave pslverr", what, addr));
-      env.require(data == value, $sformatf("%s: read 0x%03h gave 0x%08h, expected 0x%08h", what,
-                                           addr, data, value));
+      env.require(data == value, $sformatf(
+                  "%s: read 0x%03h gave 0x%08h, expected 0x%08h", what, addr, data, value));
     endtask
 
     task expect_error(bit [11:0] addr);
       bit [31:0] data;
       bit err;
       env.read(addr, data, err);
-      env.require(err && data == 0, $sformatf("read 0x%03h: pslverr %b data 0x%08h", addr, err, data));
+      env.require(err && data == 0, $sformatf("read 0x%03h: pslverr %b data 0x%08h", addr, err, data
+                  ));
       env.write(addr, 32'hFFFF_FFFF, 4'hF, err);
       env.require(err, $sformatf("write 0x%03h: no pslverr", addr));
     endtask
@@ -914,8 +980,8 @@ package pcr_tb_pkg;
       expect_read(ADDR_INIT_OFFSET, 32'h00FF_FFFF, "mask");
       env.write(ADDR_CTRL, 32'hFFFF_FFDE, 4'hF, err);
       env.read(ADDR_CTRL, data, err);
-      env.require(data[4:1] == 4'hF && data[0] == 0 && data[31:6] == 0,
-                  $sformatf("mask: CTRL read 0x%08h", data));
+      env.require(data[4:1] == 4'hF && data[0] == 0 && data[31:6] == 0, $sformatf(
+                  "mask: CTRL read 0x%08h", data));
 
       // byte strobes
       env.write(ADDR_GAIN, 32'h0000_0000, 4'hF, err);
@@ -929,8 +995,21 @@ package pcr_tb_pkg;
       expect_read(ADDR_INIT_OFFSET, 32'h00FF_FFFF, "empty strobe");
 
       // errors: unaligned, unmapped, burst build only
-      unmapped = '{12'h002, 12'h009, 12'h013, 12'h02C, 12'h030, 12'h03C, 12'h05C, 12'h06C,
-                   12'h078, 12'h094, 12'h100, 12'h7FC, 12'hFFC};
+      unmapped = '{
+          12'h002,
+          12'h009,
+          12'h013,
+          12'h02C,
+          12'h030,
+          12'h03C,
+          12'h05C,
+          12'h06C,
+          12'h078,
+          12'h094,
+          12'h100,
+          12'h7FC,
+          12'hFFC
+      };
       foreach (unmapped[index]) expect_error(unmapped[index]);
       for (int addr = 'h40; addr <= 'h90; addr += 4) begin
         if (addr == 'h5C || addr == 'h6C || addr == 'h78 || addr == 'h7C) continue;
@@ -985,15 +1064,20 @@ package pcr_tb_pkg;
     endfunction
 
     virtual task body();
-      real init_rs[4] = '{0.0, 0.12, -0.3, 0.45};
+      real init_rs [4] = '{0.0, 0.12, -0.3, 0.45};
       real delta_rs[4] = '{0.0, 0.05, -0.08, 0.1};
       for (bit [1:0] mode = 0; mode < 2; mode++) begin
         bit qpsk = mode[0];
         for (int lsel = 0; lsel < 4; lsel++) begin
           real init_value = init_rs[(lsel+int'(qpsk))%4];
           real offset = wrap_rs(init_value + delta_rs[lsel]);
-          env.scoreboard.note($sformatf("%s L=%0d INIT_OFFSET %f Rs, offset %f Rs",
-                                        qpsk ? "QPSK" : "16-QAM", 1 << lsel, init_value, offset));
+          env.scoreboard.note($sformatf(
+                              "%s L=%0d INIT_OFFSET %f Rs, offset %f Rs",
+                              qpsk ? "QPSK" : "16-QAM",
+                              1 << lsel,
+                              init_value,
+                              offset
+                              ));
           exact_run(qpsk, lsel, init_value, offset, 160, (delta_rs[lsel] == 0.0) ? 1 : settle,
                     seed + 16 * int'(qpsk) + lsel, 10.0 * lsel, 77.0 - 20.0 * lsel);
         end
@@ -1005,7 +1089,7 @@ package pcr_tb_pkg;
   class test_wrap extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 1200;
+      min_beats   = 1200;
       min_nibbles = 900 * 96;
     endfunction
 
@@ -1051,7 +1135,7 @@ package pcr_tb_pkg;
   class test_zero_sat extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 600;
+      min_beats   = 600;
       min_nibbles = 350 * 90;
     endfunction
 
@@ -1095,27 +1179,28 @@ package pcr_tb_pkg;
       one_run(1, 3, 0, 200);
       one_run(0, 1, 1, 200);
       env.read_ok(ADDR_BEAT_COUNT, data);
-      env.require(data == 32'(env.scoreboard.accepted_beats), "BEAT_COUNT differs from the beats sent");
+      env.require(data == 32'(env.scoreboard.accepted_beats),
+                  "BEAT_COUNT differs from the beats sent");
       env.read_ok(ADDR_SAT_COUNT, data);
-      env.require(data == 32'(env.scoreboard.accepted_sat),
-                  $sformatf("SAT_COUNT %0d, counted %0d", data, env.scoreboard.accepted_sat));
+      env.require(data == 32'(env.scoreboard.accepted_sat), $sformatf(
+                  "SAT_COUNT %0d, counted %0d", data, env.scoreboard.accepted_sat));
       env.read_ok(ADDR_ZERO_COUNT, data);
-      env.require(data == 32'(env.scoreboard.accepted_zero),
-                  $sformatf("ZERO_COUNT %0d, counted %0d", data, env.scoreboard.accepted_zero));
+      env.require(data == 32'(env.scoreboard.accepted_zero), $sformatf(
+                  "ZERO_COUNT %0d, counted %0d", data, env.scoreboard.accepted_zero));
       env.require(env.scoreboard.rel_zero_checked > 400, "too few zero-magnitude symbols checked");
     endtask
   endclass
 
   // the same stimulus with and without bubbles gives the same output
   class test_bubbles extends pcr_test;
-    bit qpsk;
-    int lsel;
+    bit  qpsk;
+    int  lsel;
     real esn0;
     real offset_rs;
     real chirp;
-    int beats;
-    int bubble_percent;
-    int max_run;
+    int  beats;
+    int  bubble_percent;
+    int  max_run;
 
     function new(pcr_env env, int seed);
       super.new(env, seed);
@@ -1155,14 +1240,21 @@ package pcr_tb_pkg;
       env.scoreboard.captured_user.delete();
       one_pass(bubble_percent);
       env.require(first_data.size() == beats && env.scoreboard.captured_data.size() == beats,
-                  $sformatf("captured %0d and %0d beats, sent %0d", first_data.size(),
-                            env.scoreboard.captured_data.size(), beats));
-      for (int index = 0; index < first_data.size() && index < env.scoreboard.captured_data.size();
-           index++) begin
+                  $sformatf(
+                  "captured %0d and %0d beats, sent %0d",
+                  first_data.size(),
+                  env.scoreboard.captured_data.size(),
+                  beats
+                  ));
+      for (
+          int index = 0;
+          index < first_data.size() && index < env.scoreboard.captured_data.size();
+          index++
+      ) begin
         if (first_data[index] != env.scoreboard.captured_data[index] ||
             first_user[index] != env.scoreboard.captured_user[index]) begin
-          env.scoreboard.error($sformatf("beat %0d differs between the runs with and without bubbles",
-                                         index));
+          env.scoreboard.error(
+              $sformatf("beat %0d differs between the runs with and without bubbles", index));
           break;
         end
       end
@@ -1173,7 +1265,7 @@ package pcr_tb_pkg;
   class test_reset_mid extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 200;
+      min_beats   = 200;
       min_nibbles = 100 * 96;
     endfunction
 
@@ -1200,8 +1292,8 @@ package pcr_tb_pkg;
           env.ctrl = CTRL_RESET;
           env.align = 0;
           env.apb.access(0, ADDR_ID, 0, 0, data, err, 1);
-          env.require(!err && data == ID_VALUE,
-                      $sformatf("first access after reset: 0x%08h pslverr %b", data, err));
+          env.require(!err && data == ID_VALUE, $sformatf(
+                      "first access after reset: 0x%08h pslverr %b", data, err));
           env.read_ok(ADDR_CTRL, data);
           env.require(data == CTRL_RESET, "CTRL not at its reset value after reset");
           env.read_ok(ADDR_BEAT_COUNT, data);
@@ -1228,7 +1320,7 @@ package pcr_tb_pkg;
   class test_apb_midstream extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 400;
+      min_beats   = 400;
       min_nibbles = 300 * 96;
     endfunction
 
@@ -1278,8 +1370,8 @@ package pcr_tb_pkg;
           env.scoreboard.decode_mode = 1;
           env.write_ok(ADDR_CTRL, 32'h0000_0007);
           env.read_ok(ADDR_STATUS, data);
-          env.require(data[1:0] == 2'b10, $sformatf("STATUS 0x%08h after enable in the drain",
-                                                    data));
+          env.require(data[1:0] == 2'b10, $sformatf("STATUS 0x%08h after enable in the drain", data
+                      ));
           env.clocks(DRAIN_CLOCKS + 4);
           env.read_ok(ADDR_STATUS, data);
           env.require(data[1:0] == 2'b01, $sformatf("STATUS 0x%08h after the drain", data));
@@ -1298,9 +1390,18 @@ package pcr_tb_pkg;
     endfunction
 
     virtual task body();
-      bit [11:0] readable[$] = '{ADDR_ID, ADDR_CTRL, ADDR_ALIGN, ADDR_GAIN, ADDR_INIT_OFFSET,
-                                 ADDR_STATUS, ADDR_W_EST, ADDR_BEAT_COUNT, ADDR_SAT_COUNT,
-                                 ADDR_ZERO_COUNT};
+      bit [11:0] readable[$] = '{
+          ADDR_ID,
+          ADDR_CTRL,
+          ADDR_ALIGN,
+          ADDR_GAIN,
+          ADDR_INIT_OFFSET,
+          ADDR_STATUS,
+          ADDR_W_EST,
+          ADDR_BEAT_COUNT,
+          ADDR_SAT_COUNT,
+          ADDR_ZERO_COUNT
+      };
       for (int run = 0; run < 3; run++) begin
         bit qpsk = env.random.chance(50);
         int lsel = env.random.below(4);
@@ -1312,17 +1413,35 @@ package pcr_tb_pkg;
         real linewidth = env.random.uniform(0.0, 5.0e-5);
         int beats = env.random.range(120, 220);
         int bubbles = env.random.range(0, 40);
-        bit [31:0] gains = env.random.chance(50) ? GAIN_RESET :
-            {16'(env.random.range(0, 128)), 4'(env.random.range(9, 12)),
-             4'(env.random.range(4, 6)), 4'(env.random.range(4, 6)), 4'(env.random.range(1, 2))};
+        bit [31:0] gains = env.random.chance(
+            50
+        ) ? GAIN_RESET : {16'(env.random.range(
+            0, 128
+        )), 4'(env.random.range(
+            9, 12
+        )), 4'(env.random.range(
+            4, 6
+        )), 4'(env.random.range(
+            4, 6
+        )), 4'(env.random.range(
+            1, 2
+        ))};
         env.scoreboard.note($sformatf(
-            "run %0d: %s L=%0d skew %0d on pol %0d, INIT %f Rs, offset %f Rs, %f dB, GAIN %08h",
-            run, qpsk ? "QPSK" : "16-QAM", 1 << lsel, skew, skewed_pol, init_rs, offset_rs, esn0,
-            gains));
+                            "run %0d: %s L=%0d skew %0d on pol %0d, INIT %f Rs, offset %f Rs, %f dB, GAIN %08h",
+                            run,
+                            qpsk ? "QPSK" : "16-QAM",
+                            1 << lsel,
+                            skew,
+                            skewed_pol,
+                            init_rs,
+                            offset_rs,
+                            esn0,
+                            gains
+                            ));
         env.new_channel(seed * 8 + run, qpsk);
         pcr_channel_set_noise(env.channel, 1, esn0);
-        pcr_channel_set_phase(env.channel, env.random.uniform(-180.0, 180.0),
-                              env.random.uniform(-180.0, 180.0), linewidth);
+        pcr_channel_set_phase(env.channel, env.random.uniform(-180.0, 180.0), env.random.uniform(
+                              -180.0, 180.0), linewidth);
         pcr_channel_set_frequency(env.channel, offset_rs, 0.0);
         pcr_channel_set_skew(env.channel, skewed_pol ? 0 : skew, skewed_pol ? skew : 0);
         env.configure(qpsk, lsel, 0, skewed_pol ? skew : 0, skewed_pol ? 0 : skew, gains, init_rs);
@@ -1368,9 +1487,12 @@ package pcr_tb_pkg;
         waited++;
       end
       seen_edge = env.scoreboard.edge_count + 1;
-      env.require(seen_edge - sent_edge == longint'(LATENCY_CONT),
-                  $sformatf("beat sent at edge %0d appeared at edge %0d, latency %0d", sent_edge,
-                            seen_edge, seen_edge - sent_edge));
+      env.require(seen_edge - sent_edge == longint'(LATENCY_CONT), $sformatf(
+                  "beat sent at edge %0d appeared at edge %0d, latency %0d",
+                  sent_edge,
+                  seen_edge,
+                  seen_edge - sent_edge
+                  ));
       env.wait_quiet();
       env.clocks(LATENCY_CONT);
     endtask
@@ -1398,7 +1520,7 @@ package pcr_tb_pkg;
   class test_smoke extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 120;
+      min_beats   = 120;
       min_nibbles = 100 * 96;
     endfunction
 
@@ -1411,7 +1533,7 @@ package pcr_tb_pkg;
   class test_dr02 extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 300;
+      min_beats   = 300;
       min_nibbles = 300 * 90;
     endfunction
 
@@ -1443,7 +1565,7 @@ package pcr_tb_pkg;
   class test_dr03 extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 400;
+      min_beats   = 400;
       min_nibbles = 400 * 90;
     endfunction
 
@@ -1467,7 +1589,7 @@ package pcr_tb_pkg;
   class test_dr04 extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 300;
+      min_beats   = 300;
       min_nibbles = 300 * 90;
     endfunction
 
@@ -1511,10 +1633,10 @@ package pcr_tb_pkg;
 
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 1500;
+      min_beats   = 1500;
       min_nibbles = 1400 * 90;
-      ser_factor = 2.0;
-      ser_floor = 2.0e-4;
+      ser_factor  = 2.0;
+      ser_floor   = 2.0e-4;
       ring_factor = 1.5;
     endfunction
 
@@ -1544,11 +1666,11 @@ package pcr_tb_pkg;
       $display("symbols %0d: SER %e (Cartesian %e), ring error rate %e (Cartesian %e)",
                sb.symbols_compared, ser, cartesian_ser, ring_rate, cartesian_ring_rate);
       env.require(sb.cartesian_errors > 20, "too few Cartesian errors for a comparison");
-      env.require(ser <= ser_factor * cartesian_ser + ser_floor,
-                  $sformatf("SER %e above %0.1f times the Cartesian SER", ser, ser_factor));
-      env.require(ring_rate <= ring_factor * cartesian_ring_rate + ser_floor,
-                  $sformatf("ring error rate %e above %0.1f times the Cartesian rate", ring_rate,
-                            ring_factor));
+      env.require(ser <= ser_factor * cartesian_ser + ser_floor, $sformatf(
+                  "SER %e above %0.1f times the Cartesian SER", ser, ser_factor));
+      env.require(ring_rate <= ring_factor * cartesian_ring_rate + ser_floor, $sformatf(
+                  "ring error rate %e above %0.1f times the Cartesian rate", ring_rate, ring_factor
+                  ));
     endtask
   endclass
 
@@ -1556,7 +1678,7 @@ package pcr_tb_pkg;
   class test_dr13 extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 4 * 200;
+      min_beats   = 4 * 200;
       min_nibbles = 4 * 100 * 96;
     endfunction
 
@@ -1573,7 +1695,7 @@ package pcr_tb_pkg;
   class test_dr14 extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 300;
+      min_beats   = 300;
       min_nibbles = 250 * 90;
     endfunction
 
@@ -1604,7 +1726,7 @@ package pcr_tb_pkg;
   class test_dr15 extends pcr_test;
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      min_beats = 300;
+      min_beats   = 300;
       min_nibbles = 300 * 90;
     endfunction
 
@@ -1618,8 +1740,9 @@ package pcr_tb_pkg;
         env.scoreboard.decode_from_beat = 1;
         env.start_run();
         for (int beat = 0; beat < 150; beat++) begin
-          for (int lane = env.random.range(0, 5); lane < TB_LANES; lane += env.random.range(2, 9))
-          begin
+          for (
+              int lane = env.random.range(0, 5); lane < TB_LANES; lane += env.random.range(2, 9)
+          ) begin
             pcr_channel_force(env.channel, env.random.below(2), lane, FORCE_CORNER);
           end
           if (beat % 10 == 5) pcr_channel_force(env.channel, 0, 20, FORCE_RAIL_I);
