@@ -96,6 +96,11 @@ Cross-beat state
 
 The last-phase register (one 10 bit value per polarization) is the only state carried between beats. It loads on valid beats at stage 8, is read as zero on the ``first`` beat and is reset. The valid bits and the sideband pipeline are reset, and the converter data registers are not.
 
+Timing
+------
+
+The unit was synthesized alone at 4 lanes for the ASAP7 slow corner (RVT cells) with a 1.667 ns clock. Every lane has the same paths, so the figures hold per lane at 48 lanes. The results are estimates before layout. A build for speed reaches a period of about 0.73 ns. A build balanced for area misses 1.667 ns by about 80 ps, on the stages that hold two micro-rotations.
+
 Assertions
 ----------
 

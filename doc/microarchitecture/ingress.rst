@@ -167,6 +167,26 @@ Cross-beat state
 
 The data registers of the pipeline have no reset. Every valid and first bit and every register in the table above is reset.
 
+Timing
+------
+
+The unit was synthesized alone at 48 lanes for the ASAP7 slow corner (RVT cells) with a 1.667 ns clock and 150 ps of input and output delay. The results are estimates before layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - synthesis goal
+     - worst path
+     - result
+   * - speed
+     - stage 4 tail sum
+     - period of about 1.12 ns
+   * - balanced
+     - stage 4 head sum and scaling
+     - 18 ps short of 1.667 ns, at 6 % less area
+
+The lane sum has about 12 carry-save levels ahead of its register, and the envelope loop of stage 5 and the estimate of stage 3 are the next longest paths.
+
 Assertions
 ----------
 
