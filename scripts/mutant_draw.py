@@ -35,7 +35,7 @@ PREAMBLE = """Mutants
 
 Every row below is a deliberate bug. ``make mutants`` plants each one alone in a copy of the RTL and runs the named test, which must fail on it. A build error or a wall-clock time-out does not count as a kill. None of these changes belongs in the design.
 
-The rows were drawn by ``scripts/mutant_draw.py``, which picks lines with ``shuf`` from a fixed random source and the fault from a fixed list of operators. A line counts as control when it handles a valid, first, enable, state, count, clear, reset or flag signal or holds a branch condition, and as data otherwise. Half of the rows of each unit are control lines. A row leaves the table only when it no longer builds or its line is gone, and later draws only add rows.
+The rows were drawn by ``scripts/mutant_draw.py``, which picks lines with ``shuf`` from a fixed random source and the fault from a fixed list of operators. A line counts as control when it handles a valid, first, enable, state, count, clear, reset or flag signal or holds a branch condition, and as data otherwise. Fifteen of the thirty rows are control lines, spread over the units. A row leaves the table only when it no longer builds or its line is gone, and later draws only add rows.
 
 .. csv-table::
    :header: {}
