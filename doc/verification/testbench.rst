@@ -139,8 +139,8 @@ Tests
      - ``GAIN``, ``INIT_OFFSET``, ``ALIGN`` and ``CTRL`` written during a 16-QAM run, then disable and enable again inside the drain with QPSK input
      - exact decoding of both runs, read-back values, ``STATUS`` active, draining and active again
    * - ``random``
-     - 21, 22, 23
-     - three runs each of random modulation, L, gains, skew and ``ALIGN``, ``INIT_OFFSET``, offset within 0.06 Rs of it, Es/N0 of 15 to 26 dB (9 to 26 dB for QPSK), phase noise, bubbles and register reads
+     - 21, 22, 23, 26, 28
+     - three runs each of random modulation, L, bypass, gains, skew and ``ALIGN``, ``INIT_OFFSET``, offset within 0.06 Rs of it, Es/N0 of 15 to 26 dB (9 to 26 dB for QPSK), phase noise and bubbles, with ten random APB accesses per run (reads of any register, counter clears, and writes of settings that keep the enable set)
      - none
    * - ``dr02``
      - 31

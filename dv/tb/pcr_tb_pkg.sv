@@ -1402,12 +1402,22 @@ package pcr_tb_pkg;
           ADDR_SAT_COUNT,
           ADDR_ZERO_COUNT
       };
+      bit [11:0] writable[$] = '{
+          ADDR_CTRL,
+          ADDR_ALIGN,
+          ADDR_GAIN,
+          ADDR_INIT_OFFSET,
+          ADDR_BEAT_COUNT,
+          ADDR_SAT_COUNT,
+          ADDR_ZERO_COUNT
+      };
       for (int run = 0; run < 3; run++) begin
         bit qpsk = env.random.chance(50);
+        bit bypass = env.random.chance(15);
         int lsel = env.random.below(4);
         int skew = env.random.range(0, 20);
         bit skewed_pol = env.random.chance(50);
-        real init_rs = env.random.uniform(-0.5, 0.5);
+        real init_rs = bypass ? 0.0 : env.random.uniform(-0.5, 0.5);
         real offset_rs = wrap_rs(init_rs + env.random.uniform(-0.06, 0.06));
         real esn0 = env.random.uniform(qpsk ? 9.0 : 15.0, 26.0);
         real linewidth = env.random.uniform(0.0, 5.0e-5);
@@ -1427,10 +1437,11 @@ package pcr_tb_pkg;
             1, 2
         ))};
         env.scoreboard.note($sformatf(
-                            "run %0d: %s L=%0d skew %0d on pol %0d, INIT %f Rs, offset %f Rs, %f dB, GAIN %08h",
+                            "run %0d: %s L=%0d bypass %0d skew %0d on pol %0d, INIT %f Rs, offset %f Rs, %f dB, GAIN %08h",
                             run,
                             qpsk ? "QPSK" : "16-QAM",
                             1 << lsel,
+                            bypass,
                             skew,
                             skewed_pol,
                             init_rs,
@@ -1444,16 +1455,25 @@ package pcr_tb_pkg;
                               -180.0, 180.0), linewidth);
         pcr_channel_set_frequency(env.channel, offset_rs, 0.0);
         pcr_channel_set_skew(env.channel, skewed_pol ? 0 : skew, skewed_pol ? skew : 0);
-        env.configure(qpsk, lsel, 0, skewed_pol ? skew : 0, skewed_pol ? 0 : skew, gains, init_rs);
+        env.configure(qpsk, lsel, bypass, skewed_pol ? skew : 0, skewed_pol ? 0 : skew, gains,
+                      init_rs);
         env.scoreboard.decode_mode = 0;
         env.start_run();
         fork
           env.stream.send(env.channel, beats, bubbles);
-          repeat (8) begin
+          repeat (10) begin
             bit [31:0] data;
             bit err;
             env.clocks(env.random.range(5, 40));
-            env.read(readable[env.random.below(readable.size())], data, err);
+            if (env.random.chance(70)) begin
+              env.read(readable[env.random.below(readable.size())], data, err);
+            end else begin
+              // counter clears and settings for the next run, the enable stays set
+              bit [11:0] target = writable[env.random.below(writable.size())];
+              data = env.random.next();
+              if (target == ADDR_CTRL) data[0] = 1'b1;
+              env.write_ok(target, data);
+            end
           end
         join
         env.wait_quiet();
