@@ -188,3 +188,31 @@ The testbench is built once and the test is chosen at run time with ``+TEST=name
     Vtb +TEST=smoke +SEED=11 +verilator+rand+reset+2
 
 ``libmodel.a`` holds every file of ``dv/model`` except the model self-test. The commands of the simulator, including the run from a random start state, are in the make include of ``tools/``, and ``make test`` runs the whole list on both simulators.
+
+Results
+-------
+
+Every test of the list was run on Verilator 5.052 and on the simulator against the RTL of commit 36aed07, and ``smoke`` also ran from a random initial state on both (three Verilator seeds, two start-state seeds on the simulator).
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - Verilator
+     - simulator
+   * - ``smoke``, ``reg_reset``, ``latency``, ``static_offset``, ``wrap``, ``zero_sat``, ``bubbles``, ``reset_mid``, ``apb_midstream``, ``random`` (five seeds), ``dr03``, ``dr04``, ``dr09``, ``dr13``, ``dr14``, ``dr15``
+     - pass
+     - pass
+   * - ``smoke`` from a random initial state
+     - pass
+     - pass
+   * - ``dr02``
+     - fail
+     - fail
+   * - ``dr10``
+     - fail
+     - fail
+
+The design matches the reference model on every beat and every APB access of every test. ``dr02`` and ``dr10`` fail their decode checks on the reference model alone as well. In ``dr02`` the envelope of the repeated inner, middle+, middle-, inner pattern is 2.29 d instead of 2.9954 d, so the tentative class takes middle symbols as outer and pass 1 references them as diagonal symbols, and about half of the symbols are decoded wrongly. In ``dr10`` the symbol error rate is 1.7e-2 against 6.4e-4 for the known-carrier receiver, and the ring error rate 1.0e-2 against 4.3e-4. The slicer thresholds alone give a ring error rate of 5.1e-4 with an exact phase reference, so the excess comes from the reference of the differential detector.
+
+A rail in I (one component clipped, the other not) is classed as an outer symbol with its phase up to 34 degrees off, and it can spoil decoding beyond the symbols that the channel model marks. The third run of ``zero_sat`` therefore compares rails with the model only.
