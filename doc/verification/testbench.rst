@@ -55,7 +55,7 @@ Checks
    * - ``m_tvalid``, ``pready`` and ``irq`` low in reset
      - interface chapter
 
-A test fails when any check fails, when fewer output beats or decoded nibbles were compared than the test requires, or when expected beats are still owed. The end of each test waits at most ``LATENCY_CONT`` + 64 clocks for owed beats, and a cycle watchdog stops any test after 400,000 clocks (``+CLOCKS`` changes it). Each run ends with the line ``TEST <name> PASSED`` or ``TEST <name> FAILED``, and a failed run exits with a non-zero status through ``$fatal``.
+A test fails when any check fails, when fewer output beats or decoded nibbles were compared than the test requires, or when expected beats are still owed. The end of each test waits at most ``LATENCY_CONT`` + 64 clocks for owed beats, and a cycle watchdog stops any test after 400,000 clocks (``+CLOCKS`` changes it). Each run ends with the line ``TEST <name> PASSED`` or ``TEST <name> FAILED``, and a failed run exits with a non-zero status through ``$fatal``. The line covers the testbench's own checks. A failed assertion inside the design is reported by the simulator, which then exits with a non-zero status (Verilator stops at it), so the run fails even where the line says ``PASSED``.
 
 Decoded nibbles are compared from symbol 1 of each run on, because symbol 0 has no predecessor. A symbol whose aligned source lies before the run, a zero-magnitude symbol, and a symbol that the channel model marks as distorted are not compared. A test may also skip the first beats of each run, which is its settle point in the test table.
 
