@@ -334,6 +334,9 @@ module pcr_ingress
       .OPERANDS(SYMBOLS),
       .WIDTH   (COUNT_W)
   ) u_sat_count (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (valid_q[2]),
       .operand_i(sat_ones),
       .sum_o    (sat_count_sum),
       .carry_o  (sat_count_carry)
@@ -343,6 +346,9 @@ module pcr_ingress
       .OPERANDS(SYMBOLS),
       .WIDTH   (COUNT_W)
   ) u_zero_count (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (valid_q[2]),
       .operand_i(zero_ones),
       .sum_o    (zero_count_sum),
       .carry_o  (zero_count_carry)
@@ -435,6 +441,9 @@ module pcr_ingress
         .OPERANDS(LANES + 2),
         .WIDTH   (SCALED_W)
     ) u_head (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (valid_q[3]),
         .operand_i(head_terms),
         .sum_o    (lane_sum),
         .carry_o  (lane_carry)
@@ -444,6 +453,9 @@ module pcr_ingress
         .OPERANDS(LANES),
         .WIDTH   (SCALED_W)
     ) u_tail (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (valid_q[3]),
         .operand_i(tail_terms),
         .sum_o    (tail_sum_d[pol]),
         .carry_o  (tail_carry_d[pol])
@@ -468,6 +480,9 @@ module pcr_ingress
         .OPERANDS(2 * SCALE_TERMS),
         .WIDTH   (SCALED_W)
     ) u_scale (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (valid_q[3]),
         .operand_i(scaled_terms),
         .sum_o    (scaled_sum_d[pol]),
         .carry_o  (scaled_carry_d[pol])
@@ -573,6 +588,9 @@ module pcr_ingress
         .OPERANDS(5),
         .WIDTH   (AVERAGE_W)
     ) u_average (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (valid_q[4]),
         .operand_i(terms),
         .sum_o    (total_sum),
         .carry_o  (total_carry)

@@ -1,7 +1,12 @@
+`include "pcr_assert.svh"
+
 module pcr_ingress_compress #(
     parameter int unsigned OPERANDS = 3,
     parameter int unsigned WIDTH    = 8
 ) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           valid_i,
     input  logic [OPERANDS-1:0][WIDTH-1:0] operand_i,
     output logic [   WIDTH-1:0]            sum_o,
     output logic [   WIDTH-1:0]            carry_o
@@ -65,5 +70,15 @@ module pcr_ingress_compress #(
 
   assign sum_o   = node[LAST];
   assign carry_o = node[LAST+1];
+
+  // assertions, valid_i marks operands that come from a valid beat
+  logic [WIDTH-1:0] operand_total;
+
+  always_comb begin
+    operand_total = '0;
+    for (int row = 0; row < OPERANDS; row++) operand_total += operand_i[row];
+  end
+
+  `PCR_ASSERT(TotalKept, valid_i |-> sum_o + carry_o == operand_total)
 
 endmodule
