@@ -87,7 +87,7 @@ The state machine has three states: idle, active and draining. The register bloc
      - counter 0
      - go idle, accept nothing
 
-For a disable write at edge *E* this gives the cycle relation of the interface chapter. The beat at *E* is the last one accepted, the state reads draining after edges *E* + 1 to *E* + 30 and idle after edge *E* + 31, no beat is accepted at edges *E* + 1 to *E* + 31, and a beat at edge *E* + 32 is accepted when ``enable_i`` is high then. An enable write at edge *E* from idle makes the state active at edge *E* + 1, where the first beat can be accepted. ``active_o`` is high while the state register is active. ``draining_o`` describes the coming edge: it is high while the state is draining and also in the clock after a disable write, where the state is still active but ``enable_i`` is low. A beat at the coming edge is accepted exactly when ``s_tvalid_i`` and ``enable_i`` are high and ``draining_o`` is low. The register block samples ``enable_i`` and ``draining_o`` one clock before a read completes, so a read that completes at edge *E* shows the state that decides the beat at edge *E* - 1.
+For a disable write at edge *E* this gives the cycle relation of the interface chapter. The beat at *E* is the last one accepted, the state reads draining after edges *E* + 1 to *E* + 30 and idle after edge *E* + 31, no beat is accepted at edges *E* + 1 to *E* + 31, and a beat at edge *E* + 32 is accepted when ``enable_i`` is high then. An enable write at edge *E* from idle makes the state active at edge *E* + 1, where the first beat can be accepted. ``active_o`` is high while the state register is active. ``draining_o`` describes the coming edge. It is high while the state is draining and also in the clock after a disable write, where the state is still active but ``enable_i`` is low. A beat at the coming edge is accepted exactly when ``s_tvalid_i`` and ``enable_i`` are high and ``draining_o`` is low. The register block samples ``enable_i`` and ``draining_o`` one clock before a read completes, so a read that completes at edge *E* shows the state that decides the beat at edge *E* - 1.
 
 Beat 0 of a run is the first beat accepted after the activation edge, which may come later than that edge. A flag set at activation and cleared by the first accepted beat marks it, and ``sb.first`` travels with it. The active copy is read directly by the pipeline and placed on ``sb_o.settings``. It can change only at activation, which comes at least 32 clocks after the last accepted beat of the previous run, so every beat in the unit belongs to the run whose settings it carries.
 
@@ -190,4 +190,4 @@ The lane sum has about 12 carry-save levels ahead of its register, and the envel
 Assertions
 ----------
 
-The unit checks that the run state is legal and follows the allowed transitions, that the drain lasts exactly as above, that no beat enters while ``enable_i`` is low or the unit drains, that ``first`` comes only with a valid beat, that the active copy and head mask do not change while a beat is in the unit, that the rotator select is one-hot, that the tail pair is zero when the ``first`` beat uses it, that the counts are at most ``2*LANES`` and zero between beats, and that the history, tail pair, beat index and envelope state change only on valid beats or the clear.
+The unit checks that the run state is legal and follows the allowed transitions, that the drain lasts exactly as above, that no beat enters while ``enable_i`` is low or the unit drains, that ``first`` comes only with a valid beat, that the active copy and head mask do not change while a beat is in the unit, that the rotator select is one-hot, that the tail pair is zero when the ``first`` beat uses it, that the counts are at most ``2*LANES`` and zero between beats, and that the history, tail pair, beat index and envelope state change only on valid beats or the clear. Every carry-save tree checks on valid beats that its sum and carry add up to the plain sum of its operands.
