@@ -158,6 +158,7 @@ sim-compile-%: tools
 mutants-draw: $(BUILD)/test/plan.tsv
 	python3 scripts/mutant_draw.py dv/mutants/table.rst $(BUILD)/test/plan.tsv
 
+# MUTANTS selects rows by id or unit name, all rows without it
 mutants:
 	python3 scripts/mutant_run.py dv/mutants/table.rst $(BUILD)/mutants $(MUTANTS)
 

@@ -67,7 +67,7 @@ def plant(copy, row):
 def main():
     table, out = Path(sys.argv[1]), Path(sys.argv[2]).resolve()
     wanted = set(sys.argv[3:])
-    rows = [row for row in read_table(table) if not wanted or row["id"] in wanted]
+    rows = [row for row in read_table(table) if not wanted or {row["id"], row["unit"]} & wanted]
     jobs = int(os.environ.get("JOBS", "2"))
     shutil.rmtree(out, ignore_errors=True)
     base = out / "base"
