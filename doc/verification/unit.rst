@@ -1,0 +1,159 @@
+Unit testbenches
+================
+
+The frequency tracker (``pcr_cfo``) and the MSDD detector (``pcr_msdd``) have testbenches of their own in ``dv/unit``. Each drives the unit's ports directly with beats and compares every output beat with the unit-level functions of the reference model, which the testbench calls over DPI as each beat enters the unit. The MSDD testbench instantiates the detector twice, with ``POL`` = 0 and 1, and gives each polarization its own stream and its own envelope, so a detector that reads the wrong envelope fails.
+
+Structure
+---------
+
+Stimulus comes from a xorshift generator inside the testbench, seeded from the test and the ``+SEED`` plusarg. Every simulator therefore sees the same beats, and a failing case can be replayed on the other simulator. The driver sends the valid beats of a test in order, with random bubbles and, in some tests, gaps longer than the unit's latency. A bubble carries random data and a random sideband, first flag and burst fields included, which the unit must ignore. The sideband of a valid beat has its burst fields at zero, as the continuous build delivers it. ``valid_i`` is low during reset, as it is inside the block, where the valid registers upstream are reset too.
+
+At every rising edge out of reset the scoreboard samples the unit's inputs and outputs. A valid input beat is passed to the model, after a model clear when ``sb.first`` is set, and its expected output is due exactly ``LAT_CFO`` or ``LAT_MSDD`` edges later. At that edge ``valid_o`` must be high and the beat must match. ``valid_o`` high at any other edge, or unknown at any edge, is an error. Reset flushes the beats in flight, and the unit must then produce no output until the next beat.
+
+.. list-table:: Output checks
+   :header-rows: 1
+
+   * - unit
+     - field
+     - rule
+   * - both
+     - ``sb_o``
+     - equal to the ``sb_i`` of the same beat
+   * - ``pcr_cfo``
+     - ``polar_o.phase``
+     - ``psi`` of the model, every symbol
+   * - ``pcr_cfo``
+     - ``polar_o.mag``, ``ring``, ``zero``, ``sat``
+     - equal to the input
+   * - ``pcr_cfo``
+     - ``w_est_o``
+     - see below
+   * - ``pcr_msdd``
+     - ``polar_o.phase``
+     - ``d`` of the model, every symbol
+   * - ``pcr_msdd``
+     - ``polar_o.ring``
+     - pass-1 ring of the model, every symbol
+   * - ``pcr_msdd``
+     - ``polar_o.mag``, ``zero``, ``sat``
+     - equal to the input
+
+The specification does not fix the clock at which ``w_est_o`` takes the ``w`` of a beat. The testbench accepts at each edge the ``w`` of any beat from the one on the output (or the last one that left it) to the newest one already registered by the unit. Before the first beat after reset only 0 is accepted. When no newer beat is in flight, as at the end of every test, this leaves exactly one value.
+
+Two checks do not use the model. The tracker tests with a static offset require the model's ``w`` to lie within 2^14 (1/1024 Rs) of the true offset from beat 200 on (beat 150 in the offset tests). The noise-free MSDD tests send a differentially coded constellation and check the unit against the sent data: the pass-1 ring must be the sent ring once a diagonal symbol has been seen since the clear, and the quadrant step decoded from ``d`` with the sent point's sub-point offset must equal the sent step when the symbol and its predecessor are not zero magnitude and every tap lies after the first diagonal symbol.
+
+A test fails when any check fails, when no beat was compared, when a noise-free MSDD test checked no symbol against the sent data, or when the watchdog of 400,000 clocks expires. Every test prints ``TEST <name> PASSED`` or ``TEST <name> FAILED``, and the run ends with a line ``N passed, N failed`` and a non-zero exit status after any failure.
+
+Stimulus
+--------
+
+The tracker testbench builds phases from a carrier phase accumulator of 32 bits per polarization, shared frequency and optional sweep, plus uniform phase noise. 16-QAM points sit at 128 LSB (inner and outer) and 204 and 52 LSB (middle) within a random quadrant, with the matching tentative ring. QPSK symbols get a random tentative ring, which the tracker must ignore. ``dphi`` is formed from the generated phases the way the converter forms it, with phase 0 before the first symbol of a run and for zero-magnitude symbols.
+
+The MSDD testbench builds ``psi`` the same way with a residual slope in LSB per symbol. Point magnitudes use ``d`` = 40 for polarization 0 and 50 for polarization 1, with ``ENV`` = 2.9954 ``d`` with 3 fraction bits, so that every noise-free point falls clear of the ring thresholds. The random tests draw ``psi``, ``rho``, the tentative ring and ``ENV`` (including 0 and 4095) uniformly.
+
+Tests
+-----
+
+.. list-table:: Tracker tests (``tb_pcr_cfo``)
+   :header-rows: 1
+
+   * - test
+     - stimulus and purpose
+   * - ``cfo_static_qpsk``
+     - noise-free QPSK at +0.03 Rs, 260 beats, bubbles, convergence check
+   * - ``cfo_static_qam16``
+     - noise-free 16-QAM at -0.05 Rs, middle-ring pairs masked, convergence check
+   * - ``cfo_gear``
+     - three runs with noisy phases and distinct gain pairs, ``GEAR_LEN`` = 9, 0 and 1
+   * - ``cfo_bypass``
+     - bypass with a non-zero ``INIT_OFFSET`` and a real offset, both modulations
+   * - ``cfo_init_offset``
+     - ``INIT_OFFSET`` = 0.3 Rs, offset 0.33 Rs, outside the blind range, convergence check
+   * - ``cfo_init_offset_negative``
+     - ``INIT_OFFSET`` = -0.42 Rs, offset -0.38 Rs, 16-QAM, convergence check
+   * - ``cfo_clear_beat37``
+     - clear on beat 37 with every setting changed, then runs of 1, 2 and 12 beats
+   * - ``cfo_residual_slope``
+     - linear frequency sweep of 0.0005 Rs per beat from -0.03 Rs
+   * - ``cfo_bubbles``
+     - the same 120 beats without and with bubbles and long gaps must give identical outputs
+   * - ``cfo_zero_magnitude``
+     - scattered zero-magnitude symbols, whole zero beats (no masked pair for 12 beats), QPSK with half the symbols zero
+   * - ``cfo_wrap``
+     - offset swept through +0.5 Rs, where ``W`` wraps at 28 bits, and ``INIT_OFFSET`` at -0.5 Rs and just below +0.5 Rs
+   * - ``cfo_reset_in_flight``
+     - reset while beats are in the unit, then a new run whose first beat arrives in the first clock after reset
+   * - ``cfo_detector_fold``
+     - phase noise of up to ±150 LSB, so many pairs fold across ±π/4 in the detector
+   * - ``cfo_random_gains``
+     - eight runs with random gain shifts 0 to 15, random ``GEAR_LEN`` and ``INIT_OFFSET``
+
+.. list-table:: MSDD tests (``tb_pcr_msdd``)
+   :header-rows: 1
+
+   * - test
+     - stimulus and purpose
+   * - ``msdd_random_L<L>_<mod>``
+     - uniform random ``psi``, ``rho``, ring and ``ENV`` with 10 % zero-magnitude symbols, for L = 1, 2, 4, 8 and both modulations
+   * - ``msdd_dr02``
+     - noise-free 16-QAM at L = 1 with the lane pattern inner, middle+, middle-, inner
+   * - ``msdd_noise_free``
+     - noise-free 16-QAM and QPSK runs for every L
+   * - ``msdd_zero_taps``
+     - noise-free runs with 20 to 40 % zero-magnitude symbols and whole zero beats, then a random run
+   * - ``msdd_clear_beat23``
+     - clear on beat 23 with modulation, L and envelope changed, then runs of 1, 2 and 15 beats
+   * - ``msdd_bubbles``
+     - the same 80 beats without and with bubbles and long gaps must give identical outputs
+   * - ``msdd_middle_runs``
+     - noise-free 16-QAM with runs of middle-ring symbols of L/2 to 3 beats between diagonal symbols, for every L
+   * - ``msdd_residual_slope``
+     - slopes of +3, -2 and +0.5 LSB per symbol at L = 8, 2 and 1
+   * - ``msdd_reset_in_flight``
+     - reset while beats are in the unit, then a new run whose first beat arrives in the first clock after reset
+   * - ``msdd_noisy_L<L>_<mod>``
+     - constellation with phase noise of ±24 LSB, magnitude noise of ±12 and a slope of 0.7 LSB per symbol
+
+Running
+-------
+
+The tests are listed with their seeds in ``dv/unit/tests_cfo.txt`` and ``dv/unit/tests_msdd.txt``, which ``make test`` runs on both simulators. The file lists ``dv/unit/tb_pcr_cfo.f`` and ``dv/unit/tb_pcr_msdd.f`` are read from the repository root and find the unit's submodules in ``rtl``. A run takes ``+TEST=<name>`` to select one test (all tests run without it) and ``+SEED=<n>``. An unknown test name fails. The lane count is the ``LANES`` parameter of the testbench (48 by default, 4 for a quick run). The simulator command is the ``sim_run`` macro of ``tools/tools.mk`` with the model sources other than the self-test. With Verilator the model is compiled as C into ``libmodel.a`` first, because Verilator would compile it as C++::
+
+    verilator --binary --timing --assert --x-initial unique --x-assign unique \
+      -f dv/unit/tb_pcr_cfo.f build/vl/libmodel.a -LDFLAGS -lm \
+      --top-module tb_pcr_cfo -GLANES=48 -Mdir build/vl/cfo -o Vtb_pcr_cfo
+    build/vl/cfo/Vtb_pcr_cfo +TEST=cfo_gear +SEED=1 +verilator+rand+reset+2
+
+Results
+-------
+
+Every test was run on both simulators at ``LANES`` = 48 and 4 with seed 1, and from a random start state with seed 5. Both suites also passed with seeds 2 to 16 on the simulator, alternating between 48 and 4 lanes, and with seeds 2 to 4 and 6 at 48 lanes on Verilator from a random start state. A suite runs in about a second on either simulator. The Verilator build at 48 lanes takes about two minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - LANES
+     - simulator
+     - Verilator
+   * - ``tb_pcr_cfo``
+     - 48
+     - 14 passed, 0 failed
+     - 14 passed, 0 failed
+   * - ``tb_pcr_cfo``
+     - 4
+     - 14 passed, 0 failed
+     - 14 passed, 0 failed
+   * - ``tb_pcr_msdd``
+     - 48
+     - 19 passed, 0 failed
+     - 19 passed, 0 failed
+   * - ``tb_pcr_msdd``
+     - 4
+     - 19 passed, 0 failed
+     - 19 passed, 0 failed
+
+Open points
+-----------
+
+The interface chapter does not give the clock at which ``W_EST`` shows the ``w`` of a beat, which is why ``w_est_o`` is checked against a window of beats.
