@@ -19,7 +19,6 @@ OPEN_TOOLS := verilator slang yosys gcc g++ python3 timeout shuf
 # test suites: top level, then the unit testbenches
 SUITES := top cfo msdd
 top_TOP := tb
-top_SIM_F := dv/tb/top_poppy.f
 top_VL_F := dv/tb/top_verilator.f
 top_LIST := dv/tb/tests.txt
 top_MODE := each
