@@ -10,8 +10,12 @@
 #define STATUS_READ_LAG 1
 #define W_EST_READ_DELAY 16
 
+/* a report of the end-of-burst beat with output edge t is stored at edge t + 1 */
+#define REPORT_PUSH_DELAY 1
+
 #define PENDING_SLOTS 64
 #define STATE_SLOTS 8
+#define COUNTERS 4
 
 enum { RUN_IDLE, RUN_ACTIVE, RUN_DRAINING };
 
@@ -26,8 +30,31 @@ enum {
   ADDR_W_EST = 0x01C,
   ADDR_BEAT_COUNT = 0x020,
   ADDR_SAT_COUNT = 0x024,
-  ADDR_ZERO_COUNT = 0x028
+  ADDR_ZERO_COUNT = 0x028,
+  ADDR_GATE_OPEN = 0x040,
+  ADDR_GATE_CLOSE = 0x044,
+  ADDR_GATE_HOLD = 0x048,
+  ADDR_PAYLOAD_LEN = 0x04C,
+  ADDR_PREAMBLE_TH = 0x050,
+  ADDR_SYNC_TH = 0x054,
+  ADDR_SYNC_TIMEOUT = 0x058,
+  ADDR_BURST_COUNT = 0x060,
+  ADDR_LOST_COUNT = 0x064,
+  ADDR_NOSYNC_COUNT = 0x068,
+  ADDR_IRQ_EN = 0x070,
+  ADDR_IRQ_STATUS = 0x074,
+  ADDR_REPORT_OFFSET = 0x080,
+  ADDR_REPORT_LOCK = 0x084,
+  ADDR_REPORT_SAT = 0x088,
+  ADDR_REPORT_FLAGS = 0x08C,
+  ADDR_REPORT_POP = 0x090
 };
+
+/* counters fed by accepted beats */
+enum { COUNT_BEAT, COUNT_SAT, COUNT_ZERO, COUNT_BURST };
+
+/* egress of the burst build */
+enum { EGRESS_IDLE, EGRESS_SEARCH, EGRESS_PAYLOAD };
 
 #define ID_VALUE 0x50435201u
 #define CTRL_RESET 0x0000000Cu
@@ -36,33 +63,66 @@ enum {
 #define ALIGN_MASK 0x00003F3Fu
 #define GAIN_MASK 0xFFFFFFFFu
 #define INIT_OFFSET_MASK 0x00FFFFFFu
+#define HALF_WORD_MASK 0x0000FFFFu
+#define PAYLOAD_LEN_MASK 0x000FFFFFu
+#define BYTE_MASK 0x000000FFu
+#define IRQ_EN_MASK 0x00000001u
+#define CTRL_RATE_SEED_BIT 5
+#define OUT_OF_RANGE_LIMIT (1 << 21)
+#define FIELD16_LIMIT 65535
 
 typedef struct {
   uint32_t ctrl;
   uint32_t align;
   uint32_t gain;
   uint32_t init_offset;
+  uint32_t payload_len;
+  uint32_t preamble_th;
+  uint32_t sync_th;
+  uint32_t sync_timeout;
 } settings_t;
 
 typedef struct {
+  uint32_t open_th;
+  uint32_t close_th;
+  uint32_t hold;
+} gate_regs_t;
+
+typedef struct {
   long long edge;
-  long long value[3];
+  long long value[COUNTERS];
+  int gate;
 } pending_t;
+
+typedef struct {
+  long long edge;
+  pcr_report_t report;
+} pending_report_t;
 
 typedef struct {
   long long edge;
   uint32_t* tdata;
   uint32_t* tkeep;
   uint32_t* tuser;
+  int tlast;
 } out_beat_t;
 
 typedef struct {
   int lanes;
+  int burst;
+  int latency;
+  int drain_clocks_total;
+  int w_est_delay;
 
   /* registers */
   settings_t regs;
-  uint64_t counter[3];
+  gate_regs_t gate_regs;
+  uint32_t irq_en;
+  uint64_t counter[COUNTERS];
+  uint64_t lost_count, nosync_count;
+  long long lost_clear_edge, nosync_clear_edge;
   int w_est;
+  int gate_status;
 
   /* run state by edge */
   int edge_known;
@@ -78,12 +138,27 @@ typedef struct {
   int counts_head, counts_size;
   pending_t w_updates[PENDING_SLOTS];
   int w_head, w_size;
+  pending_report_t reports[PENDING_SLOTS];
+  int reports_head, reports_size;
+  pcr_fifo_t fifo;
 
   /* data path state */
   pcr_ingress_t ingress;
   void* cfo;
   void* msdd[PCR_NUM_POL];
   int slice_prev_zero[PCR_NUM_POL];
+
+  /* burst build */
+  pcr_gate_t gate;
+  void* pream;
+  settings_t burst_settings;
+  int tracker_started;
+  int seed_reference;
+  int egress_state;
+  long long burst_beat;
+  long long remaining;
+  int lock;
+  int burst_sat;
 
   /* expected output beats */
   out_beat_t* queue;
@@ -105,8 +180,8 @@ static void queue_flush(pcr_model_t* st) {
 
 void* pcr_model_new(int lanes, int burst) {
   pcr_model_t* st;
-  if (burst != 0) {
-    fprintf(stderr, "pcr_model: the burst build is not modelled\n");
+  if (burst != 0 && burst != 1) {
+    fprintf(stderr, "pcr_model: unsupported build %d\n", burst);
     return NULL;
   }
   if (lanes < 1 || lanes > PCR_MAX_LANES || PCR_MAX_LANES % lanes != 0) {
@@ -116,7 +191,12 @@ void* pcr_model_new(int lanes, int burst) {
   st = (pcr_model_t*)calloc(1, sizeof *st);
   if (st == NULL) return NULL;
   st->lanes = lanes;
+  st->burst = burst;
+  st->latency = burst ? PCR_LATENCY_BURST : PCR_LATENCY_CONT;
+  st->drain_clocks_total = st->latency + 2;
+  st->w_est_delay = W_EST_READ_DELAY + (burst ? PCR_LAT_DELAY : 0);
   st->cfo = pcr_cfo_model_new(lanes);
+  st->pream = pcr_pream_model_new(lanes);
   st->msdd[0] = pcr_msdd_model_new(lanes);
   st->msdd[1] = pcr_msdd_model_new(lanes);
   st->words_data = (lanes * 8 + 31) / 32;
@@ -124,7 +204,8 @@ void* pcr_model_new(int lanes, int burst) {
   st->words_user = (lanes * 6 + 1 + 31) / 32;
   st->queue_cap = 64;
   st->queue = (out_beat_t*)calloc(st->queue_cap, sizeof *st->queue);
-  if (st->cfo == NULL || st->msdd[0] == NULL || st->msdd[1] == NULL || st->queue == NULL) {
+  if (st->cfo == NULL || st->pream == NULL || st->msdd[0] == NULL || st->msdd[1] == NULL ||
+      st->queue == NULL) {
     pcr_model_free(st);
     return NULL;
   }
@@ -138,6 +219,7 @@ void pcr_model_free(void* h) {
   if (st->queue != NULL) queue_flush(st);
   free(st->queue);
   pcr_cfo_model_free(st->cfo);
+  pcr_pream_model_free(st->pream);
   pcr_msdd_model_free(st->msdd[0]);
   pcr_msdd_model_free(st->msdd[1]);
   free(st);
@@ -150,8 +232,17 @@ void pcr_model_reset(void* h) {
   st->regs.align = 0;
   st->regs.gain = GAIN_RESET;
   st->regs.init_offset = 0;
-  st->counter[0] = st->counter[1] = st->counter[2] = 0;
+  st->regs.payload_len = 0;
+  st->regs.preamble_th = 0;
+  st->regs.sync_th = 0;
+  st->regs.sync_timeout = 0;
+  st->gate_regs.open_th = st->gate_regs.close_th = st->gate_regs.hold = 0;
+  st->irq_en = 0;
+  memset(st->counter, 0, sizeof st->counter);
+  st->lost_count = st->nosync_count = 0;
+  st->lost_clear_edge = st->nosync_clear_edge = -1;
   st->w_est = 0;
+  st->gate_status = 0;
   st->edge_known = 0;
   st->state = RUN_IDLE;
   st->drain_clocks = 0;
@@ -159,12 +250,17 @@ void pcr_model_reset(void* h) {
   st->run_start = 0;
   st->counts_head = st->counts_size = 0;
   st->w_head = st->w_size = 0;
+  st->reports_head = st->reports_size = 0;
+  pcr_fifo_clear(&st->fifo);
+  pcr_gate_clear(&st->gate);
+  st->tracker_started = 0;
+  st->egress_state = EGRESS_IDLE;
   queue_flush(st);
 }
 
 int pcr_model_latency(void* h) {
-  (void)h;
-  return PCR_LATENCY_CONT;
+  pcr_model_t* st = (pcr_model_t*)h;
+  return st->latency;
 }
 
 /* run state */
@@ -200,7 +296,7 @@ static void advance(pcr_model_t* st, long long edge) {
         }
         break;
       default:
-        if (st->drain_clocks < PCR_DRAIN_CLOCKS) {
+        if (st->drain_clocks < st->drain_clocks_total) {
           st->drain_clocks++;
         } else if (enable) {
           activate(st);
@@ -219,19 +315,22 @@ static void commit_counts(pcr_model_t* st, long long last_edge) {
   while (st->counts_size > 0 && st->counts[st->counts_head].edge <= last_edge) {
     pending_t* entry = &st->counts[st->counts_head];
     int index;
-    for (index = 0; index < 3; index++) {
+    for (index = 0; index < COUNTERS; index++) {
       st->counter[index] += (uint64_t)entry->value[index];
       if (st->counter[index] > 0xFFFFFFFFull) st->counter[index] = 0xFFFFFFFFull;
     }
+    st->gate_status = entry->gate;
     st->counts_head = (st->counts_head + 1) % PENDING_SLOTS;
     st->counts_size--;
   }
 }
 
-static void drop_counts_at(pcr_model_t* st, long long edge) {
-  while (st->counts_size > 0 && st->counts[st->counts_head].edge == edge) {
-    st->counts_head = (st->counts_head + 1) % PENDING_SLOTS;
-    st->counts_size--;
+/* a clear discards the increment of its own counter in the clock of the write */
+static void discard_count_at(pcr_model_t* st, long long edge, int index) {
+  int position;
+  for (position = 0; position < st->counts_size; position++) {
+    pending_t* entry = &st->counts[(st->counts_head + position) % PENDING_SLOTS];
+    if (entry->edge == edge) entry->value[index] = 0;
   }
 }
 
@@ -243,25 +342,51 @@ static void commit_w_est(pcr_model_t* st, long long last_edge) {
   }
 }
 
+static uint64_t count_up(uint64_t value) { return value < 0xFFFFFFFFull ? value + 1 : value; }
+
+/* reports enter the FIFO at their edge, after a pop of the same edge */
+static void commit_reports(pcr_model_t* st, long long last_edge) {
+  while (st->reports_size > 0 && st->reports[st->reports_head].edge <= last_edge) {
+    pending_report_t* entry = &st->reports[st->reports_head];
+    if (!pcr_fifo_push(&st->fifo, &entry->report) && entry->edge != st->lost_clear_edge)
+      st->lost_count = count_up(st->lost_count);
+    if (entry->report.nosync && entry->edge != st->nosync_clear_edge)
+      st->nosync_count = count_up(st->nosync_count);
+    st->reports_head = (st->reports_head + 1) % PENDING_SLOTS;
+    st->reports_size--;
+  }
+}
+
 static void settle(pcr_model_t* st, long long edge) {
   advance(st, edge);
   commit_counts(st, edge - COUNTER_READ_LAG);
   commit_w_est(st, edge);
+  commit_reports(st, edge - 1);
 }
 
-static void push_pending(pending_t* ring, int head, int* size, long long edge, long long a,
-                         long long b, long long c) {
+static pending_t* push_pending(pending_t* ring, int head, int* size, long long edge) {
   pending_t* entry;
   if (*size >= PENDING_SLOTS) {
     fprintf(stderr, "pcr_model: pending update overflow\n");
     abort();
   }
   entry = &ring[(head + *size) % PENDING_SLOTS];
+  memset(entry, 0, sizeof *entry);
   entry->edge = edge;
-  entry->value[0] = a;
-  entry->value[1] = b;
-  entry->value[2] = c;
   (*size)++;
+  return entry;
+}
+
+static void push_report(pcr_model_t* st, long long edge, const pcr_report_t* report) {
+  pending_report_t* entry;
+  if (st->reports_size >= PENDING_SLOTS) {
+    fprintf(stderr, "pcr_model: pending report overflow\n");
+    abort();
+  }
+  entry = &st->reports[(st->reports_head + st->reports_size) % PENDING_SLOTS];
+  entry->edge = edge;
+  entry->report = *report;
+  st->reports_size++;
 }
 
 /* output queue */
@@ -306,41 +431,12 @@ static unsigned get_bits(const svBitVecVal* words, int lsb, int width) {
   return value;
 }
 
-/* data path of one accepted beat */
-static void process_beat(pcr_model_t* st, long long edge, const svBitVecVal* tdata) {
+/* input symbols and their counts before alignment */
+static void read_input(pcr_model_t* st, const svBitVecVal* tdata, int* in_i, int* in_q,
+                       long long* sat_count, long long* zero_count) {
   int lanes = st->lanes;
-  uint32_t ctrl = st->active.ctrl;
-  uint32_t gain = st->active.gain;
-  int mod = (ctrl >> 1) & 1;
-  int lsel = (ctrl >> 2) & 3;
-  int bypass = (ctrl >> 4) & 1;
-  int in_i[PCR_NUM_POL * PCR_MAX_LANES], in_q[PCR_NUM_POL * PCR_MAX_LANES];
-  int phase[PCR_NUM_POL * PCR_MAX_LANES], dphi[PCR_NUM_POL * PCR_MAX_LANES];
-  int zero[PCR_NUM_POL * PCR_MAX_LANES], ring[PCR_NUM_POL * PCR_MAX_LANES];
-  int mag[PCR_NUM_POL * PCR_MAX_LANES], psi[PCR_NUM_POL * PCR_MAX_LANES];
-  int d[PCR_NUM_POL * PCR_MAX_LANES], ring1[PCR_NUM_POL * PCR_MAX_LANES];
-  pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES];
-  int env[PCR_NUM_POL];
-  long long sat_count = 0, zero_count = 0;
-  int pol, lane, w;
-  int first = 0;
-  out_beat_t* out;
-
-  /* clear at beat 0 of a run */
-  if (st->run_start) {
-    uint32_t align = st->active.align;
-    st->run_start = 0;
-    pcr_ingress_clear(&st->ingress, lanes, (int)(align & 0x3F), (int)((align >> 8) & 0x3F));
-    pcr_cfo_model_clear(st->cfo, bypass, (int)(st->active.init_offset & INIT_OFFSET_MASK),
-                        (int)(gain & 15), (int)((gain >> 4) & 15), (int)((gain >> 8) & 15),
-                        (int)((gain >> 12) & 15), (int)(gain >> 16));
-    pcr_msdd_model_clear(st->msdd[0]);
-    pcr_msdd_model_clear(st->msdd[1]);
-    st->slice_prev_zero[0] = st->slice_prev_zero[1] = 1;
-    first = 1;
-  }
-
-  /* input symbols and counters */
+  int pol, lane;
+  *sat_count = *zero_count = 0;
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     for (lane = 0; lane < lanes; lane++) {
       int lsb = (pol * lanes + lane) * 20;
@@ -348,15 +444,36 @@ static void process_beat(pcr_model_t* st, long long edge, const svBitVecVal* tda
       int q = (int)pcr_wrap(get_bits(tdata, lsb + 10, 10), 10);
       in_i[pol * lanes + lane] = i;
       in_q[pol * lanes + lane] = q;
-      if (i == -512 || i == 511 || q == -512 || q == 511) sat_count++;
-      if (i == 0 && q == 0) zero_count++;
+      if (i == -512 || i == 511 || q == -512 || q == 511) (*sat_count)++;
+      if (i == 0 && q == 0) (*zero_count)++;
     }
   }
-  push_pending(st->counts, st->counts_head, &st->counts_size, edge + COUNTER_ADD_DELAY, 1,
-               sat_count, zero_count);
+}
 
-  /* ingress and converter */
-  pcr_ingress_beat(&st->ingress, in_i, in_q, symbols, env);
+static void clear_data_path(pcr_model_t* st, const settings_t* settings) {
+  uint32_t gain = settings->gain;
+  int bypass = (settings->ctrl >> 4) & 1;
+  pcr_cfo_model_clear(st->cfo, bypass, (int)(settings->init_offset & INIT_OFFSET_MASK),
+                      (int)(gain & 15), (int)((gain >> 4) & 15), (int)((gain >> 8) & 15),
+                      (int)((gain >> 12) & 15), (int)(gain >> 16));
+  pcr_msdd_model_clear(st->msdd[0]);
+  pcr_msdd_model_clear(st->msdd[1]);
+  st->slice_prev_zero[0] = st->slice_prev_zero[1] = 1;
+}
+
+/* tracker, detector and slicer of one beat */
+static void data_path(pcr_model_t* st, const settings_t* settings,
+                      pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], const int* env,
+                      int* nibble, int* rel, int* w) {
+  int lanes = st->lanes;
+  int mod = (settings->ctrl >> 1) & 1;
+  int lsel = (settings->ctrl >> 2) & 3;
+  int phase[PCR_NUM_POL * PCR_MAX_LANES], dphi[PCR_NUM_POL * PCR_MAX_LANES];
+  int zero[PCR_NUM_POL * PCR_MAX_LANES], ring[PCR_NUM_POL * PCR_MAX_LANES];
+  int mag[PCR_NUM_POL * PCR_MAX_LANES], psi[PCR_NUM_POL * PCR_MAX_LANES];
+  int d[PCR_NUM_POL * PCR_MAX_LANES], ring1[PCR_NUM_POL * PCR_MAX_LANES];
+  int pol, lane;
+
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     for (lane = 0; lane < lanes; lane++) {
       const pcr_symbol_t* symbol = &symbols[pol][lane];
@@ -369,44 +486,268 @@ static void process_beat(pcr_model_t* st, long long edge, const svBitVecVal* tda
     }
   }
 
-  /* tracker and derotation */
-  pcr_cfo_model_beat(st->cfo, phase, dphi, zero, ring, mod, psi, &w);
-  push_pending(st->w_updates, st->w_head, &st->w_size, edge + W_EST_READ_DELAY, w, 0, 0);
+  pcr_cfo_model_beat(st->cfo, phase, dphi, zero, ring, mod, psi, w);
 
-  /* detector per polarization */
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     int base = pol * lanes;
     pcr_msdd_model_beat(st->msdd[pol], mod, lsel, env[pol], psi + base, mag + base, zero + base,
                         ring + base, d + base, ring1 + base);
   }
 
-  /* slicer and egress */
-  out = queue_push(st);
-  out->edge = edge + PCR_LATENCY_CONT;
   for (lane = 0; lane < lanes; lane++) {
-    put_bits(out->tkeep, lane, 1, 1);
     for (pol = 0; pol < PCR_NUM_POL; pol++) {
       int index = pol * lanes + lane;
       pcr_decision_t decision = pcr_slice_symbol(mod, d[index], mag[index], env[pol], zero[index],
                                                  st->slice_prev_zero[pol]);
       st->slice_prev_zero[pol] = zero[index];
-      put_bits(out->tdata, 8 * lane + 4 * pol, 4, (unsigned)decision.nibble);
-      put_bits(out->tuser, 3 * (2 * lane + pol), 3, (unsigned)decision.rel);
+      nibble[index] = decision.nibble;
+      rel[index] = decision.rel;
     }
   }
+}
+
+static void put_lane(pcr_model_t* st, out_beat_t* out, int lane, const int* nibble,
+                     const int* rel) {
+  int pol;
+  put_bits(out->tkeep, lane, 1, 1);
+  for (pol = 0; pol < PCR_NUM_POL; pol++) {
+    int index = pol * st->lanes + lane;
+    put_bits(out->tdata, 8 * lane + 4 * pol, 4, (unsigned)nibble[index]);
+    put_bits(out->tuser, 3 * (2 * lane + pol), 3, (unsigned)rel[index]);
+  }
+}
+
+/* continuous build */
+static void process_beat(pcr_model_t* st, long long edge, const svBitVecVal* tdata) {
+  int lanes = st->lanes;
+  int in_i[PCR_NUM_POL * PCR_MAX_LANES], in_q[PCR_NUM_POL * PCR_MAX_LANES];
+  int nibble[PCR_NUM_POL * PCR_MAX_LANES], rel[PCR_NUM_POL * PCR_MAX_LANES];
+  pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES];
+  int env[PCR_NUM_POL];
+  long long sat_count, zero_count;
+  int lane, w;
+  int first = 0;
+  pending_t* counts;
+  out_beat_t* out;
+
+  /* clear at beat 0 of a run */
+  if (st->run_start) {
+    uint32_t align = st->active.align;
+    st->run_start = 0;
+    pcr_ingress_clear(&st->ingress, lanes, (int)(align & 0x3F), (int)((align >> 8) & 0x3F));
+    clear_data_path(st, &st->active);
+    first = 1;
+  }
+
+  read_input(st, tdata, in_i, in_q, &sat_count, &zero_count);
+  counts = push_pending(st->counts, st->counts_head, &st->counts_size, edge + COUNTER_ADD_DELAY);
+  counts->value[COUNT_BEAT] = 1;
+  counts->value[COUNT_SAT] = sat_count;
+  counts->value[COUNT_ZERO] = zero_count;
+
+  pcr_ingress_beat(&st->ingress, in_i, in_q, symbols, env);
+  data_path(st, &st->active, symbols, env, nibble, rel, &w);
+  push_pending(st->w_updates, st->w_head, &st->w_size, edge + st->w_est_delay)->value[0] = w;
+
+  out = queue_push(st);
+  out->edge = edge + st->latency;
+  for (lane = 0; lane < lanes; lane++) put_lane(st, out, lane, nibble, rel);
   if (first) put_bits(out->tuser, 6 * lanes, 1, 1);
+}
+
+/* burst build: egress and reports */
+static void end_burst(pcr_model_t* st, long long edge, int w, int out_of_range, int nosync,
+                      int truncated) {
+  pcr_report_t report;
+  memset(&report, 0, sizeof report);
+  report.offset = w;
+  report.lock = nosync ? 0 : st->lock;
+  report.sat = st->burst_sat;
+  report.nosync = nosync;
+  report.truncated = truncated;
+  report.out_of_range = out_of_range;
+  push_report(st, edge + st->latency + REPORT_PUSH_DELAY, &report);
+  st->egress_state = EGRESS_IDLE;
+}
+
+static void egress_beat(pcr_model_t* st, long long edge, int close_lane, int sync, int sync_lane,
+                        int nosync, const int* nibble, const int* rel, int w, int out_of_range) {
+  int lanes = st->lanes;
+  int start = 0;
+  long long here;
+  int ends, last_lane, lane;
+  out_beat_t* out;
+
+  if (st->egress_state == EGRESS_IDLE) return;
+
+  /* sync search, ended by the gate before any sync of the same beat */
+  if (st->egress_state == EGRESS_SEARCH) {
+    if (close_lane >= 0) {
+      end_burst(st, edge, w, out_of_range, 1, 0);
+      return;
+    }
+    if (nosync) {
+      end_burst(st, edge, w, out_of_range, 1, 0);
+      return;
+    }
+    if (!sync) return;
+    {
+      long long lock = st->burst_beat * lanes + sync_lane + 1;
+      st->lock = lock > FIELD16_LIMIT ? FIELD16_LIMIT : (int)lock;
+    }
+    st->remaining = st->burst_settings.payload_len & PAYLOAD_LEN_MASK;
+    st->egress_state = EGRESS_PAYLOAD;
+    if (st->remaining == 0) {
+      end_burst(st, edge, w, out_of_range, 0, 0);
+      return;
+    }
+    start = sync_lane + 1;
+  }
+
+  /* payload lanes of this beat */
+  here = lanes - start;
+  ends = st->remaining <= here;
+  if (ends) here = st->remaining;
+  last_lane = start + (int)here - 1;
+
+  /* the gate closing before the last payload symbol truncates at lane 0 of its beat */
+  if (close_lane >= 0 && (!ends || close_lane < last_lane)) {
+    out = queue_push(st);
+    out->edge = edge + st->latency;
+    out->tlast = 1;
+    end_burst(st, edge, w, out_of_range, 0, 1);
+    return;
+  }
+
+  if (here > 0) {
+    out = queue_push(st);
+    out->edge = edge + st->latency;
+    for (lane = start; lane <= last_lane; lane++) put_lane(st, out, lane, nibble, rel);
+    if (st->remaining == (st->burst_settings.payload_len & PAYLOAD_LEN_MASK))
+      put_bits(out->tuser, 6 * lanes, 1, 1);
+    out->tlast = ends;
+    st->remaining -= here;
+  }
+  if (ends) end_burst(st, edge, w, out_of_range, 0, 0);
+}
+
+static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVal* tdata) {
+  int lanes = st->lanes;
+  int in_i[PCR_NUM_POL * PCR_MAX_LANES], in_q[PCR_NUM_POL * PCR_MAX_LANES];
+  int nibble[PCR_NUM_POL * PCR_MAX_LANES], rel[PCR_NUM_POL * PCR_MAX_LANES];
+  int dphi[PCR_NUM_POL * PCR_MAX_LANES], zero[PCR_NUM_POL * PCR_MAX_LANES];
+  pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES];
+  pcr_gate_events_t events;
+  int env[PCR_NUM_POL];
+  long long sat_count, zero_count;
+  int opened = 0, close_before = -1, close_after = -1;
+  int seed = 0, w_seed = 0, r_seed = 0, sync = 0, sync_lane = 0, nosync = 0;
+  int index, pol, lane, w, out_of_range, previous_sat;
+  pending_t* counts;
+
+  /* a new run restarts alignment and gate, and abandons a burst cut off by the drain */
+  if (st->run_start) {
+    uint32_t align = st->active.align;
+    st->run_start = 0;
+    pcr_ingress_clear(&st->ingress, lanes, (int)(align & 0x3F), (int)((align >> 8) & 0x3F));
+    pcr_gate_clear(&st->gate);
+    st->egress_state = EGRESS_IDLE;
+  }
+
+  read_input(st, tdata, in_i, in_q, &sat_count, &zero_count);
+  pcr_ingress_align(&st->ingress, in_i, in_q, symbols);
+
+  /* gate on the live thresholds, events in lane order */
+  pcr_gate_beat(&st->gate, lanes, (const pcr_symbol_t(*)[PCR_MAX_LANES])symbols,
+                (int)st->gate_regs.open_th, (int)st->gate_regs.close_th, (int)st->gate_regs.hold,
+                &events);
+  for (index = 0; index < events.count; index++) {
+    if (events.kind[index] == PCR_GATE_EVENT_OPEN) {
+      opened++;
+      close_after = -1;
+    } else if (opened) {
+      close_after = events.lane[index];
+    } else {
+      close_before = events.lane[index];
+    }
+  }
+
+  counts = push_pending(st->counts, st->counts_head, &st->counts_size, edge + COUNTER_ADD_DELAY);
+  counts->value[COUNT_BEAT] = 1;
+  counts->value[COUNT_SAT] = sat_count;
+  counts->value[COUNT_ZERO] = zero_count;
+  counts->value[COUNT_BURST] = opened;
+  counts->gate = pcr_gate_is_open(&st->gate);
+
+  previous_sat = st->burst_sat + (int)sat_count;
+  if (previous_sat > FIELD16_LIMIT) previous_sat = FIELD16_LIMIT;
+
+  /* burst start clears every per-burst state and latches the settings */
+  if (opened) {
+    st->burst_settings = st->regs;
+    pcr_ingress_restart(&st->ingress);
+    clear_data_path(st, &st->burst_settings);
+    pcr_pream_model_clear(st->pream, (int)st->burst_settings.preamble_th,
+                          (int)st->burst_settings.sync_th,
+                          (int)st->burst_settings.sync_timeout,
+                          (int)((st->burst_settings.ctrl >> CTRL_RATE_SEED_BIT) & 1));
+    st->seed_reference = (int)pcr_wrap(st->burst_settings.init_offset, 24);
+    st->tracker_started = 1;
+  }
+
+  pcr_ingress_convert(&st->ingress, symbols, env);
+  for (pol = 0; pol < PCR_NUM_POL; pol++) {
+    for (lane = 0; lane < lanes; lane++) {
+      dphi[pol * lanes + lane] = symbols[pol][lane].dphi;
+      zero[pol * lanes + lane] = symbols[pol][lane].zero;
+    }
+  }
+  if (st->tracker_started)
+    pcr_pream_model_beat(st->pream, dphi, zero, &seed, &w_seed, &r_seed, &sync, &sync_lane,
+                         &nosync);
+
+  data_path(st, &st->burst_settings, symbols, env, nibble, rel, &w);
+  if (st->tracker_started)
+    push_pending(st->w_updates, st->w_head, &st->w_size, edge + st->w_est_delay)->value[0] = w;
+  if (seed) st->seed_reference = w_seed;
+  out_of_range = llabs((long long)w - st->seed_reference) >= OUT_OF_RANGE_LIMIT;
+  if (seed) pcr_cfo_model_seed(st->cfo, w_seed, r_seed);
+
+  /* a burst in flight that the gate closed ahead of the opening */
+  if (opened && close_before >= 0 && st->egress_state != EGRESS_IDLE) {
+    st->burst_sat = previous_sat;
+    egress_beat(st, edge, close_before, 0, 0, 0, nibble, rel, w, out_of_range);
+  }
+  if (opened) {
+    st->egress_state = EGRESS_SEARCH;
+    st->burst_beat = 0;
+    st->burst_sat = (int)(sat_count > FIELD16_LIMIT ? FIELD16_LIMIT : sat_count);
+  } else {
+    st->burst_sat = previous_sat;
+  }
+  egress_beat(st, edge, opened ? close_after : close_before, sync, sync_lane, nosync, nibble, rel,
+              w, out_of_range);
+  st->burst_beat++;
 }
 
 void pcr_model_beat_in(void* h, long long edge, const svBitVecVal* tdata) {
   pcr_model_t* st = (pcr_model_t*)h;
   settle(st, edge);
-  if (st->state == RUN_ACTIVE) process_beat(st, edge, tdata);
+  if (st->state != RUN_ACTIVE) return;
+  if (st->burst)
+    process_burst_beat(st, edge, tdata);
+  else
+    process_beat(st, edge, tdata);
 }
 
 /* registers */
-static int decode(int addr) {
+static int decode(const pcr_model_t* st, int addr) {
   if (addr & 3) return 0;
-  return addr >= ADDR_ID && addr <= ADDR_ZERO_COUNT;
+  if (addr >= ADDR_ID && addr <= ADDR_ZERO_COUNT) return 1;
+  if (!st->burst) return 0;
+  return (addr >= ADDR_GATE_OPEN && addr <= ADDR_SYNC_TIMEOUT) ||
+         (addr >= ADDR_BURST_COUNT && addr <= ADDR_NOSYNC_COUNT) || addr == ADDR_IRQ_EN ||
+         addr == ADDR_IRQ_STATUS || (addr >= ADDR_REPORT_OFFSET && addr <= ADDR_REPORT_POP);
 }
 
 static uint32_t merge(uint32_t old, uint32_t data, int strb, uint32_t mask) {
@@ -417,11 +758,17 @@ static uint32_t merge(uint32_t old, uint32_t data, int strb, uint32_t mask) {
   return ((old & ~bytes) | (data & bytes)) & mask;
 }
 
+static void clear_counter(pcr_model_t* st, long long edge, int index) {
+  commit_counts(st, edge - 1);
+  discard_count_at(st, edge, index);
+  st->counter[index] = 0;
+}
+
 unsigned pcr_model_apb_write(void* h, long long edge, int addr, unsigned data, int strb) {
   pcr_model_t* st = (pcr_model_t*)h;
   addr &= 0xFFF;
   settle(st, edge);
-  if (!decode(addr)) return 1;
+  if (!decode(st, addr)) return 1;
   switch (addr) {
     case ADDR_CTRL:
       st->regs.ctrl = merge(st->regs.ctrl, data, strb, CTRL_MASK);
@@ -438,9 +785,45 @@ unsigned pcr_model_apb_write(void* h, long long edge, int addr, unsigned data, i
     case ADDR_BEAT_COUNT:
     case ADDR_SAT_COUNT:
     case ADDR_ZERO_COUNT:
-      commit_counts(st, edge - 1);
-      drop_counts_at(st, edge);
-      st->counter[(addr - ADDR_BEAT_COUNT) >> 2] = 0;
+      clear_counter(st, edge, (addr - ADDR_BEAT_COUNT) >> 2);
+      break;
+    case ADDR_GATE_OPEN:
+      st->gate_regs.open_th = merge(st->gate_regs.open_th, data, strb, HALF_WORD_MASK);
+      break;
+    case ADDR_GATE_CLOSE:
+      st->gate_regs.close_th = merge(st->gate_regs.close_th, data, strb, HALF_WORD_MASK);
+      break;
+    case ADDR_GATE_HOLD:
+      st->gate_regs.hold = merge(st->gate_regs.hold, data, strb, HALF_WORD_MASK);
+      break;
+    case ADDR_PAYLOAD_LEN:
+      st->regs.payload_len = merge(st->regs.payload_len, data, strb, PAYLOAD_LEN_MASK);
+      break;
+    case ADDR_PREAMBLE_TH:
+      st->regs.preamble_th = merge(st->regs.preamble_th, data, strb, BYTE_MASK);
+      break;
+    case ADDR_SYNC_TH:
+      st->regs.sync_th = merge(st->regs.sync_th, data, strb, BYTE_MASK);
+      break;
+    case ADDR_SYNC_TIMEOUT:
+      st->regs.sync_timeout = merge(st->regs.sync_timeout, data, strb, HALF_WORD_MASK);
+      break;
+    case ADDR_BURST_COUNT:
+      clear_counter(st, edge, COUNT_BURST);
+      break;
+    case ADDR_LOST_COUNT:
+      st->lost_count = 0;
+      st->lost_clear_edge = edge;
+      break;
+    case ADDR_NOSYNC_COUNT:
+      st->nosync_count = 0;
+      st->nosync_clear_edge = edge;
+      break;
+    case ADDR_IRQ_EN:
+      st->irq_en = merge(st->irq_en, data, strb, IRQ_EN_MASK);
+      break;
+    case ADDR_REPORT_POP:
+      pcr_fifo_pop(&st->fifo);
       break;
     default:
       break;
@@ -454,13 +837,13 @@ unsigned pcr_model_apb_read(void* h, long long edge, int addr, unsigned* data) {
   addr &= 0xFFF;
   settle(st, edge);
   *data = 0;
-  if (!decode(addr)) return 1;
+  if (!decode(st, addr)) return 1;
   switch (addr) {
     case ADDR_ID:
       *data = ID_VALUE;
       break;
     case ADDR_BUILD:
-      *data = (unsigned)(st->lanes << 8);
+      *data = (unsigned)(st->lanes << 8) | (unsigned)st->burst;
       break;
     case ADDR_CTRL:
       *data = st->regs.ctrl;
@@ -476,16 +859,71 @@ unsigned pcr_model_apb_read(void* h, long long edge, int addr, unsigned* data) {
       break;
     case ADDR_STATUS:
       status = st->state_at[(edge - STATUS_READ_LAG) & (STATE_SLOTS - 1)];
-      *data = (status == RUN_ACTIVE ? 1u : 0u) | (status == RUN_DRAINING ? 2u : 0u);
+      *data = (status == RUN_ACTIVE ? 1u : 0u) | (status == RUN_DRAINING ? 2u : 0u) |
+              (st->gate_status ? 4u : 0u);
       break;
     case ADDR_W_EST:
       *data = (unsigned)st->w_est;
       break;
-    default:
+    case ADDR_BEAT_COUNT:
+    case ADDR_SAT_COUNT:
+    case ADDR_ZERO_COUNT:
       *data = (unsigned)st->counter[(addr - ADDR_BEAT_COUNT) >> 2];
+      break;
+    case ADDR_GATE_OPEN:
+      *data = st->gate_regs.open_th;
+      break;
+    case ADDR_GATE_CLOSE:
+      *data = st->gate_regs.close_th;
+      break;
+    case ADDR_GATE_HOLD:
+      *data = st->gate_regs.hold;
+      break;
+    case ADDR_PAYLOAD_LEN:
+      *data = st->regs.payload_len;
+      break;
+    case ADDR_PREAMBLE_TH:
+      *data = st->regs.preamble_th;
+      break;
+    case ADDR_SYNC_TH:
+      *data = st->regs.sync_th;
+      break;
+    case ADDR_SYNC_TIMEOUT:
+      *data = st->regs.sync_timeout;
+      break;
+    case ADDR_BURST_COUNT:
+      *data = (unsigned)st->counter[COUNT_BURST];
+      break;
+    case ADDR_LOST_COUNT:
+      *data = (unsigned)st->lost_count;
+      break;
+    case ADDR_NOSYNC_COUNT:
+      *data = (unsigned)st->nosync_count;
+      break;
+    case ADDR_IRQ_EN:
+      *data = st->irq_en;
+      break;
+    case ADDR_IRQ_STATUS:
+      *data = st->fifo.count > 0;
+      break;
+    case ADDR_REPORT_OFFSET:
+    case ADDR_REPORT_LOCK:
+    case ADDR_REPORT_SAT:
+    case ADDR_REPORT_FLAGS:
+      *data = pcr_fifo_read(&st->fifo, (addr - ADDR_REPORT_OFFSET) >> 2);
+      break;
+    default:
       break;
   }
   return 0;
+}
+
+int pcr_model_irq(void* h, long long edge) {
+  pcr_model_t* st = (pcr_model_t*)h;
+  if (!st->burst) return 0;
+  settle(st, edge);
+  commit_reports(st, edge);
+  return st->fifo.count > 0 && (st->irq_en & 1);
 }
 
 int pcr_model_beat_out(void* h, svBitVecVal* tdata, svBitVecVal* tkeep, svBitVecVal* tuser,
@@ -505,7 +943,7 @@ int pcr_model_beat_out(void* h, svBitVecVal* tdata, svBitVecVal* tkeep, svBitVec
   memcpy(tdata, beat->tdata, (size_t)st->words_data * sizeof(uint32_t));
   memcpy(tkeep, beat->tkeep, (size_t)st->words_keep * sizeof(uint32_t));
   memcpy(tuser, beat->tuser, (size_t)st->words_user * sizeof(uint32_t));
-  *tlast = 0;
+  *tlast = beat->tlast;
   *edge = beat->edge;
   free(beat->tdata);
   free(beat->tkeep);

@@ -32,6 +32,7 @@ unsigned pcr_model_apb_read(void* h, long long edge, int addr, unsigned* data);
 int pcr_model_beat_out(void* h, svBitVecVal* tdata, svBitVecVal* tkeep, svBitVecVal* tuser,
                        int* tlast, long long* edge);
 int pcr_model_latency(void* h);
+int pcr_model_irq(void* h, long long edge);
 
 /* frequency tracker and derotator, arrays indexed [pol * lanes + lane] */
 void* pcr_cfo_model_new(int lanes);
@@ -39,6 +40,7 @@ void pcr_cfo_model_clear(void* h, int bypass, int init_offset, int acq_kw, int a
                          int trk_kr, int gear_len);
 void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* zero,
                         const int* ring, int mod, int* psi_out, int* w_out);
+void pcr_cfo_model_seed(void* h, int w_seed, int r_seed);
 void pcr_cfo_model_free(void* h);
 
 /* differential detector of one polarization, arrays indexed [lane] */
@@ -47,6 +49,13 @@ void pcr_msdd_model_clear(void* h);
 void pcr_msdd_model_beat(void* h, int mod, int lsel, int env, const int* psi, const int* mag,
                          const int* zero, const int* ring, int* d_out, int* ring1_out);
 void pcr_msdd_model_free(void* h);
+
+/* preamble unit of the burst build, arrays indexed [pol * lanes + lane] */
+void* pcr_pream_model_new(int lanes);
+void pcr_pream_model_clear(void* h, int preamble_th, int sync_th, int sync_timeout, int rate_seed);
+void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, int* seed, int* w_seed,
+                          int* r_seed, int* sync, int* sync_lane, int* nosync);
+void pcr_pream_model_free(void* h);
 
 #ifdef __cplusplus
 }

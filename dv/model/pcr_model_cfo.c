@@ -136,3 +136,23 @@ void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* z
   *w_out = (int)w;
   st->beat++;
 }
+
+/*
+ * seed after the beat that carried it: the next beat restarts the gear and reads
+ * REF = (w_seed << 4) + j * r_seed for j = 0 .. 7, so the lag slots hold W = REF - 7R.
+ */
+void pcr_cfo_model_seed(void* h, int w_seed, int r_seed) {
+  pcr_cfo_model_t* st = (pcr_cfo_model_t*)h;
+  int64_t base = pcr_wrap(pcr_wrap(w_seed, 24) << 4, FREQ_BITS);
+  int64_t rate = pcr_wrap(r_seed, FREQ_BITS);
+  int slot;
+
+  if (st->bypass) return;
+  for (slot = 0; slot < PCR_TRACK_LAG; slot++) {
+    st->w_state[slot] = pcr_wrap(base + (slot - 7) * rate, FREQ_BITS);
+    st->r_state[slot] = rate;
+  }
+  st->v_last = 0;
+  st->r_last = rate;
+  st->beat = 0;
+}

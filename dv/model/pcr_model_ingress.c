@@ -133,19 +133,21 @@ void pcr_ingress_clear(pcr_ingress_t* st, int lanes, int delay0, int delay1) {
   st->delay[1] = delay1 > PCR_MAX_ALIGN ? PCR_MAX_ALIGN : delay1;
 }
 
-void pcr_ingress_beat(pcr_ingress_t* st, const int* in_i, const int* in_q,
-                      pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], int env[PCR_NUM_POL]) {
+void pcr_ingress_restart(pcr_ingress_t* st) {
+  st->envelope[0] = st->envelope[1] = 0;
+  st->last_phase[0] = st->last_phase[1] = 0;
+  st->beat = 0;
+}
+
+void pcr_ingress_align(pcr_ingress_t* st, const int* in_i, const int* in_q,
+                       pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES]) {
   int lanes = st->lanes;
   int pol, lane;
 
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     int joined_i[PCR_MAX_ALIGN + PCR_MAX_LANES];
     int joined_q[PCR_MAX_ALIGN + PCR_MAX_LANES];
-    int64_t lane_sum = 0;
-    int64_t sample, target;
-    int previous;
 
-    /* lane alignment */
     memcpy(joined_i, st->history_i[pol], sizeof st->history_i[pol]);
     memcpy(joined_q, st->history_q[pol], sizeof st->history_q[pol]);
     for (lane = 0; lane < lanes; lane++) {
@@ -160,6 +162,18 @@ void pcr_ingress_beat(pcr_ingress_t* st, const int* in_i, const int* in_q,
     }
     memcpy(st->history_i[pol], joined_i + lanes, sizeof st->history_i[pol]);
     memcpy(st->history_q[pol], joined_q + lanes, sizeof st->history_q[pol]);
+  }
+}
+
+void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES],
+                         int env[PCR_NUM_POL]) {
+  int lanes = st->lanes;
+  int pol, lane;
+
+  for (pol = 0; pol < PCR_NUM_POL; pol++) {
+    int64_t lane_sum = 0;
+    int64_t sample, target;
+    int previous;
 
     /* flags and envelope */
     for (lane = 0; lane < lanes; lane++) {
@@ -191,6 +205,12 @@ void pcr_ingress_beat(pcr_ingress_t* st, const int* in_i, const int* in_q,
   }
 
   st->beat++;
+}
+
+void pcr_ingress_beat(pcr_ingress_t* st, const int* in_i, const int* in_q,
+                      pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], int env[PCR_NUM_POL]) {
+  pcr_ingress_align(st, in_i, in_q, symbols);
+  pcr_ingress_convert(st, symbols, env);
 }
 
 pcr_decision_t pcr_slice_symbol(int mod, int d, int rho, int env, int zero, int prev_zero) {

@@ -13,6 +13,11 @@
 #define PCR_TRACK_LAG 8
 #define PCR_MIDDLE_OFFSET 76
 #define PCR_MAX_L 8
+#define PCR_LAT_DELAY 8
+#define PCR_LATENCY_BURST (PCR_LATENCY_CONT + PCR_LAT_DELAY)
+#define PCR_REPORT_DEPTH 16
+#define PCR_GATE_SPAN 32
+#define PCR_SYNC_WORD 0x7D59BB49C5E51841ull
 
 enum { PCR_RING_INNER = 0, PCR_RING_MIDDLE = 1, PCR_RING_OUTER = 2 };
 enum { PCR_MOD_QAM16 = 0, PCR_MOD_QPSK = 1 };
@@ -65,6 +70,11 @@ typedef struct {
 } pcr_ingress_t;
 
 void pcr_ingress_clear(pcr_ingress_t* st, int lanes, int delay0, int delay1);
+void pcr_ingress_restart(pcr_ingress_t* st);
+void pcr_ingress_align(pcr_ingress_t* st, const int* in_i, const int* in_q,
+                       pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES]);
+void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES],
+                         int env[PCR_NUM_POL]);
 void pcr_ingress_beat(pcr_ingress_t* st, const int* in_i, const int* in_q,
                       pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], int env[PCR_NUM_POL]);
 
@@ -75,5 +85,53 @@ typedef struct {
 } pcr_decision_t;
 
 pcr_decision_t pcr_slice_symbol(int mod, int d, int rho, int env, int zero, int prev_zero);
+
+/* burst gate on the aligned symbols */
+enum { PCR_GATE_EVENT_OPEN = 1, PCR_GATE_EVENT_CLOSE = 2 };
+
+typedef struct {
+  int amount[PCR_GATE_SPAN];
+  int position;
+  int64_t energy;
+  int mode;
+  long long quiet;
+} pcr_gate_t;
+
+typedef struct {
+  int count;
+  int kind[PCR_MAX_LANES];
+  int lane[PCR_MAX_LANES];
+} pcr_gate_events_t;
+
+void pcr_gate_clear(pcr_gate_t* gate);
+int pcr_gate_is_open(const pcr_gate_t* gate);
+void pcr_gate_beat(pcr_gate_t* gate, int lanes,
+                   const pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], int open_th,
+                   int close_th, int hold, pcr_gate_events_t* events);
+
+/* sync step i of part B, 1 or 3 */
+int pcr_sync_step(int index);
+
+/* report FIFO */
+typedef struct {
+  int offset;
+  int lock;
+  int sat;
+  int nosync;
+  int truncated;
+  int out_of_range;
+  int lost;
+} pcr_report_t;
+
+typedef struct {
+  pcr_report_t entry[PCR_REPORT_DEPTH];
+  int head, count;
+  int lost_pending;
+} pcr_fifo_t;
+
+void pcr_fifo_clear(pcr_fifo_t* fifo);
+int pcr_fifo_push(pcr_fifo_t* fifo, const pcr_report_t* report);
+void pcr_fifo_pop(pcr_fifo_t* fifo);
+unsigned pcr_fifo_read(const pcr_fifo_t* fifo, int field);
 
 #endif
