@@ -1,12 +1,12 @@
 Reference model
 ===============
 
-The reference model is a C99 program of the continuous build that reproduces every output bit and every register read of the block from the beats and APB accesses seen at its ports. It is written from the algorithm and interface chapters alone. The testbenches call it over DPI, and it also builds without a simulator for its own self-test.
+The reference model is a C99 program of both builds that reproduces every output bit and every register read of the block from the beats and APB accesses seen at its ports. It is written from the algorithm, interface and burst chapters alone. The testbenches call it over DPI, and it also builds without a simulator for its own self-test.
 
 Structure
 ---------
 
-The model has a transaction level for the whole block and a unit level for the frequency tracker and the MSDD detector. The whole-block model calls the unit-level functions for every accepted beat, so a unit testbench and the top-level testbench check against the same code.
+The model has a transaction level for the whole block and a unit level for the frequency tracker, the MSDD detector and the preamble unit. The whole-block model calls the unit-level functions for every accepted beat, so a unit testbench and the top-level testbench check against the same code.
 
 .. list-table::
    :header-rows: 1
@@ -16,11 +16,15 @@ The model has a transaction level for the whole block and a unit level for the f
    * - ``dv/model/pcr_model.h``
      - interface for the testbenches
    * - ``dv/model/pcr_model.c``
-     - run state, registers, counters, clear at beat 0, slicer and egress packing
+     - run state, registers, counters, clears at run and burst start, slicer, egress packing, burst egress and reports
    * - ``dv/model/pcr_model_ingress.c``
      - lane alignment, flags, envelope, converter, tentative class, phase step, slicer arithmetic
+   * - ``dv/model/pcr_model_burst.c``
+     - burst gate and report FIFO
+   * - ``dv/model/pcr_model_pream.c``
+     - preamble unit: part A detection, seeds, sync search and timeout
    * - ``dv/model/pcr_model_cfo.c``
-     - tracker, ramp and derotation
+     - tracker, seed binding, ramp and derotation
    * - ``dv/model/pcr_model_msdd.c``
      - both MSDD passes of one polarization
    * - ``dv/model/pcr_model_int.h``
@@ -35,14 +39,16 @@ Whole-block interface
 
 The testbench counts rising edges from time 0 and passes that count with every event. The events of one edge are passed in a fixed order: first ``pcr_model_beat_in`` when ``s_tvalid_i`` is high outside reset, then the APB access that completes at that edge. Events must arrive with edge numbers that never decrease. ``pcr_model_reset`` is called while ``rst_ni`` is low. It returns every register to its reset value, makes the block idle and discards every expected beat not yet popped.
 
-The model decides on its own whether a beat is accepted, from the state of the run at that edge. An accepted beat at edge *t* queues one expected output beat for edge *t* + 29, which ``pcr_model_beat_out`` returns in order with that edge number. When the queue is empty the function returns 0 and still writes zeros to its outputs, because the simulator copies output arguments back after every call.
+The model decides on its own whether a beat is accepted, from the state of the run at that edge. In the continuous build an accepted beat at edge *t* queues one expected output beat for edge *t* + 29. In the burst build (``pcr_model_new(lanes, 1)``) only delivered beats are queued, each for edge *t* + 37. ``pcr_model_beat_out`` returns them in order with that edge number and with ``tlast``. When the queue is empty the function returns 0 and still writes zeros to its outputs, because the simulator copies output arguments back after every call. ``pcr_model_latency`` returns 29 or 37.
+
+``pcr_model_irq(h, edge)`` returns the expected level of ``irq_o`` after that edge, and 0 in the continuous build. It must be called after the APB access of the same edge, because a pop and a push in one clock are ordered pop first.
 
 Bit vectors are passed as 32 bit words, least significant word first. DPI imports must use sized arrays for the unit-level ``int`` arrays (``input int phase[2*LANES]``), since an open array is not passed as a plain pointer. ``edge`` is a keyword in SystemVerilog, so the argument needs another name in the import.
 
 Register reads
 --------------
 
-A read that completes at edge *E* returns the register contents that the block holds after edge *E* - 2, which is the counter rule of the interface chapter. The model applies the same rule to ``STATUS`` and ``W_EST``, where the interface chapter gives no edge.
+A read that completes at edge *E* returns the register contents that the block holds after edge *E* - 2, which is the counter rule of the interface chapter. The model applies the same rule to ``STATUS`` and ``W_EST``, where the interface chapter gives no edge. The report FIFO and the registers that follow it are read one edge later, as described below.
 
 .. list-table::
    :header-rows: 1
@@ -54,11 +60,19 @@ A read that completes at edge *E* returns the register contents that the block h
    * - ``STATUS``
      - the run state that decides acceptance of a beat at edge *E* - 1
    * - ``W_EST``
-     - ``w`` of the last beat accepted up to edge *E* - 16
+     - ``w`` of the last beat accepted up to edge *E* - 16, or *E* - 24 in the burst build
+   * - ``BURST_COUNT``
+     - gate openings in beats accepted up to edge *E* - 5 and after the last clear
+   * - ``STATUS.GATE``
+     - the gate after the last beat accepted up to edge *E* - 5
+   * - ``REPORT_*``, ``IRQ_STATUS``, ``LOST_COUNT``, ``NOSYNC_COUNT``
+     - the FIFO after edge *E* - 1
    * - every other register
      - the value after the last write
 
-The ``W_EST`` delay corresponds to ``w`` being loaded into a register 14 clocks after the beat is accepted (the second tracker stage) and read by the register block without a further stage. The first choice of the model was one clock later, and the top-level testbench showed that the block as built answers at *E* - 16, so the model was set to that value. The interface chapter should state it. The delays are constants at the top of ``pcr_model.c``.
+The ``W_EST`` delay corresponds to ``w`` being loaded into a register 14 clocks after the beat is accepted (the second tracker stage) and read by the register block without a further stage. The first choice of the model was one clock later, and the top-level testbench showed that the block as built answers at *E* - 16, so the model was set to that value. In the burst build the delay line adds ``LAT_DELAY`` clocks. The interface chapter should state both. The delays are constants at the top of ``pcr_model.c``.
+
+A report is pushed by its end-of-burst beat. When that beat's output edge is *t* (input edge + 37, whether or not the beat is delivered), the report enters the FIFO at edge *t* + 1. It is visible to reads that complete at edge *t* + 2 or later, and ``irq_o`` is high from edge *t* + 1 when ``IRQ_EN`` is set. A write to ``IRQ_EN`` that completes at edge *E* acts on ``irq_o`` from edge *E*. A write to ``REPORT_POP`` that completes at edge *E* removes the oldest report at edge *E*, ahead of a push at the same edge. ``LOST_COUNT`` and ``NOSYNC_COUNT`` count at the push, and a clear at the edge of a push discards that increment. ``BURST_COUNT`` and ``STATUS.GATE`` follow the input counters: a burst-start beat accepted at edge *t* is counted at edge *t* + 3. The burst chapter gives none of these edges, and it should take them over.
 
 Interpretations
 ---------------
@@ -82,15 +96,67 @@ The model makes the following choices where the specification leaves room.
      - the delay acts on the symbol stream as written, and may reach back more than one beat
    * - envelope with fewer than 48 lanes
      - ``(57*S*(48/LANES)) >> 6``, so ``LANES`` must divide 48
-   * - burst build
-     - not modelled, ``pcr_model_new`` returns a null handle
+   * - counter clear in the clock of an increment
+     - discards the increment of the cleared counter only
 
-Phases are exchanged as their 10 bit patterns (0 to 1023). Phase and phase-step inputs are reduced modulo 1024, so signed values are accepted too. ``w`` is returned sign extended.
+Phases are exchanged as their 10 bit patterns (0 to 1023). Phase and phase-step inputs are reduced modulo 1024, so signed values are accepted too. ``w`` is returned sign extended. The preamble unit returns one set of events per beat as scalars: ``w_seed`` sign extended from 24 bits, ``r_seed`` from 28 bits and ``sync_lane`` as the lane of the last sync symbol. ``pcr_cfo_model_seed(h, w_seed, r_seed)`` applies a seed after the beat just modelled, for a tracker testbench that drives seeds.
+
+Burst build
+-----------
+
+The burst build runs every accepted beat through the data path. The gate works on the aligned symbols of every beat, and a beat that holds a gate-opening symbol clears the envelope, converter predecessor, tracker, ramp, preamble unit, detector, slicer predecessor, egress and saturation count before its own symbols are processed. The tracker takes the seed after the beat that carries it (``pcr_cfo_model_seed``), so its lag line holds ``W = (w_seed << 4) + (j - 7) r_seed`` for slot ``j``, ``V`` is 0, ``R`` is ``r_seed`` and the gear count restarts. The egress delivers the payload lanes and builds the report of the end-of-burst beat.
+
+The burst chapter leaves the following open, and the model makes the choices below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - subject
+     - choice in the model
+   * - settings of a burst
+     - register values after every write completing before the edge that accepts the burst-start beat
+   * - gate thresholds and hold
+     - register values at the edge that accepts each beat
+   * - gate counts
+     - the close count starts after the opening symbol, the wait count starts after the closing symbol and at every run start, and the energy window holds zeros at a run start
+   * - gate closing and opening in one beat
+     - the burst in flight ends at that beat with the ``w`` of the new burst, then the new burst starts
+   * - run start in the burst build
+     - alignment and gate restart, and a burst cut off by the drain ends without a report
+   * - sync search
+     - symbols before ``kd`` + 65 never match, and with no sync the search stops at ``kd`` + 64 + ``SYNC_TIMEOUT``
+   * - zero-magnitude symbols in the preamble unit
+     - they enter ``S1``, ``S2`` and ``o(k)`` like any other symbol, only ``agree`` masks them
+   * - seed with ``CTRL.BYPASS``
+     - ignored, the tracker stays at zero
+   * - out-of-range reference
+     - ``INIT_OFFSET`` from the burst start, the seed from the beat that carries it, and the difference is not wrapped
+   * - gate closing first
+     - the gate-closing symbol lies before the last payload symbol, so a close on or after that symbol leaves the burst complete
+   * - truncated closing beat
+     - start marker, data and reliabilities are zero
+   * - lanes outside ``m_tkeep_o``
+     - data and reliabilities are zero
+   * - burst ended by the gate before sync
+     - no-sync flag only, not truncated
+   * - ``PAYLOAD_LEN`` of 0
+     - the burst ends on the beat that holds the last sync symbol and delivers nothing
+   * - ``REPORT_SAT``
+     - saturated symbols of every input beat from the burst-start beat to the end-of-burst beat, before alignment
+   * - ``W_EST`` before the first burst after reset
+     - 0, because the reset state of the tracker is not specified, so a testbench should not compare it
+
+Envelope at a late burst start
+------------------------------
+
+The burst-start beat restarts the envelope with ``E(0) = u(0) << 4`` although its lanes before the gate-opening symbol hold guard. When the burst starts late in the beat, ``u(0)`` is far below the burst level, five beats of the fast gain leave up to a quarter of that error, and the slow gain then needs tens of beats to remove it. With noise-free 16-QAM the payload has bit errors for bursts that start on lane 27 or later, up to 1100 symbols into the payload, for every L. QPSK does not use the envelope and is not affected. The back-to-back bursts of the self-test start 16-QAM bursts below lane 27 for that reason, and the check ``envelope`` (run as ``selftest envelope``) shows the failure for lanes 30, 36 and 47.
+
+Loading the envelope again on the beat after the burst-start beat, so that beat takes the place of ``n = 0``, removes every error in a sweep over lanes 0 to 45 and all L. The model follows the burst chapter as written until it changes.
 
 Self-test
 ---------
 
-The self-test checks the model against facts that it does not compute itself. It prints one line per failure and a closing line with the counts, and it exits with a non-zero status when a check fails. It is built with ``gcc -std=c99 -DPCR_MODEL_NO_SVDPI -Idv/model`` from all model files and ``-lm``, and ``make test`` runs it.
+The self-test checks the model against facts that it does not compute itself. It prints one line per failure and a closing line with the counts, and it exits with a non-zero status when a check fails. It is built with ``gcc -std=c99 -DPCR_MODEL_NO_SVDPI -Idv/model`` from all model files and ``-lm``, and ``make test`` runs it. With the argument ``envelope`` it runs only the envelope check above.
 
 .. list-table::
    :header-rows: 1
@@ -123,6 +189,30 @@ The self-test checks the model against facts that it does not compute itself. It
      - no bit error
    * - four lanes with alignment of 2 and 9 symbols, 600 beats, first 128 skipped
      - no bit error, ``W_EST`` within 2^14 LSB
+   * - sync word against the shift register ``x^6 + x^5 + 1``
+     - exact
+   * - preamble unit on ideal steps of 37 and -300 LSB, on a frequency ramp, and without sync word
+     - detection at symbol 51, seed in beat 2, sync in beat 5 lane 15, exact ``w_seed`` and ``r_seed``, no-sync in beat 10
+   * - gate on loud and quiet stretches
+     - openings and closings at the symbols the rules give, a signal within the wait ignored
+   * - burst register resets, masks, byte strobes, error responses, latency and ``BUILD``
+     - exact
+   * - six bursts per run at the minimum guard, offsets of alternating sign up to 0.25 Rs, both modulations, every L, zero or noise guard, bubbles
+     - no payload error from payload symbol 0, start marker, keep, ``tlast``, edges, report lock, offset within 2^14 LSB, ``BURST_COUNT``
+   * - gate closing in the payload, then a normal burst
+     - payload up to lane 0 of the closing beat, empty closing beat with ``tlast``, truncated report
+   * - sync timeout, gate closing in the preamble, loud noise only
+     - nothing delivered, no-sync reports with lock 0, ``NOSYNC_COUNT``
+   * - saturated symbols in the burst-start beat, the payload and the guard after it
+     - ``REPORT_SAT`` of 9
+   * - reset in the preamble, ``PAYLOAD_LEN`` written in mid-burst, disable in mid-payload
+     - no report from the interrupted burst, the length applies to the next burst, the drain delivers what was accepted
+   * - 18 and 2 more bursts without pops, pop meeting a push into a full FIFO and one edge late
+     - 16 stored in order, ``LOST_COUNT``, lost flag on the next stored report only, report and irq edges
+   * - bursts at +0.2 Rs with ``INIT_OFFSET`` 0
+     - ``w`` within 2^14 LSB of 0.2 Rs from the beat after the seed, no quadrant error
+
+The bursts come from a transmitter written in the self-test from the burst format of the burst chapter, with its own sync word from the shift register. The gate thresholds (open 600, close 400, hold 47) make the gate open on preamble symbol 0, so the expected lock index is 256 plus the lane of that symbol. Every expected value of the burst checks comes from the transmitter or from the rules worked by hand, as the comments in the self-test show.
 
 The links compare the decoded nibbles with a transmitter written in the self-test from the transmitter convention of the algorithm chapter. Bits are compared from symbol 1 on. With an offset away from ``INIT_OFFSET`` the first 64 beats (the acquisition gear of the reset ``GAIN``) are skipped, and with the reset gains the last error falls in beat 42. For 16-QAM, comparison also starts only after the first diagonal symbol plus L symbols. Before that symbol pass 1 has no reference, so a middle-ring symbol can take the wrong sub-point offset and spoil the symbols that use it in pass 2. With lane alignment in 16-QAM the first 64 beats are also skipped, because the zero symbols ahead of the data hold the envelope low for about 20 beats.
 
