@@ -137,7 +137,7 @@ Tests
    * - ``apb_midstream``
      - 8
      - ``GAIN``, ``INIT_OFFSET``, ``ALIGN`` and ``CTRL`` written during a 16-QAM run, then disable and enable again inside the drain with QPSK input
-     - exact decoding of both runs, read-back values, ``STATUS`` active, draining and active again
+     - exact decoding of both runs, read-back values, ``STATUS`` active, draining and active again, the last beat of the first run at the edge of the disable write (*E*) and the first beat of the second run at the first valid beat from *E* + ``LATENCY_CONT`` + 3 on
    * - ``random``
      - 21, 22, 23, 26, 28
      - three runs each of random modulation, L, bypass, gains, skew and ``ALIGN``, ``INIT_OFFSET``, offset within 0.06 Rs of it, Es/N0 of 15 to 26 dB (9 to 26 dB for QPSK), phase noise and bubbles, with ten random APB accesses per run (reads of any register, counter clears, and writes of settings that keep the enable set)

@@ -245,6 +245,11 @@ package pcr_tb_pkg;
     int apb_checked;
     int expected_total;
 
+    // edges of valid, accepted and first beats
+    longint valid_edges[$];
+    longint accepted_edges[$];
+    longint start_edges[$];
+
     // independent tallies of accepted beats
     longint accepted_beats;
     longint accepted_sat;
@@ -334,6 +339,7 @@ package pcr_tb_pkg;
         end
       end
       inputs[edge_count] = in_beat;
+      valid_edges.push_back(edge_count);
     endfunction
 
     function void drain_model();
@@ -375,6 +381,8 @@ package pcr_tb_pkg;
       foreach (stale[index]) inputs.delete(stale[index]);
 
       accepted_beats++;
+      accepted_edges.push_back(in_edge);
+      if (beat.tuser[USER_BITS-1]) start_edges.push_back(in_edge);
       accepted_sat += longint'(in_beat.sat_count);
       accepted_zero += longint'(in_beat.zero_count);
 
@@ -1327,6 +1335,7 @@ package pcr_tb_pkg;
     virtual task body();
       bit [31:0] data;
       bit err;
+      longint disable_edge;
 
       env.new_channel(seed, 0);
       pcr_channel_set_phase(env.channel, 40.0, -10.0, 0.0);
@@ -1364,6 +1373,7 @@ package pcr_tb_pkg;
         begin
           env.clocks(20);
           env.write_ok(ADDR_CTRL, 32'h0000_0006);
+          disable_edge = env.scoreboard.edge_count;
           env.read_ok(ADDR_STATUS, data);
           env.require(data[1:0] == 2'b10, $sformatf("STATUS 0x%08h in the drain", data));
           env.arm();
@@ -1379,7 +1389,38 @@ package pcr_tb_pkg;
       join
       env.wait_quiet();
       env.stop_run();
+      check_edges(disable_edge);
     endtask
+
+    // the last beat of the run is at the disable edge, the next run starts after the drain
+    function void check_edges(longint disable_edge);
+      pcr_scoreboard sb = env.scoreboard;
+      longint earliest = disable_edge + longint'(LATENCY_CONT) + 3;
+      longint last_valid = -1;
+      longint first_valid = -1;
+      longint last_accepted = -1;
+      longint second_start = sb.start_edges.size() > 0 ? sb.start_edges[$] : -1;
+      foreach (sb.valid_edges[index]) begin
+        longint valid_edge = sb.valid_edges[index];
+        if (valid_edge <= disable_edge) last_valid = valid_edge;
+        if (valid_edge >= earliest && first_valid < 0) first_valid = valid_edge;
+      end
+      foreach (sb.accepted_edges[index])
+      if (sb.accepted_edges[index] < second_start) last_accepted = sb.accepted_edges[index];
+      env.require(sb.start_edges.size() == 2, $sformatf(
+                  "%0d runs seen, 2 expected", sb.start_edges.size()));
+      env.require(last_accepted == last_valid, $sformatf(
+                  "last beat of the first run at edge %0d, disable at %0d, last valid beat %0d",
+                  last_accepted,
+                  disable_edge,
+                  last_valid
+                  ));
+      env.require(second_start == first_valid, $sformatf(
+                  "second run starts at edge %0d, first valid beat after the drain at %0d",
+                  second_start,
+                  first_valid
+                  ));
+    endfunction
   endclass
 
   // random settings, channel, bubbles and register reads
