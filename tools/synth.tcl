@@ -1,4 +1,4 @@
-# arguments are name=value words; lib, param and dont_use may repeat
+# arguments are name=value words, and lib, param and dont_use may repeat
 set options [dict create top {} files {} sdc {} out {} threads 1 effort medium stage {} reset {}]
 set libraries {}
 set parameters {}
