@@ -54,6 +54,10 @@ Checks
      - reference model
    * - ``m_tvalid``, ``pready`` and ``irq`` low in reset
      - interface chapter
+   * - ``BEAT_COUNT``, ``SAT_COUNT`` and ``ZERO_COUNT`` reads
+     - the testbench's own tally of accepted input beats, with the edges of the counter rule
+
+The counter tally adds a beat accepted at edge *t* from edge *t* + 3 on, lets a read that completes at edge *E* see the counts held after edge *E* - 2, and drops the beats whose increment falls at or before the edge of a clearing write. Which beats were accepted is taken from the reference model, and the counts of saturated and zero-magnitude symbols from the sampled input.
 
 A test fails when any check fails, when fewer output beats or decoded nibbles were compared than the test requires, or when expected beats are still owed. The end of each test waits at most ``LATENCY_CONT`` + 64 clocks for owed beats, and a cycle watchdog stops any test after 400,000 clocks (``+CLOCKS`` changes it). Each run ends with the line ``TEST <name> PASSED`` or ``TEST <name> FAILED``, and a failed run exits with a non-zero status through ``$fatal``. The line covers the testbench's own checks. A failed assertion inside the design is reported by the simulator, which then exits with a non-zero status (Verilator stops at it), so the run fails even where the line says ``PASSED``.
 

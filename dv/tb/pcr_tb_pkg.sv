@@ -250,6 +250,17 @@ package pcr_tb_pkg;
     longint accepted_edges[$];
     longint start_edges[$];
 
+    // counter timing: a beat accepted at t is counted from edge t + 3, a read at E holds the
+    // state after E - 2, and a clear at W discards the increment of that clock
+    typedef struct {
+      longint edge_number;
+      longint sat;
+      longint zero;
+    } count_entry_t;
+    count_entry_t counter_log[$];
+    longint clear_edge[3];
+    int counter_checked;
+
     // independent tallies of accepted beats
     longint accepted_beats;
     longint accepted_sat;
@@ -303,7 +314,9 @@ package pcr_tb_pkg;
           pcr_model_reset(model);
           expected.delete();
           inputs.delete();
-          in_reset = 1;
+          counter_log.delete();
+          clear_edge = '{default: 0};
+          in_reset   = 1;
         end
         access_clocks = 0;
         return;
@@ -381,6 +394,7 @@ package pcr_tb_pkg;
       foreach (stale[index]) inputs.delete(stale[index]);
 
       accepted_beats++;
+      counter_log.push_back('{in_edge, longint'(in_beat.sat_count), longint'(in_beat.zero_count)});
       accepted_edges.push_back(in_edge);
       if (beat.tuser[USER_BITS-1]) start_edges.push_back(in_edge);
       accepted_sat += longint'(in_beat.sat_count);
@@ -627,6 +641,7 @@ package pcr_tb_pkg;
           if (!apb_write && vif.prdata !== model_rdata)
             error($sformatf(
                   "read 0x%03h returned 0x%08h, model 0x%08h", apb_addr, vif.prdata, model_rdata));
+          check_counter(apb_write, apb_addr, apb_strb, vif.prdata);
           if (verbose)
             note($sformatf(
                  "%s 0x%03h data 0x%08h pslverr %b",
@@ -642,6 +657,30 @@ package pcr_tb_pkg;
         if (access_clocks != 0) error("apb access abandoned before completion");
         access_clocks = 0;
       end
+    endfunction
+
+    function void check_counter(bit write, bit [11:0] addr, bit [3:0] strb, bit [31:0] seen);
+      int index;
+      longint total = 0;
+      case (addr)
+        ADDR_BEAT_COUNT: index = 0;
+        ADDR_SAT_COUNT: index = 1;
+        ADDR_ZERO_COUNT: index = 2;
+        default: return;
+      endcase
+      if (write) begin
+        clear_edge[index] = edge_count;
+        return;
+      end
+      foreach (counter_log[entry]) begin
+        longint accepted = counter_log[entry].edge_number;
+        if (accepted + 3 <= edge_count - 2 && accepted + 3 > clear_edge[index])
+          total += (index == 0) ? 1 : (index == 1) ? counter_log[entry].sat : counter_log[entry].zero;
+      end
+      counter_checked++;
+      if (seen != 32'(total))
+        error($sformatf("read 0x%03h returned %0d, %0d counted by the testbench", addr, seen, total
+              ));
     endfunction
 
     function void reset_decode_counts();
@@ -921,8 +960,10 @@ package pcr_tb_pkg;
 
     function void summary();
       pcr_scoreboard sb = env.scoreboard;
-      $display("checks: %0d beats, %0d nibbles, %0d zero reliabilities, %0d apb accesses",
-               sb.beats_checked, sb.nibbles_checked, sb.rel_zero_checked, sb.apb_checked);
+      $display(
+          "checks: %0d beats, %0d nibbles, %0d zero reliabilities, %0d apb accesses, %0d counter reads",
+          sb.beats_checked, sb.nibbles_checked, sb.rel_zero_checked, sb.apb_checked,
+          sb.counter_checked);
       if (sb.beats_checked < min_beats)
         sb.error($sformatf("only %0d output beats compared, %0d needed", sb.beats_checked, min_beats
                  ));
