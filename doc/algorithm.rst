@@ -80,7 +80,7 @@ Each symbol is converted by a shift-add vectoring converter with a pre-rotation 
 ``A = 2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5, 3, 1`` is atan(2^-i) in units of 2π/16384. X and Y need 15 bit signed registers. A symbol with zero magnitude gives phase 0, ``rho`` 0 and the zero flag, whatever the iterations produce. Each iteration floors ``Y`` by up to one LSB of the scaled input, so the phase error is within 1 + 489/|v| LSB for an input of magnitude |v| (below 1.12 LSB above |v| = 256).
 
 Tentative ring class
-  For 16-QAM, with ``T1 = (ENV*49) >> 9`` and ``T2 = (ENV*79) >> 9``, the class is inner when ``rho < T1``, outer when ``rho >= T2`` and middle otherwise, so it takes only these three values. A symbol is *diagonal* when it is not zero magnitude and its class is inner or outer. For QPSK every symbol that is not zero magnitude is diagonal.
+  For 16-QAM, with ``T1 = (ENV*49) >> 9`` and ``T2 = (ENV*85) >> 9``, the class is inner when ``rho < T1``, outer when ``rho >= T2`` and middle otherwise, so it takes only these three values. ``T1`` lies midway between the inner and middle rings. ``T2`` lies at 3.98 d, close to the outer ring rather than midway, because a middle-ring symbol taken for a diagonal one enters the tracker's pairs and the pass-1 reference 26.6° off, while an outer symbol taken for a middle one is only left out. A symbol is *diagonal* when it is not zero magnitude and its class is inner or outer. For QPSK every symbol that is not zero magnitude is diagonal.
 
 Phase step
   ``dphi(k) = wrap10(phase(k) - phase(k-1))``. Lane 0 takes ``k-1`` from lane LANES-1 of the previous valid beat. For ``k = 0`` the predecessor is treated as a zero-magnitude symbol.
@@ -141,7 +141,7 @@ MSDD
 History before a clear consists of zero-magnitude symbols, and the anchor register starts at phase 0.
 
 Pass 1 (tentative decisions)
-  For symbol ``k``, ``base1`` is ``psi`` of the most recent diagonal symbol before ``k`` at any distance (0 when none has been seen since the clear). ``D1`` is the set of ``i`` in 1 .. L for which symbol ``k-i`` is diagonal. When ``D1`` is empty ``ref1 = base1``, otherwise::
+  For symbol ``k``, ``base1`` is ``psi`` of the most recent diagonal symbol before ``k`` at any distance (0 when none has been seen since the clear). ``D1`` is the set of ``i`` in 1 .. 16 for which symbol ``k-i`` is diagonal. The pass-1 window is 16 symbols whatever L, because the tentative decisions of pass 1 feed every tap of pass 2 and a window of L diagonal taps is too noisy for them. When ``D1`` is empty ``ref1 = base1``, otherwise::
 
     S1   = sum over D1 of weight(class(k-i)) * fold8(psi(k-i) - base1)
     Wt1  = sum over D1 of weight(class(k-i))

@@ -3,6 +3,9 @@
 
 #include "pcr_model_int.h"
 
+/* pass 1 looks back over a fixed window, pass 2 over L */
+#define PASS1_WINDOW 16
+
 typedef struct {
   int psi;
   int zero;
@@ -14,7 +17,7 @@ typedef struct {
 
 typedef struct {
   int lanes;
-  msdd_entry_t history[PCR_MAX_L];
+  msdd_entry_t history[PASS1_WINDOW];
   int anchor;
 } pcr_msdd_model_t;
 
@@ -33,7 +36,7 @@ void pcr_msdd_model_free(void* h) { free(h); }
 void pcr_msdd_model_clear(void* h) {
   pcr_msdd_model_t* st = (pcr_msdd_model_t*)h;
   int index;
-  for (index = 0; index < PCR_MAX_L; index++) {
+  for (index = 0; index < PASS1_WINDOW; index++) {
     memset(&st->history[index], 0, sizeof st->history[index]);
     st->history[index].zero = 1;
   }
@@ -45,13 +48,13 @@ void pcr_msdd_model_beat(void* h, int mod, int lsel, int env, const int* psi, co
   pcr_msdd_model_t* st = (pcr_msdd_model_t*)h;
   int lanes = st->lanes;
   int length = 1 << (lsel & 3);
-  msdd_entry_t line[PCR_MAX_L + PCR_MAX_LANES];
+  msdd_entry_t line[PASS1_WINDOW + PCR_MAX_LANES];
   int lane, back;
 
   memcpy(line, st->history, sizeof st->history);
 
   for (lane = 0; lane < lanes; lane++) {
-    msdd_entry_t* now = &line[PCR_MAX_L + lane];
+    msdd_entry_t* now = &line[PASS1_WINDOW + lane];
     int base1 = st->anchor;
     int64_t sum1 = 0, sum2 = 0;
     int weight1 = 0, weight2 = 0;
@@ -63,7 +66,7 @@ void pcr_msdd_model_beat(void* h, int mod, int lsel, int env, const int* psi, co
     now->diagonal = !now->zero && (mod == PCR_MOD_QPSK || now->ring != PCR_RING_MIDDLE);
 
     /* pass 1 over diagonal predecessors */
-    for (back = 1; back <= length; back++) {
+    for (back = 1; back <= PASS1_WINDOW; back++) {
       const msdd_entry_t* old = now - back;
       if (old->diagonal) {
         int weight = pcr_weight(mod, old->ring);
