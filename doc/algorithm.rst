@@ -43,7 +43,7 @@ Ingress
 -------
 
 Lane alignment
-  Polarization ``p`` is delayed by ``D_p`` symbols (0 .. 47, register ``ALIGN``): the aligned stream is ``a_p(k) = x_p(k - D_p)``, and symbols with a negative index are I = Q = 0. The aligned beat is formed from the current input beat and the previous valid input beat of the same run.
+  Polarization ``p`` is delayed by ``D_p`` symbols (0 .. min(47, LANES - 1), register ``ALIGN``, larger values act as the limit): the aligned stream is ``a_p(k) = x_p(k - D_p)``, and symbols with a negative index are I = Q = 0. The aligned beat is formed from the current input beat and the previous valid input beat of the same run.
 
 Flags
   A symbol is saturated when I or Q equals -512 or 511. A symbol has zero magnitude when I = Q = 0.

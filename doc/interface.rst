@@ -326,7 +326,7 @@ Fields
    * - ``ALIGN``
      - 5:0
      - ``DELAY0``
-     - delay of polarization 0 in symbols, values above 47 act as 47
+     - delay of polarization 0 in symbols, values above min(47, LANES - 1) act as that limit
    * - ``ALIGN``
      - 13:8
      - ``DELAY1``

@@ -129,8 +129,9 @@ int pcr_weight(int mod, int ring) {
 void pcr_ingress_clear(pcr_ingress_t* st, int lanes, int delay0, int delay1) {
   memset(st, 0, sizeof *st);
   st->lanes = lanes;
-  st->delay[0] = delay0 > PCR_MAX_ALIGN ? PCR_MAX_ALIGN : delay0;
-  st->delay[1] = delay1 > PCR_MAX_ALIGN ? PCR_MAX_ALIGN : delay1;
+  int limit = lanes - 1 < PCR_MAX_ALIGN ? lanes - 1 : PCR_MAX_ALIGN;
+  st->delay[0] = delay0 > limit ? limit : delay0;
+  st->delay[1] = delay1 > limit ? limit : delay1;
 }
 
 void pcr_ingress_restart(pcr_ingress_t* st) {
