@@ -473,7 +473,7 @@ static void test_link_variants(void) {
     link.init_offset = -0.3;
     link.delta = 0.05;
     link.delay[0] = 2;
-    link.delay[1] = 9;
+    link.delay[1] = 3;
     link.lanes = 4;
     link.beats = LINK_BEATS_MAX;
     result = run_link(&link, SKIP_BEATS_OFFSET * 2);
