@@ -8,7 +8,8 @@
 #define COUNTER_READ_LAG 2
 #define COUNTER_ADD_DELAY 3
 #define STATUS_READ_LAG 1
-#define W_EST_READ_DELAY 16
+/* w is registered as its beat leaves the first tracker stage */
+#define W_EST_READ_DELAY (PCR_LAT_INGRESS + PCR_LAT_CORDIC + 1 + COUNTER_READ_LAG)
 
 /* a report of the end-of-burst beat with output edge t is stored at edge t + 1 */
 #define REPORT_PUSH_DELAY 1

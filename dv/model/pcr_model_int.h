@@ -8,7 +8,15 @@
 #define PCR_NUM_POL 2
 #define PCR_MAX_LANES 48
 #define PCR_MAX_ALIGN 47
-#define PCR_LATENCY_CONT 29
+/* register stages of each unit, as rtl/pcr_pkg.sv */
+#define PCR_LAT_INGRESS 5
+#define PCR_LAT_CORDIC 8
+#define PCR_LAT_CFO 3
+#define PCR_LAT_MSDD 9
+#define PCR_LAT_SLICE 3
+#define PCR_LAT_EGRESS 1
+#define PCR_LATENCY_CONT \
+  (PCR_LAT_INGRESS + PCR_LAT_CORDIC + PCR_LAT_CFO + PCR_LAT_MSDD + PCR_LAT_SLICE + PCR_LAT_EGRESS)
 #define PCR_DRAIN_CLOCKS (PCR_LATENCY_CONT + 2)
 #define PCR_TRACK_LAG 8
 #define PCR_MIDDLE_OFFSET 76
