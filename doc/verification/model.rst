@@ -149,9 +149,9 @@ The burst chapter leaves the following open, and the model makes the choices bel
 Envelope at a late burst start
 ------------------------------
 
-The burst-start beat restarts the envelope with ``E(0) = u(0) << 4`` although its lanes before the gate-opening symbol hold guard. When the burst starts late in the beat, ``u(0)`` is far below the burst level, five beats of the fast gain leave up to a quarter of that error, and the slow gain then needs tens of beats to remove it. With noise-free 16-QAM the payload has bit errors for bursts that start on lane 27 or later, up to 1100 symbols into the payload, for every L. QPSK does not use the envelope and is not affected. The back-to-back bursts of the self-test start 16-QAM bursts below lane 27 for that reason, and the check ``envelope`` (run as ``selftest envelope``) shows the failure for lanes 30, 36 and 47.
+The burst-start beat restarts the envelope with ``E(0) = u(0) << 4`` although its lanes before the gate-opening symbol hold guard. When the burst starts late in the beat, ``u(0)`` is far below the burst level, five beats of the fast gain leave up to a quarter of that error, and the slow gain then needs tens of beats to remove it. With noise-free 16-QAM the payload has bit errors for bursts that start on lane 42 or later, up to 660 symbols into the payload, for every L. QPSK does not use the envelope and is not affected. The back-to-back bursts of the self-test start 16-QAM bursts below lane 42 for that reason, and the check ``envelope`` (run as ``selftest envelope``) shows the failure for lanes 42, 44 and 47.
 
-Loading the envelope again on the beat after the burst-start beat, so that beat takes the place of ``n = 0``, removes every error in a sweep over lanes 0 to 45 and all L. The model follows the burst chapter as written until it changes.
+Loading the envelope again on the beat after the burst-start beat, so that beat takes the place of ``n = 0``, removes every error in a sweep over all lanes and all L. The model follows the burst chapter as written until it changes.
 
 Self-test
 ---------

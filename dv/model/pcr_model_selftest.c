@@ -930,7 +930,7 @@ static int first_guard(int lane) {
 /*
  * back-to-back bursts at the minimum guard with offsets of alternating sign. the payload
  * length sets the lane step from one preamble to the next (lane + 16 + length mod 48). 16-QAM
- * bursts stay below lane 27, where the envelope restart is clean (see test_burst_envelope).
+ * bursts stay below lane 42, where the envelope restart is clean (see test_burst_envelope).
  */
 static void test_burst_links(void) {
   static const double offsets[] = {0.2, -0.23, 0.11, -0.05, 0.25, -0.17};
@@ -1200,6 +1200,20 @@ static void test_burst_registers(void) {
     check(write_error == 1 && error == 1 && data == 0, name);
   }
   check(pcr_model_irq(bench.model, bench.edge) == 0, "irq low with an empty FIFO");
+
+  /* the drain of the burst build covers edges E + 1 .. E + 39 */
+  {
+    unsigned draining, idle;
+    long long disable_edge;
+    bench_write(&bench, 0x008, 1u, 0xF);
+    bench_write(&bench, 0x008, 0u, 0xF);
+    disable_edge = bench.edge;
+    pcr_model_apb_read(bench.model, disable_edge + 40, 0x018, &draining);
+    pcr_model_apb_read(bench.model, disable_edge + 41, 0x018, &idle);
+    bench.edge = disable_edge + 41;
+    snprintf(name, sizeof name, "burst build drains 39 clocks: STATUS %u then %u", draining, idle);
+    check(draining == 2 && idle == 0, name);
+  }
   pcr_model_free(bench.model);
 }
 
@@ -1700,7 +1714,7 @@ static void test_burst_seed_hold(void) {
  */
 static void test_burst_envelope(void) {
   static const int delivering[] = {0};
-  static const int lanes_at[] = {24, 30, 36, 47};
+  static const int lanes_at[] = {36, 42, 44, 47};
   size_t index;
   char name[160];
 
