@@ -161,6 +161,7 @@ def candidates(path):
     in_reset = False
     skipping = 0
     constant_function = False
+    macro_depth = 0
     for number, line in enumerate(path.read_text().splitlines(), 1):
         code = line.split("//")[0].rstrip()
         stripped = code.strip()
@@ -177,6 +178,13 @@ def candidates(path):
             constant_function = True
         elif stripped.startswith("endfunction"):
             constant_function = False
+        # assertion macros may run over several lines
+        in_macro = macro_depth > 0
+        macro = re.search(r"`PCR_\w+\s*\(", code)
+        if macro or in_macro:
+            tail = code[macro.end() - 1:] if macro else code
+            macro_depth = max(0, macro_depth + tail.count("(") - tail.count(")"))
+            continue
         if skipping or constant_function or not stripped or SKIP.search(stripped):
             continue
         faults = []
