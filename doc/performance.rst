@@ -40,10 +40,10 @@ Results
      - met
    * - tracker penalty at BER 1e-3, 16-QAM
      - 0.5 dB
-     - worst 0.05 dB (L = 8)
+     - worst 0.46 dB (L = 8)
      - ``penalty``
      - 3.1 M per point
-     - met
+     - met, no margin
    * - tracker penalty at BER 1e-3, QPSK
      - 0.5 dB
      - worst 0.00 dB
@@ -52,10 +52,10 @@ Results
      - met
    * - static offset capture within ±0.12 Rs of ``INIT_OFFSET``, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.41 times (-0.12 Rs)
+     - -0.12 Rs locks 0.5 Rs away, every other offset within 1.80 times
      - ``capture``
      - 3.1 M per offset
-     - met
+     - missed at -0.12 Rs
    * - static offset capture within ±0.12 Rs of ``INIT_OFFSET``, QPSK
      - 2 times the zero-offset BER
      - worst 1.04 times (+0.18 Rs about 0.3 Rs)
@@ -64,10 +64,10 @@ Results
      - met
    * - 80 GHz/µs sweep, 16-QAM
      - no run above 16 symbols
-     - longest run 19 symbols, BER up to 7.6e-3
+     - longest run 24 symbols, BER up to 4.6e-3
      - ``chirp``
      - 8.4 M per run
-     - missed by 3
+     - missed by 8
    * - 80 GHz/µs sweep, QPSK
      - no run above 16 symbols
      - longest run 5 symbols, BER up to 6.0e-4
@@ -76,12 +76,12 @@ Results
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3 (burst payload target)
-     - 1.24e-2
+     - 8.34e-3
      - ``review``
      - 3.1 M
-     - missed by 6.2 times
+     - missed by 4.2 times
 
-``make perf`` runs all six. On the shared build machine ``theory`` takes 4 s, ``penalty`` 34 s, ``capture`` 33 s, ``chirp`` 30 s, ``lookahead`` 71 s and ``review`` 1 s.
+``make perf`` runs all six. On the shared build machine ``theory`` takes 3 s, ``penalty`` 38 s, ``capture`` 32 s, ``chirp`` 27 s, ``lookahead`` 67 s and ``review`` 1 s.
 
 Tracker penalty
 ---------------
@@ -98,24 +98,24 @@ The penalty compares the block with the tracker running against the same block w
      - penalty
    * - 16-QAM
      - 1
-     - 23.86 dB
-     - 23.88 dB
-     - 0.02 dB
-   * - 16-QAM
-     - 2
-     - 23.05 dB
-     - 23.05 dB
+     - 22.71 dB
+     - 22.71 dB
      - 0.00 dB
    * - 16-QAM
+     - 2
+     - 19.29 dB
+     - 19.44 dB
+     - 0.14 dB
+   * - 16-QAM
      - 4
-     - 21.77 dB
-     - 21.81 dB
-     - 0.04 dB
+     - 18.27 dB
+     - 18.58 dB
+     - 0.32 dB
    * - 16-QAM
      - 8
-     - 19.97 dB
-     - 20.02 dB
-     - 0.05 dB
+     - 17.93 dB
+     - 18.39 dB
+     - 0.46 dB
    * - QPSK
      - 1
      - 12.19 dB
@@ -137,17 +137,19 @@ The penalty compares the block with the tracker running against the same block w
      - 10.89 dB
      - 0.00 dB
 
-The make target uses seed 7. Runs of the same points with seeds 8, 9 and 10 give a 16-QAM penalty at L = 8 of 0.09, 0.09 and 0.10 dB and a QPSK penalty within 0.01 dB of zero, and move the thresholds by up to 0.07 dB, which is the accuracy of these figures.
+The make target uses seed 7. Runs of the same 16-QAM points at L = 8 with seeds 8, 9 and 10 give penalties of 0.52, 0.49 and 0.47 dB, so the 16-QAM target is met with no margin and missed by 0.02 dB on seed 8. Most of the penalty is frequency jitter of the tracking gain set. With ``TRK_KW`` = 6 and ``TRK_KR`` = 12 (``GAIN`` = 0x0040_C651) the 16-QAM penalty at L = 8 and seed 7 is 0.26 dB, while the longest error runs of the sweep below stay between 20 and 24 symbols on seeds 7 and 8. The QPSK penalty stays within 0.01 dB of zero on every seed.
 
 Capture
 -------
 
-The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so the sweep covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.82e-3 for 16-QAM and 5.17e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every one of the 26 offsets passes in both modulations. Outside the blind range the tracker locks to the alias 0.25 Rs away, as the capture analysis predicts: with QPSK at 11.34 dB, offsets of +0.14 and +0.2 Rs about ``INIT_OFFSET`` = 0 end with ``W_EST`` at -0.110 and -0.050 Rs and a BER of 0.5. The ±0.25 Rs capture of the requirements needs the preamble seed of the burst build and is not measured here.
+The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so the sweep covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (1.87e-3 for 16-QAM and 5.17e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset.
+
+Every QPSK offset passes, with a worst ratio of 1.04. For 16-QAM, 25 of the 26 offsets pass with ratios up to 1.80. At -0.12 Rs about ``INIT_OFFSET`` = 0 the tracker slips to +0.381 Rs, 0.5 Rs away, with a BER of 0.5. With seeds 8, 9 and 10 the same offset is held, with BER 1.93e-3, 3.86e-3 and 2.47e-3, so the edge of the blind range is reached at about 0.12 Rs for 16-QAM at this Es/N0, as the capture analysis expects when noise folds phase steps across ±π/4. Outside the blind range the tracker locks to an alias: with QPSK at 11.34 dB, offsets of +0.14 and +0.2 Rs end with ``W_EST`` at -0.110 and -0.050 Rs and a BER of 0.5. The ±0.25 Rs capture of the requirements needs the preamble seed of the burst build and is not measured here.
 
 Chirp
 -----
 
-The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero offset and ``INIT_OFFSET`` = 0, so the tracker learns the rate from the first beat. It runs upwards and downwards. The laser linewidth is 100 kHz and Es/N0 is ``SNR_ref`` + 1 dB. Every seed runs 2^20 symbols per polarization from beat 1 in each direction, and once more without the sweep to show the error runs that noise alone causes. The table gives the longest run of symbol errors and the BER from beat 1 on.
+The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero offset and ``INIT_OFFSET`` = 0, so the tracker learns the rate from the first beat. It runs upwards and downwards. The laser linewidth is 100 kHz and Es/N0 is ``SNR_ref`` + 1 dB. Every seed runs 2^20 symbols per polarization from beat 1 in each direction, and once more without the sweep to show the error runs that noise alone causes. The table gives the longest run of symbol errors from beat 1, with the longest run from beat 128 in parentheses, and the BER from beat 1.
 
 .. list-table::
    :header-rows: 1
@@ -162,75 +164,75 @@ The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero off
      - BER, down
    * - 16-QAM
      - 7
-     - 15
-     - 16
-     - 17
-     - 6.23e-3
-     - 7.55e-3
-     - 7.29e-3
+     - 23 (13)
+     - 24 (18)
+     - 22 (13)
+     - 2.67e-3
+     - 4.47e-3
+     - 3.73e-3
    * - 16-QAM
      - 8
-     - 15
-     - 17
-     - 13
-     - 6.57e-3
-     - 7.49e-3
-     - 7.57e-3
+     - 29 (12)
+     - 18 (12)
+     - 19 (12)
+     - 3.05e-3
+     - 4.37e-3
+     - 4.57e-3
    * - 16-QAM
      - 9
-     - 13
-     - 16
-     - 17
-     - 6.21e-3
-     - 7.39e-3
-     - 7.46e-3
+     - 16 (12)
+     - 16 (12)
+     - 15 (14)
+     - 2.26e-3
+     - 3.94e-3
+     - 4.06e-3
    * - 16-QAM
      - 10
-     - 13
-     - 14
-     - 19
-     - 6.16e-3
-     - 7.35e-3
-     - 7.58e-3
+     - 23 (16)
+     - 15 (15)
+     - 17 (15)
+     - 2.34e-3
+     - 4.08e-3
+     - 3.87e-3
    * - QPSK
      - 7
-     - 3
-     - 4
-     - 5
+     - 3 (3)
+     - 4 (4)
+     - 5 (5)
      - 5.55e-4
      - 5.68e-4
      - 5.62e-4
    * - QPSK
      - 8
-     - 3
-     - 4
-     - 4
+     - 3 (3)
+     - 4 (4)
+     - 4 (4)
      - 5.03e-4
      - 5.98e-4
      - 5.95e-4
    * - QPSK
      - 9
-     - 2
-     - 2
-     - 2
+     - 2 (2)
+     - 2 (2)
+     - 2 (2)
      - 5.41e-4
      - 6.04e-4
      - 5.59e-4
    * - QPSK
      - 10
-     - 3
-     - 4
-     - 4
+     - 3 (3)
+     - 4 (4)
+     - 4 (4)
      - 5.23e-4
      - 5.83e-4
      - 5.93e-4
 
-The tracker stays locked in every run, and the final ``W_EST`` is within 0.0035 Rs of the swept frequency. The 16-QAM target is missed in four of the eight swept runs, by up to three symbols. Runs of 13 to 15 symbols occur without the sweep, so the long runs come mainly from error propagation in the detector at this Es/N0, where its BER is more than twenty times that of known-carrier decisions (see the look-ahead penalty below). The sweep adds up to four symbols to the longest run and about 20 % to the BER. The ramp holds ``w`` over the 48 lanes of a beat while the sweep moves the frequency by 0.0046 Rs within the beat, which bows the residual phase by about 10 degrees between the ends and the middle of a beat.
+The tracker stays locked in every run, and the final ``W_EST`` is within 0.003 Rs of the swept frequency. The 16-QAM target is missed in five of the eight swept runs, by up to eight symbols. The longest runs fall before beat 128, during and just after the acquisition gear, and occur as well without the sweep (up to 29 symbols). From beat 128 on the runs are 12 to 18 symbols long. Changing the acquisition gains (``ACQ_KW`` of 2 or 3, ``ACQ_KR`` of 6) left the longest run of these eight swept runs above 16 symbols. The sweep raises the 16-QAM BER from beat 128 from 2.1e-3 to between 3.1e-3 and 3.9e-3. The ramp holds ``w`` over the 48 lanes of a beat while the sweep moves the frequency by 0.0046 Rs within the beat, which bows the residual phase by about 10 degrees between the ends and the middle of a beat, and this bow is the likely cause of that increase.
 
 Look-ahead penalty
 ------------------
 
-The block look-ahead detector is the bit-exact model with the tracker bypassed at zero offset. The serial detector is the floating-point serial MSDD, with the ideal Cartesian ring rule and final decisions in every reference, behind the same bypassed tracker. Long serial runs use a scalar form of the serial detector, which ``make lookahead`` first checks to give the same decisions as the vectorized form on 4800 symbols for every L and modulation. The specification states no limit for this penalty.
+The block look-ahead detector is the bit-exact model with the tracker bypassed at zero offset. The serial detector is the floating-point serial MSDD, with the ideal Cartesian ring rule and final decisions in every reference, behind the same bypassed tracker. Its reference uses the L previous symbols. Long serial runs use a scalar form of the serial detector, which ``make lookahead`` first checks to give the same decisions as the vectorized form on 4800 symbols for every L and modulation. The specification states no limit for this penalty.
 
 .. list-table::
    :header-rows: 1
@@ -243,23 +245,23 @@ The block look-ahead detector is the bit-exact model with the tracker bypassed a
    * - 16-QAM
      - 1
      - 24.22 dB
-     - 23.86 dB
-     - -0.36 dB
+     - 22.71 dB
+     - -1.51 dB
    * - 16-QAM
      - 2
      - 21.51 dB
-     - 23.05 dB
-     - 1.54 dB
+     - 19.29 dB
+     - -2.21 dB
    * - 16-QAM
      - 4
      - 18.62 dB
-     - 21.77 dB
-     - 3.15 dB
+     - 18.27 dB
+     - -0.35 dB
    * - 16-QAM
      - 8
      - 17.59 dB
-     - 19.97 dB
-     - 2.38 dB
+     - 17.93 dB
+     - 0.34 dB
    * - QPSK
      - 1
      - 12.23 dB
@@ -281,9 +283,9 @@ The block look-ahead detector is the bit-exact model with the tracker bypassed a
      - 10.89 dB
      - -0.01 dB
 
-For QPSK the two detectors agree within the accuracy of the measurement, because QPSK has no sub-point decision. For 16-QAM the block detector loses 1.5 to 3.2 dB from L = 2 on. At 20 dB and L = 8 the serial detector has a BER below 1e-5 and the block detector 9.7e-4, and 57 % of the block detector's bit errors are quadrant bits. These point to pass 1, which decides the middle-ring sub-point of each symbol against a reference formed from raw phases. A wrong sub-point offset moves the pass-2 reference of the next L symbols by up to 152 LSB times the symbol's share of the weights, which turns into quadrant errors. At L = 1 the block detector is 0.36 dB better than the serial one, and the cause has not been analysed.
+For QPSK the two detectors agree within the accuracy of the measurement, because QPSK has no sub-point decision. For 16-QAM at L = 8 the block detector loses 0.34 dB. At L = 1, 2 and 4 it is better than the serial detector, most likely because its pass 1 averages over a window of 16 symbols whatever L, while the serial reference has only L taps.
 
 Design review case
 ------------------
 
-With 16-QAM, L = 8, tracking and zero offset, the continuous build has a BER of 1.24e-2 at ``SNR_ref`` (16.97 dB), where the known-carrier decisions of the same channel give 1.01e-3. The burst payload target of 2e-3 at ``SNR_ref`` is therefore missed by the continuous data path by a factor of 6.2, before any burst acquisition loss. The tracker contributes 0.05 dB of this, and the block look-ahead 2.4 dB (previous section), so the weighted reference of the two-pass detector is what limits the figure.
+With 16-QAM, L = 8, tracking and zero offset, the continuous build has a BER of 8.34e-3 at ``SNR_ref`` (16.97 dB), where the known-carrier decisions of the same channel give 1.01e-3. The burst payload target of 2e-3 at ``SNR_ref`` is therefore missed by the continuous data path by a factor of 4.2, before any burst acquisition loss. The serial algorithm itself reaches 1e-3 only at 17.59 dB and has a BER of 2.5e-3 at 17.0 dB, so differential detection with eight taps already misses 2e-3 at ``SNR_ref``. The block look-ahead adds 0.34 dB and the tracker 0.46 dB to that.

@@ -157,8 +157,8 @@ int main(int argc, char** argv) {
   int sent[NUM_POL][MAX_LANES];
   int cartesian[NUM_POL][MAX_LANES];
   tally_t counted = {0, 0, 0, 0, 0}, known = {0, 0, 0, 0, 0}, from_start = {0, 0, 0, 0, 0};
-  long long run_length[NUM_POL] = {0, 0};
-  long long longest_run = 0, longest_run_symbol = -1;
+  long long run_length[NUM_POL] = {0, 0}, counted_run_length[NUM_POL] = {0, 0};
+  long long longest_run = 0, longest_run_symbol = -1, longest_run_counted = 0;
   long long edge = 0, beat, first_beat_edge, out_edge;
   int bits_per_symbol, mask, tlast, pol, lane, w_code;
   unsigned w_est = 0, ctrl, init_code;
@@ -235,6 +235,9 @@ int main(int argc, char** argv) {
           counted.symbols++;
           counted.symbol_errors += wrong;
           counted.ring_bit_errors += popcount4(difference & 12u);
+          counted_run_length[pol] = wrong ? counted_run_length[pol] + 1 : 0;
+          if (counted_run_length[pol] > longest_run_counted)
+            longest_run_counted = counted_run_length[pol];
           if (cartesian[pol][lane] != PCR_NIBBLE_NONE) {
             unsigned known_difference =
                 ((unsigned)cartesian[pol][lane] ^ (unsigned)sent[pol][lane]) & (unsigned)mask;
@@ -261,7 +264,7 @@ int main(int argc, char** argv) {
          "bits=%lld bit_errors=%lld ring_bit_errors=%lld ber=%.6e symbols=%lld symbol_errors=%lld "
          "known_bits=%lld known_bit_errors=%lld known_ring_bit_errors=%lld known_ber=%.6e "
          "start_bits=%lld start_bit_errors=%lld start_ber=%.6e longest_run=%lld "
-         "longest_run_end=%lld w_final_rs=%.6f channel_frequency_rs=%.6f\n",
+         "longest_run_end=%lld longest_run_counted=%lld w_final_rs=%.6f channel_frequency_rs=%.6f\n",
          opt.qpsk ? "qpsk" : "qam16", opt.lsel, opt.bypass, opt.esn0_db, opt.offset_rs,
          opt.init_offset_rs, opt.chirp_hz_per_s, opt.linewidth_hz, opt.seed, opt.beats, opt.skip,
          opt.run_from, counted.bits, counted.bit_errors, counted.ring_bit_errors,
@@ -269,7 +272,7 @@ int main(int argc, char** argv) {
          known.bits, known.bit_errors, known.ring_bit_errors, known.bits ? (double)known.bit_errors / (double)known.bits : 0.0,
          from_start.bits, from_start.bit_errors,
          from_start.bits ? (double)from_start.bit_errors / (double)from_start.bits : 0.0, longest_run,
-         longest_run_symbol, w_code / 16777216.0, pcr_channel_frequency_rs(channel));
+         longest_run_symbol, longest_run_counted, w_code / 16777216.0, pcr_channel_frequency_rs(channel));
 
   pcr_model_free(model);
   pcr_channel_free(channel);
