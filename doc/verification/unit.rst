@@ -87,6 +87,8 @@ Tests
      - phase noise of up to ±150 LSB, so many pairs fold across ±π/4 in the detector
    * - ``cfo_random_gains``
      - eight runs with random gain shifts 0 to 15, random ``GEAR_LEN`` and ``INIT_OFFSET``
+   * - ``cfo_long_run``
+     - 66,001 beats with ``GEAR_LEN`` = 40 and noisy phases, so a beat counter that wraps at 2^16 would bring the acquisition gains back
 
 .. list-table:: MSDD tests (``tb_pcr_msdd``)
    :header-rows: 1
@@ -138,12 +140,12 @@ Every test was run on both simulators at ``LANES`` = 48 and 4 with seed 1, and f
      - Verilator
    * - ``tb_pcr_cfo``
      - 48
-     - 14 passed, 0 failed
-     - 14 passed, 0 failed
+     - 15 passed, 0 failed
+     - 15 passed, 0 failed
    * - ``tb_pcr_cfo``
      - 4
-     - 14 passed, 0 failed
-     - 14 passed, 0 failed
+     - 15 passed, 0 failed
+     - 15 passed, 0 failed
    * - ``tb_pcr_msdd``
      - 48
      - 19 passed, 0 failed

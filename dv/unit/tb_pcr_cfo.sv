@@ -253,6 +253,8 @@ module tb_pcr_cfo;
     @(posedge clk_i);
   endtask
 
+  // valid_i stays high after the last beat, since Verilator commits two nonblocking
+  // assignments of one time step in statement order, not in the order they ran
   task automatic drive_stimulus();
     while (stimulus_polar.size() > 0) begin
       if (random_percent(long_gap_percent)) begin
@@ -265,7 +267,6 @@ module tb_pcr_cfo;
       sb_i <= stimulus_sb.pop_front();
       @(posedge clk_i);
     end
-    valid_i <= 1'b0;
   endtask
 
   // scoreboard
@@ -780,6 +781,28 @@ module tb_pcr_cfo;
     end_test();
   endtask
 
+  // past 2^16 beats, so a wrapping beat counter would bring back the acquisition gains
+  task automatic run_long();
+    if (!wanted("cfo_long_run")) return;
+    begin_test("cfo_long_run", 15);
+    run_settings = default_settings(MOD_QPSK);
+    run_settings.gains = '{
+        acq_kw: 4'd2,
+        acq_kr: 4'd6,
+        trk_kw: 4'd5,
+        trk_kr: 4'd11,
+        gear_len: 16'd40
+    };
+    start_carrier(0.01, 0.0);
+    phase_noise = 30;
+    add_beat(1'b1);
+    for (int chunk = 0; chunk < 66; chunk++) begin
+      for (int beat = 0; beat < 1000; beat++) add_beat(1'b0);
+      drive_stimulus();
+    end
+    end_test();
+  endtask
+
   task automatic run_reset();
     if (!wanted("cfo_reset_in_flight")) return;
     begin_test("cfo_reset_in_flight", 12);
@@ -789,7 +812,8 @@ module tb_pcr_cfo;
     drive_stimulus();
 
     // upstream valid registers are reset too, so no beat arrives during reset
-    rst_ni <= 1'b0;
+    valid_i <= 1'b0;
+    rst_ni  <= 1'b0;
     @(posedge clk_i);
     rst_ni <= 1'b1;
 
@@ -830,6 +854,7 @@ module tb_pcr_cfo;
     run_reset();
     run_fold();
     run_random_gains();
+    run_long();
 
     if (matched_tests == 0) begin
       failed_tests++;

@@ -21,6 +21,7 @@ module tb_pcr_msdd;
   localparam int PATTERN_RANDOM = 0;
   localparam int PATTERN_DR02 = 1;
   localparam int PATTERN_MIDDLE_RUNS = 2;
+  localparam int PATTERN_OUTER_RUNS = 3;
 
   typedef polar_t [NUM_POL-1:0][LANES-1:0] polar_beat_t;
   typedef logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] phase_beat_t;
@@ -182,6 +183,9 @@ module tb_pcr_msdd;
       middle_left[pol] = random_range(LANES / 2, 3 * LANES + 10);
       return random_percent(50) ? POINT_INNER : POINT_OUTER;
     end
+    if (pattern == PATTERN_OUTER_RUNS) begin
+      return random_percent(90) ? POINT_OUTER : random_range(POINT_INNER, POINT_OUTER);
+    end
     if (symbol_index[pol] == 0) return random_percent(50) ? POINT_INNER : POINT_OUTER;
     return random_range(POINT_INNER, POINT_OUTER);
   endfunction
@@ -328,6 +332,8 @@ module tb_pcr_msdd;
     @(posedge clk_i);
   endtask
 
+  // valid_i stays high after the last beat, since Verilator commits two nonblocking
+  // assignments of one time step in statement order, not in the order they ran
   task automatic drive_stimulus();
     while (stimulus_polar.size() > 0) begin
       if (random_percent(long_gap_percent)) begin
@@ -340,7 +346,6 @@ module tb_pcr_msdd;
       truth_i <= stimulus_truth.pop_front();
       @(posedge clk_i);
     end
-    valid_i <= 1'b0;
   endtask
 
   // scoreboard
@@ -757,6 +762,26 @@ module tb_pcr_msdd;
     end_test(1'b0);
   endtask
 
+  // sixteen outer taps give the largest pass-1 weight, 128
+  task automatic run_outer_runs();
+    if (!wanted("msdd_outer_runs")) return;
+    begin_test("msdd_outer_runs", 28);
+    run_settings = make_settings(MOD_QAM16, 3);
+    start_stream(1'b0, PATTERN_OUTER_RUNS, 0.0);
+    add_run(15);
+    run_settings = make_settings(MOD_QAM16, 1);
+    start_stream(1'b0, PATTERN_OUTER_RUNS, 0.0);
+    phase_noise = 12;
+    add_run(15);
+    run_settings = make_settings(MOD_QAM16, 0);
+    start_stream(1'b0, PATTERN_OUTER_RUNS, 1.5);
+    phase_noise = 20;
+    magnitude_noise = 10;
+    add_run(15);
+    drive_stimulus();
+    end_test(1'b1);
+  endtask
+
   task automatic run_reset();
     if (!wanted("msdd_reset_in_flight")) return;
     begin_test("msdd_reset_in_flight", 27);
@@ -766,7 +791,8 @@ module tb_pcr_msdd;
     drive_stimulus();
 
     // upstream valid registers are reset too, so no beat arrives during reset
-    rst_ni <= 1'b0;
+    valid_i <= 1'b0;
+    rst_ni  <= 1'b0;
     @(posedge clk_i);
     rst_ni <= 1'b1;
 
@@ -805,6 +831,7 @@ module tb_pcr_msdd;
     run_middle_runs();
     run_slope();
     run_reset();
+    run_outer_runs();
     run_noisy(MOD_QAM16, 3, 30);
     run_noisy(MOD_QAM16, 1, 31);
     run_noisy(MOD_QPSK, 2, 32);
