@@ -1,0 +1,147 @@
+Preamble unit and delay line
+============================
+
+``pcr_pream`` implements the preamble unit of the burst chapter bit for bit. It sits beside the delay line, takes every converter beat of both polarizations and returns the seed, sync and no-sync events of that beat exactly ``PREAM_LAT`` = 7 clocks after the beat entered. ``pcr_delay`` holds the same beats for ``LAT_DELAY`` = 8 clocks and writes the events into the sideband of their beat, so the seed rides beat ``m`` into the tracker. Both units exist only in the burst build.
+
+The unit has seven register stages, split over three submodules: ``pcr_pream_detect`` (stages 1 to 3), ``pcr_pream_seed`` (stages 4 and 5) and ``pcr_pream_sync`` (stages 6 and 7). The stages are clocked every cycle, as in the other units, and a bubble passes as a bubble. Every register that carries state from one beat to the next belongs to one stage and advances only when that stage holds a valid beat, so the events depend only on the sequence of valid beats. A beat with ``sb.first`` clears the state of each stage as it passes, and the clear applies to that beat.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - function
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - ``logic``
+     - clock and asynchronous reset, active low
+   * - ``valid_i``
+     - in
+     - ``logic``
+     - input beat valid
+   * - ``polar_i``
+     - in
+     - ``polar_t [NUM_POL-1:0][LANES-1:0]``
+     - converter output, only the zero flag is used
+   * - ``dphi_i``
+     - in
+     - ``logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0]``
+     - phase step of every symbol
+   * - ``sb_i``
+     - in
+     - ``sideband_t``
+     - uses ``first`` and the settings ``preamble_th``, ``sync_th``, ``sync_timeout`` and ``rate_seed``
+   * - ``event_o``
+     - out
+     - ``burst_sb_t``
+     - ``seed``, ``w_seed``, ``r_seed``, ``sync``, ``sync_lane`` and ``nosync`` of the beat that entered 7 clocks earlier, all other fields zero
+
+``event_o`` is zero in every clock that carries no event. ``w_seed`` and ``r_seed`` are zero unless ``seed`` is set, and ``sync_lane`` is zero unless ``sync`` is set.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - logic
+     - registered
+   * - 1
+     - usable pairs, ``dphi(k) - dphi(k-1)`` per symbol (10 bits) and the test ``|change| < 128``
+     - agreement bits
+   * - 2
+     - agreements of lanes 0 .. j for every lane j (carry-save popcount, 7 bit adder), and the threshold less the agreements of the window part in earlier beats (two 8 bit adders)
+     - counts, limits
+   * - 3
+     - compare of every lane, first lane at the threshold, ``dphi(kd)`` of polarization 0 selected
+     - detection, lane, ``dphi(kd)``
+   * - 4
+     - position of every lane from ``kd``, ``dphi - dphi(kd)`` per symbol (10 bits), two carry-save trees of ``2*LANES + 2`` operands
+     - window sums in carry-save form
+   * - 5
+     - ``w_seed``, ``r_seed`` and the step estimate less 128, each a carry-save level and one 17 bit adder
+     - seeds, step estimate
+   * - 6
+     - quadrant step of every symbol (10 bits), correlation popcount of 128 bits at every end lane, searched lanes from the timeout
+     - statistics in carry-save form, searched lanes
+   * - 7
+     - statistic adders and threshold compare, first searched lane at the threshold, timeout
+     - ``event_o``
+
+The z terms are never formed. ``wrap10(z(k) - z(k-1))`` equals ``wrap10(dphi(k) - dphi(k-1))`` and ``wrap10(z - zb)`` equals ``wrap10(dphi - dphi(kd))``, so stage 1 and stage 4 subtract phase steps directly, and ``zb`` is ``dphi(kd)`` with its top bit inverted.
+
+Detection
+---------
+
+``C(k)`` is split at the beat boundary. Stage 2 counts the agreements of lanes 0 .. j of the current beat and keeps, for every ``c`` from 1 to 63, the agreements of the last ``c`` symbols before the beat. That tail count is formed from the counts of the previous beat, and for ``c`` larger than ``LANES`` from the tail count of the previous beat as well, so the window can span any number of beats. Lane j compares its own count with ``PREAMBLE_TH`` less the tail count for ``c = 63 - j``, which is formed in stage 2 from registers only, so the compare of stage 3 needs no wide sum. The tail counts are cleared on ``sb.first``.
+
+A search flag in stage 3 is set by ``sb.first`` and cleared by the detection, so only the first symbol of a burst at the threshold counts, and nothing is detected after reset until the first burst-start beat.
+
+Seed
+----
+
+Stage 4 holds the position of lane 0 of the next beat relative to ``kd``, which starts at ``LANES - j(kd)`` after the detection beat and saturates above 65,664 so it never wraps. Each lane compares its position with constants to select the first half ``kd+1 .. kd+32`` and the second half ``kd+33 .. kd+64``. One tree sums the terms of both halves and one the terms of the second half, each together with its own accumulator, which is kept in carry-save form, 18 bits wide, so no carry runs through the one-beat loop. The detection beat starts both accumulators from zero. Terms outside the window are zero, so the sums stay constant after the window until the next detection.
+
+Stage 5 forms the results from the accumulators of the beat that has just left stage 4:
+
+* ``w_seed = ((zb << 7) + S1 + S2) << 7``, since only bits 0 .. 16 of the inner sum reach the 24 bit result,
+* ``r_seed = (6*S2 - 3*(S1 + S2)) << 11``, which is ``((S2 - S1) << 12) + ((S2 - S1) << 11)`` modulo 2^28, or zero without ``rate_seed``,
+* the step estimate less 128, bits 7 .. 16 of ``(zb << 7) + S1 + S2 - (128 << 7)``.
+
+The seed flag marks the beat that holds ``kd + 64``.
+
+Sync search
+-----------
+
+Stage 6 forms ``o(k)`` as the top two bits of ``dphi(k)`` less the step estimate less 128 and keeps two bits per symbol, ``o = 1`` and ``o = 3``. Symbols before ``kd + 65`` give zero on both. A 63 symbol history per polarization, cleared on ``sb.first``, supplies the symbols before the beat. For end lane j, tap i reads the ``o = 3`` bit of symbol ``k - 63 + i`` when bit i of the sync constant is 1 and the ``o = 1`` bit otherwise, so the taps are wires and the 128 bits go straight into a popcount tree. The statistic fits in 8 bits.
+
+A lane is searched when its position lies in ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. Stage 6 forms ``64 + SYNC_TIMEOUT`` less the position of lane 0 once per beat, and each lane compares it with its own index. Stage 7 sets ``sync`` at the first searched lane whose statistic reaches ``SYNC_TH`` and ``nosync`` on the beat whose lane holds ``kd + 64 + SYNC_TIMEOUT`` when no lane found the sync word. A done flag, cleared by ``sb.first``, blocks every event after a sync or no-sync until the next burst.
+
+The seed of a burst always leaves before its sync or no-sync, and both can share beat ``m``. With ``SYNC_TIMEOUT`` = 0 no symbol is searched and the no-sync event falls on beat ``m``.
+
+Delay line
+----------
+
+``pcr_delay`` is eight register stages of the whole beat, polar data, phase steps and sideband, each loaded from the previous stage on a valid beat. The beat at depth ``PREAM_LAT`` meets the event of the preamble unit for the same beat, and the seed, sync and no-sync fields of its sideband are replaced by the event as it moves to the next stage. ``PREAM_LAT`` is one less than ``LAT_DELAY``, so the output of the delay line stays registered.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - module
+     - property
+   * - ``event_on_beat_a``
+     - ``pcr_pream``, ``pcr_delay``
+     - an event is only present for a valid beat at depth ``PREAM_LAT``
+   * - ``event_fields_a``
+     - ``pcr_pream``
+     - the fields that other units own are zero
+   * - ``found_once_a``
+     - ``pcr_pream_detect``
+     - the search ends with the detection
+   * - ``search_hold_a``, ``window_hold_a``, ``state_hold_a``
+     - all submodules
+     - state changes only on valid beats of its stage
+   * - ``halves_apart_a``
+     - ``pcr_pream_seed``
+     - no lane is in both halves of the seed window
+   * - ``expire_once_a``
+     - ``pcr_pream_sync``
+     - at most one lane of a beat holds the timeout symbol
+   * - ``event_single_a``
+     - ``pcr_pream_sync``
+     - sync and no-sync never meet
+   * - ``count_sum``
+     - ``pcr_pream_popcount``
+     - the carry-save popcount equals a plain count
+   * - ``beat_kept_a``, ``first_kept_a``, ``event_merged_a``
+     - ``pcr_delay``
+     - the beat leaves unchanged after 8 clocks, with the events of its own beat merged

@@ -1,0 +1,261 @@
+`include "pcr_assert.svh"
+
+module pcr_pream_seed
+  import pcr_pkg::*;
+#(
+    parameter int unsigned LANES = 48,
+    parameter int unsigned POS_W = 18
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              valid_i,
+    input  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
+    input  logic                                              first_i,
+    input  logic                                              found_i,
+    input  logic        [        5:0]                         lane_i,
+    input  logic        [PHASE_W-1:0]                         base_i,
+    input  logic                                              rate_seed_i,
+    input  logic        [        7:0]                         sync_th_i,
+    input  logic        [       15:0]                         timeout_i,
+    output logic                                              valid_o,
+    output logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_o,
+    output logic                                              first_o,
+    output logic                                              detected_o,
+    output logic signed [  POS_W-1:0]                         pos_o,
+    output logic                                              seed_o,
+    output logic signed [    W_W-1:0]                         w_seed_o,
+    output logic signed [ FREQ_W-1:0]                         r_seed_o,
+    output logic        [PHASE_W-1:0]                         offset_o,
+    output logic        [        7:0]                         sync_th_o,
+    output logic        [       15:0]                         timeout_o
+);
+
+  localparam int unsigned HALF = 32;
+  localparam int unsigned WINDOW = 2 * HALF;
+  localparam int unsigned ACC_W = 18;
+  localparam int unsigned SEED_W = ACC_W - 1;
+  localparam int unsigned TERMS = NUM_POL * LANES;
+  localparam int unsigned MEAN_SHIFT = 7;
+  localparam int unsigned RATE_SHIFT = 11;
+  localparam logic signed [POS_W-1:0] POS_HOLD = POS_W'(65536 + 2 * WINDOW);
+  localparam logic [SEED_W-1:0] OFFSET_BIAS = SEED_W'(128) << MEAN_SHIFT;
+
+  // stage 4: window position of every lane, relative to kd
+  logic                      detected_q;
+  logic signed [  POS_W-1:0] next_pos_q;
+  logic        [PHASE_W-1:0] base_q;
+  logic                      detected;
+  logic signed [  POS_W-1:0] pos;
+  logic        [PHASE_W-1:0] base;
+
+  assign detected = found_i || (!first_i && detected_q);
+  assign pos = found_i ? -$signed(POS_W'(lane_i)) : next_pos_q;
+  assign base = found_i ? base_i : base_q;
+
+  logic [LANES-1:0] early_half;
+  logic [LANES-1:0] late_half;
+  logic             window_end;
+
+  always_comb begin
+    window_end = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      early_half[lane] = detected && pos >= $signed(POS_W'(1 - lane)) &&
+          pos <= $signed(POS_W'(HALF - lane));
+      late_half[lane] = detected && pos >= $signed(POS_W'(HALF + 1 - lane)) &&
+          pos <= $signed(POS_W'(WINDOW - lane));
+      if (detected && pos == $signed(POS_W'(WINDOW - lane))) window_end = 1'b1;
+    end
+  end
+
+  // wrap10(z - zb) = wrap10(dphi - dphi(kd)), summed over the window in carry-save form
+  logic [ACC_W-1:0] all_sum_q;
+  logic [ACC_W-1:0] all_carry_q;
+  logic [ACC_W-1:0] late_sum_q;
+  logic [ACC_W-1:0] late_carry_q;
+
+  logic [TERMS+1:0][ACC_W-1:0] all_operand;
+  logic [TERMS+1:0][ACC_W-1:0] late_operand;
+
+  always_comb begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic signed [PHASE_W-1:0] term;
+        term = dphi_i[pol][lane] - base;
+        all_operand[pol*LANES+lane] = (early_half[lane] || late_half[lane]) ? ACC_W'(term) : '0;
+        late_operand[pol*LANES+lane] = late_half[lane] ? ACC_W'(term) : '0;
+      end
+    end
+    all_operand[TERMS]    = found_i ? '0 : all_sum_q;
+    all_operand[TERMS+1]  = found_i ? '0 : all_carry_q;
+    late_operand[TERMS]   = found_i ? '0 : late_sum_q;
+    late_operand[TERMS+1] = found_i ? '0 : late_carry_q;
+  end
+
+  logic [ACC_W-1:0] all_sum;
+  logic [ACC_W-1:0] all_carry;
+  logic [ACC_W-1:0] late_sum;
+  logic [ACC_W-1:0] late_carry;
+
+  pcr_cfo_csa #(
+      .OPERANDS(TERMS + 2),
+      .WIDTH   (ACC_W)
+  ) u_all_tree (
+      .operand_i(all_operand),
+      .sum_o    (all_sum),
+      .carry_o  (all_carry)
+  );
+
+  pcr_cfo_csa #(
+      .OPERANDS(TERMS + 2),
+      .WIDTH   (ACC_W)
+  ) u_late_tree (
+      .operand_i(late_operand),
+      .sum_o    (late_sum),
+      .carry_o  (late_carry)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detected_q   <= 1'b0;
+      next_pos_q   <= '0;
+      base_q       <= '0;
+      all_sum_q    <= '0;
+      all_carry_q  <= '0;
+      late_sum_q   <= '0;
+      late_carry_q <= '0;
+    end else if (valid_i) begin
+      detected_q   <= detected;
+      next_pos_q   <= pos >= POS_HOLD ? pos : pos + POS_W'(LANES);
+      base_q       <= base;
+      all_sum_q    <= all_sum;
+      all_carry_q  <= all_carry;
+      late_sum_q   <= late_sum;
+      late_carry_q <= late_carry;
+    end
+  end
+
+  logic                                              valid4_q;
+  logic                                              first4_q;
+  logic                                              detected4_q;
+  logic signed [  POS_W-1:0]                         pos4_q;
+  logic                                              seed4_q;
+  logic        [PHASE_W-1:0]                         base4_q;
+  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi4_q;
+  logic                                              rate_seed4_q;
+  logic        [        7:0]                         sync_th4_q;
+  logic        [       15:0]                         timeout4_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      first4_q     <= first_i;
+      detected4_q  <= detected;
+      pos4_q       <= pos;
+      seed4_q      <= window_end;
+      base4_q      <= base;
+      dphi4_q      <= dphi_i;
+      rate_seed4_q <= rate_seed_i;
+      sync_th4_q   <= sync_th_i;
+      timeout4_q   <= timeout_i;
+    end
+  end
+
+  // stage 5: seeds from the window sums, which stay constant after the window
+  logic [ SEED_W-1:0] mean_base;
+  logic [ SEED_W-1:0] mean_sum;
+  logic [ SEED_W-1:0] mean_carry;
+  logic [ SEED_W-1:0] offset_sum;
+  logic [ SEED_W-1:0] offset_carry;
+  logic [ SEED_W-1:0] mean;
+  logic [PHASE_W-1:0] offset;
+
+  // zb = z(kd) is dphi(kd) with the top bit flipped
+  assign mean_base = SEED_W'({~base4_q[PHASE_W-1], base4_q[PHASE_W-2:0]}) << MEAN_SHIFT;
+
+  pcr_cfo_csa #(
+      .OPERANDS(3),
+      .WIDTH   (SEED_W)
+  ) u_mean_tree (
+      .operand_i({mean_base, SEED_W'(all_sum_q), SEED_W'(all_carry_q)}),
+      .sum_o    (mean_sum),
+      .carry_o  (mean_carry)
+  );
+
+  // the sync search subtracts 128 from the step estimate ahead of the quadrant cut
+  pcr_cfo_csa #(
+      .OPERANDS(4),
+      .WIDTH   (SEED_W)
+  ) u_offset_tree (
+      .operand_i({mean_base, SEED_W'(all_sum_q), SEED_W'(all_carry_q), -OFFSET_BIAS}),
+      .sum_o    (offset_sum),
+      .carry_o  (offset_carry)
+  );
+
+  assign mean   = mean_sum + mean_carry;
+  assign offset = PHASE_W'((offset_sum + offset_carry) >> MEAN_SHIFT);
+
+  // 3 (S2 - S1) = 6 S2 - 3 (S1 + S2), with the complements' +1s in one constant
+  logic [8:0][SEED_W-1:0] rate_operand;
+  logic [SEED_W-1:0] rate_sum;
+  logic [SEED_W-1:0] rate_carry;
+  logic [SEED_W-1:0] rate;
+
+  assign rate_operand = {
+    SEED_W'(late_sum_q) << 2,
+    SEED_W'(late_carry_q) << 2,
+    SEED_W'(late_sum_q) << 1,
+    SEED_W'(late_carry_q) << 1,
+    ~(SEED_W'(all_sum_q) << 1),
+    ~(SEED_W'(all_carry_q) << 1),
+    ~SEED_W'(all_sum_q),
+    ~SEED_W'(all_carry_q),
+    SEED_W'(4)
+  };
+
+  pcr_cfo_csa #(
+      .OPERANDS(9),
+      .WIDTH   (SEED_W)
+  ) u_rate_tree (
+      .operand_i(rate_operand),
+      .sum_o    (rate_sum),
+      .carry_o  (rate_carry)
+  );
+
+  assign rate = rate_sum + rate_carry;
+
+  always_ff @(posedge clk_i) begin
+    if (valid4_q) begin
+      first_o    <= first4_q;
+      detected_o <= detected4_q;
+      pos_o      <= pos4_q;
+      seed_o     <= seed4_q;
+      w_seed_o   <= {mean, MEAN_SHIFT'(0)};
+      r_seed_o   <= rate_seed4_q ? {rate, RATE_SHIFT'(0)} : '0;
+      offset_o   <= offset;
+      dphi_o     <= dphi4_q;
+      sync_th_o  <= sync_th4_q;
+      timeout_o  <= timeout4_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid4_q <= 1'b0;
+      valid_o  <= 1'b0;
+    end else begin
+      valid4_q <= valid_i;
+      valid_o  <= valid4_q;
+    end
+  end
+
+  // checks
+  `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid4_q, valid_o})
+  `PCR_ASSERT_KNOWN(state_known_a, {detected_q, next_pos_q, base_q})
+  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, first_i, found_i, lane_i, base_i}))
+  `PCR_ASSERT(found_lane_a, valid_i && found_i |-> lane_i < 6'(LANES))
+  `PCR_ASSERT(halves_apart_a, valid_i |-> (early_half & late_half) == '0)
+  `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({detected_q, next_pos_q, base_q, all_sum_q,
+                                                  all_carry_q, late_sum_q, late_carry_q}))
+  `PCR_ASSERT(position_hold_a,
+              valid_i && detected_q && !first_i && !found_i |=> next_pos_q >= $past(next_pos_q))
+
+endmodule
