@@ -260,6 +260,7 @@ package pcr_tb_pkg;
     count_entry_t counter_log[$];
     longint clear_edge[3];
     int counter_checked;
+    int idle_checked;
 
     // independent tallies of accepted beats
     longint accepted_beats;
@@ -308,6 +309,7 @@ package pcr_tb_pkg;
 
       if (vif.rst_n !== 1'b1) begin
         if (vif.m_tvalid !== 1'b0) error("m_tvalid not low in reset");
+        else check_idle_bus();
         if (vif.pready !== 1'b0) error("pready not low in reset");
         if (vif.irq !== 1'b0) error("irq not low in reset");
         if (!in_reset) begin
@@ -456,7 +458,16 @@ package pcr_tb_pkg;
         else compare(beat);
       end else if (vif.m_tvalid !== 1'b0) begin
         error($sformatf("unexpected m_tvalid %b", vif.m_tvalid));
+      end else begin
+        check_idle_bus();
       end
+    endfunction
+
+    // the output bus is zero between beats
+    function void check_idle_bus();
+      idle_checked++;
+      if (vif.m_tdata !== '0 || vif.m_tkeep !== '0 || vif.m_tuser !== '0 || vif.m_tlast !== 1'b0)
+        error("output bus not zero while m_tvalid is low");
     endfunction
 
     function void compare(pcr_expected beat);
