@@ -42,6 +42,8 @@ Checks
      - reference model
    * - ``m_tkeep`` all ones, ``m_tlast`` low, no unknown bit on a valid beat
      - interface chapter
+   * - ``m_tdata``, ``m_tkeep``, ``m_tuser`` and ``m_tlast`` zero while ``m_tvalid`` is low
+     - interface chapter
    * - reliability 0 for a zero-magnitude symbol, its successor and symbol 0 of a run
      - algorithm chapter, from the sampled input and the run's delays
    * - decoded nibble equals sent nibble, where the test asks for exact decoding
