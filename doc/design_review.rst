@@ -147,9 +147,9 @@ Changes after the reviews
      - fix
      - covered by
    * - C-1
-     - 16-QAM, L = 8, 18 dB, no offset: with a pass-1 window of L symbols and the tentative outer threshold midway between the middle and outer rings, the block look-ahead gave a symbol error rate of 1.1e-2 against 1.7e-3 for the serial algorithm in the floating-point model. Middle-ring symbols taken for outer ones entered the pass-1 reference 26.6° off, and pass 2 inherited the wrong sub-points.
+     - Test ``dr10`` (16-QAM, L = 8, 18 dB, no offset) gave a symbol error rate of 1.7e-2 against 6.4e-4 for Cartesian decisions with the carrier known. Middle-ring symbols taken for outer ones by the magnitude thresholds entered the pass-1 reference 26.6° off, pass 1 had too few diagonal taps in a window of L symbols, and pass 2 inherited the wrong sub-points.
      - serious
-     - The pass-1 window is 16 symbols whatever L, and the tentative outer threshold lies at 3.98 d, next to the outer ring. The same floating-point model then gives 2.5e-3.
+     - The pass-1 window is 16 symbols whatever L, and the tentative outer threshold lies at 3.98 d, next to the outer ring.
      - ``dr10``, ``make lookahead``
    * - C-2
      - A lane delay above LANES - 1 cannot be formed from two beats at four lanes.
