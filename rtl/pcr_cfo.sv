@@ -3,7 +3,8 @@
 module pcr_cfo
   import pcr_pkg::*;
 #(
-    parameter int unsigned LANES = 48
+    parameter int unsigned LANES = 48,
+    parameter bit          BURST = 1'b0
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -69,6 +70,9 @@ module pcr_cfo
       .modulation_i (sb_i.settings.modulation),
       .init_offset_i(sb_i.settings.init_offset),
       .gains_i      (sb_i.settings.gains),
+      .seed_i       (sb_i.burst.seed),
+      .w_seed_i     (sb_i.burst.w_seed),
+      .r_seed_i     (sb_i.burst.r_seed),
       .polar_i      (polar_i),
       .dphi_i       (dphi_i),
       .w_o          (w_now)
@@ -107,12 +111,28 @@ module pcr_cfo
     end
   end
 
+  // seed of the burst, or the initial offset until the seed arrives
+  logic signed [W_W-1:0] range_ref_q;
+  logic signed [W_W-1:0] range_ref;
+
+  assign range_ref = sb_i.burst.seed ? sb_i.burst.w_seed
+      : sb_i.first ? sb_i.settings.init_offset : range_ref_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_ref_q <= '0;
+    end else if (valid_i) begin
+      range_ref_q <= range_ref;
+    end
+  end
+
   // c1 capture w(n) and B(n)
-  logic                               valid1_q;
-  polar_t    [NUM_POL-1:0][LANES-1:0] polar1_q;
-  sideband_t                          sb1_q;
-  logic      [    W_W-1:0]            w1_q;
-  logic      [ RAMP_W-1:0]            ramp1_q;
+  logic                                 valid1_q;
+  polar_t      [NUM_POL-1:0][LANES-1:0] polar1_q;
+  sideband_t                            sb1_q;
+  logic        [    W_W-1:0]            w1_q;
+  logic        [ RAMP_W-1:0]            ramp1_q;
+  logic signed [    W_W-1:0]            range_ref1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,8 +146,28 @@ module pcr_cfo
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      polar1_q <= polar_i;
-      sb1_q    <= sb_i;
+      polar1_q     <= polar_i;
+      sb1_q        <= sb_i;
+      range_ref1_q <= range_ref;
+    end
+  end
+
+  // burst results of the beat, |w - w_seed| >= 2^21 taken without wrap
+  localparam int unsigned RANGE_BIT = 21;
+
+  logic signed [W_W:0] distance;
+  logic                out_of_range;
+  sideband_t           sb_result;
+
+  assign distance = (W_W + 1)'($signed(w1_q)) - (W_W + 1)'(range_ref1_q);
+  assign out_of_range = !(distance[W_W:RANGE_BIT] == '0
+                          || (distance[W_W:RANGE_BIT] == '1 && distance[RANGE_BIT-1:0] != '0));
+
+  always_comb begin
+    sb_result = sb1_q;
+    if (BURST) begin
+      sb_result.burst.w = w1_q;
+      sb_result.burst.out_of_range = out_of_range;
     end
   end
 
@@ -175,7 +215,7 @@ module pcr_cfo
   always_ff @(posedge clk_i) begin
     if (valid1_q) begin
       polar2_q <= polar1_q;
-      sb2_q    <= sb1_q;
+      sb2_q    <= sb_result;
       rot2_q   <= rot;
     end
   end
@@ -252,7 +292,20 @@ module pcr_cfo
 
   `PCR_ASSERT(magnitude_kept_a, valid_i |-> ##(LAT_CFO) valid_o && keep_out == $past(keep_in,
                                                                                      LAT_CFO))
-  `PCR_ASSERT(first_kept_a, valid_i |-> ##(LAT_CFO) sb_o == $past(sb_i, LAT_CFO))
+  // the burst build writes the tracker results into the sideband
+  function automatic sideband_t without_results(input sideband_t sb);
+    sideband_t kept;
+    kept = sb;
+    if (BURST) begin
+      kept.burst.w = '0;
+      kept.burst.out_of_range = 1'b0;
+    end
+    return kept;
+  endfunction
+
+  `PCR_ASSERT(first_kept_a, valid_i |-> ##(LAT_CFO) without_results(sb_o) == $past
+                            (without_results(sb_i), LAT_CFO))
+  `PCR_ASSERT(result_w_a, valid_i |-> ##(LAT_CFO) !BURST || sb_o.burst.w == $past(w_now, LAT_CFO))
 `endif
 
 endmodule

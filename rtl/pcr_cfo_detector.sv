@@ -9,6 +9,7 @@ module pcr_cfo_detector
     input  logic                                              rst_ni,
     input  logic                                              valid_i,
     input  logic                                              first_i,
+    input  logic                                              restart_i,
     input  logic                                              live_i,
     input  mod_e                                              modulation_i,
     input  gains_t                                            gains_i,
@@ -73,7 +74,7 @@ module pcr_cfo_detector
   logic [GEAR_W-1:0] beat_index;
   logic              acquire;
 
-  assign beat_index = first_i ? '0 : beat_q;
+  assign beat_index = restart_i ? '0 : beat_q;
   assign acquire = beat_index < gains_i.gear_len;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,10 +328,10 @@ module pcr_cfo_detector
     end else if (valid_i) begin
       fold_live_q     <= live_i;
       fold_acquire_q  <= acquire;
-      tree_live_q     <= fold_live_q && !first_i;
-      total_live_q    <= tree_live_q && !first_i;
-      scale_live_q    <= total_live_q && !first_i;
-      shift_live_q    <= scale_live_q && !first_i;
+      tree_live_q     <= fold_live_q && !restart_i;
+      total_live_q    <= tree_live_q && !restart_i;
+      scale_live_q    <= total_live_q && !restart_i;
+      shift_live_q    <= scale_live_q && !restart_i;
       shift_measure_q <= scale_nonzero_q;
     end
   end
@@ -351,9 +352,10 @@ module pcr_cfo_detector
   `PCR_ASSERT(count_range_a, valid_i && tree_live_q |-> count <= COUNT_W'(PAIRS))
   `PCR_ASSERT(shift_range_a,
               valid_i && tree_live_q && count != '0 |-> 4'd12 - reciprocal.s inside {[4'd2 : 4'd8]})
-  `PCR_ASSERT(gear_once_a, valid_i && !first_i && acquire |-> fold_acquire_q)
+  `PCR_ASSERT(gear_once_a, valid_i && !restart_i && acquire |-> fold_acquire_q)
   `PCR_ASSERT(stages_hold_a, !valid_i |=> $stable({fold_live_q, tree_live_q, total_live_q,
                                                    scale_live_q, shift_live_q, beat_q}))
-  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({first_i, live_i, polar_i, dphi_i, ref_i}))
+  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({first_i, restart_i, live_i, polar_i, dphi_i,
+                                                      ref_i}))
 
 endmodule

@@ -13,6 +13,9 @@ module pcr_cfo_tracker
     input  mod_e                                              modulation_i,
     input  logic signed [    W_W-1:0]                         init_offset_i,
     input  gains_t                                            gains_i,
+    input  logic                                              seed_i,
+    input  logic signed [    W_W-1:0]                         w_seed_i,
+    input  logic signed [ FREQ_W-1:0]                         r_seed_i,
     input  polar_t      [NUM_POL-1:0][LANES-1:0]              polar_i,
     input  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
     output logic        [    W_W-1:0]                         w_o
@@ -20,13 +23,43 @@ module pcr_cfo_tracker
 
   localparam int unsigned W0_SHIFT = FREQ_W - W_W;
 
-  // reference of the beat at the input
+  // a seed restarts the tracker at the valid beat after the one that carried it
+  logic              seed_pending_q;
+  logic [FREQ_W-1:0] seed_ref_q;
+  logic [FREQ_W-1:0] seed_next_q;
+  logic [FREQ_W-1:0] seed_rate_q;
+  logic              seeded;
+  logic              restart;
+
+  assign seeded  = seed_pending_q && !first_i;
+  assign restart = first_i || seed_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_pending_q <= 1'b0;
+      seed_ref_q     <= '0;
+      seed_next_q    <= '0;
+      seed_rate_q    <= '0;
+    end else if (valid_i) begin
+      seed_pending_q <= seed_i && !bypass_i;
+      if (seed_i) begin
+        seed_ref_q  <= {w_seed_i, W0_SHIFT'(0)};
+        seed_next_q <= {w_seed_i, W0_SHIFT'(0)} + r_seed_i;
+        seed_rate_q <= r_seed_i;
+      end
+    end
+  end
+
+  // reference of the beat at the input, and the ramp it follows until a live W arrives
   logic [FREQ_W-1:0] ref_q;
   logic [FREQ_W-1:0] initial_ref;
   logic [FREQ_W-1:0] ref_now;
+  logic [FREQ_W-1:0] hold_rate_q;
+  logic [FREQ_W-1:0] rate_now;
 
   assign initial_ref = bypass_i ? '0 : {init_offset_i, W0_SHIFT'(0)};
-  assign ref_now = (first_i || bypass_i) ? initial_ref : ref_q;
+  assign ref_now = (first_i || bypass_i) ? initial_ref : seeded ? seed_ref_q : ref_q;
+  assign rate_now = (first_i || bypass_i) ? '0 : seeded ? seed_rate_q : hold_rate_q;
   assign w_o = ref_now[FREQ_W-1:W0_SHIFT];
 
   // detector
@@ -46,6 +79,7 @@ module pcr_cfo_tracker
       .rst_ni      (rst_ni),
       .valid_i     (valid_i),
       .first_i     (first_i),
+      .restart_i   (restart),
       .live_i      (!bypass_i),
       .modulation_i(modulation_i),
       .gains_i     (gains_i),
@@ -113,14 +147,14 @@ module pcr_cfo_tracker
       r_q         <= '0;
       loop_live_q <= 1'b0;
     end else if (valid_i) begin
-      if (first_i) begin
+      if (restart) begin
         v_q <= '0;
-        r_q <= '0;
+        r_q <= rate_now;
       end else if (detector_live) begin
         v_q <= v_next;
         r_q <= r_next;
       end
-      loop_live_q <= detector_live && !first_i;
+      loop_live_q <= detector_live && !restart;
     end
   end
 
@@ -137,7 +171,7 @@ module pcr_cfo_tracker
     if (!rst_ni) begin
       w_live_q <= 1'b0;
     end else if (valid_i) begin
-      w_live_q <= loop_live_q && !first_i;
+      w_live_q <= loop_live_q && !restart;
     end
   end
 
@@ -148,20 +182,33 @@ module pcr_cfo_tracker
     end
   end
 
-  // REF(n+8), held at W0 until the first live W arrives
+  // REF(n+8), which follows the clear or seed ramp until the first live W arrives
+  logic [FREQ_W-1:0] ref_ramp;
+
+  assign ref_ramp = ref_q + hold_rate_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_q <= '0;
+      ref_q       <= '0;
+      hold_rate_q <= '0;
     end else if (valid_i) begin
+      hold_rate_q <= rate_now;
       if (first_i || bypass_i) ref_q <= initial_ref;
+      else if (seeded) ref_q <= seed_next_q;
       else if (w_live_q) ref_q <= w_q + r7_q;
+      else ref_q <= ref_ramp;
     end
   end
 
   // checks
   `PCR_ASSERT_KNOWN(live_known_a, {loop_live_q, w_live_q})
-  `PCR_ASSERT_KNOWN(state_known_a, {ref_q, v_q, r_q})
-  `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({ref_q, v_q, r_q, loop_live_q, w_live_q}))
+  `PCR_ASSERT_KNOWN(state_known_a, {ref_q, v_q, r_q, seed_pending_q, hold_rate_q})
+  `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({ref_q, v_q, r_q, loop_live_q, w_live_q,
+                                                  seed_pending_q, hold_rate_q}))
+  `PCR_ASSERT(seed_state_a, valid_i && seeded |=> v_q == '0 && r_q == $past(seed_rate_q)
+                            && !loop_live_q && !w_live_q && ref_q == $past(seed_next_q))
+  `PCR_ASSERT(seed_ramp_a, valid_i && !restart && !w_live_q && !bypass_i |=> ref_q == $past
+                           (ref_ramp))
   `PCR_ASSERT(bypass_zero_a, valid_i && bypass_i |-> ref_now == '0)
   `PCR_ASSERT(carry_free_a, !v_carry[0] && !r_carry[0])
   `PCR_ASSERT(clear_state_a,

@@ -3,6 +3,8 @@ Frequency tracker and derotator
 
 ``pcr_cfo`` estimates the carrier frequency offset that both polarizations share and removes it from the phase of every symbol. The arithmetic is that of the frequency tracker section of the algorithm chapter, bit for bit. The unit has two parts. The main path derotates each beat in exactly ``LAT_CFO`` = 3 register stages and never stalls. The tracker, in ``pcr_cfo_tracker`` and ``pcr_cfo_detector``, measures the residual offset of each beat and updates the loop state. Every tracker register advances only on a valid beat at the unit input, so the tracker is bound to beat indices and a bubble never changes its result. ``pcr_cfo_csa`` is the carry-save tree used for every multi-operand sum.
 
+The parameter ``BURST`` selects the burst build. It only decides whether the unit writes its per-beat results into the sideband, because the continuous build keeps every burst field zero. The seed logic is present in both builds and stays idle without a seed.
+
 Ports
 -----
 
@@ -36,7 +38,7 @@ Ports
    * - ``sb_i``
      - in
      - ``sideband_t``
-     - uses ``first`` and ``settings`` (modulation, bypass, gains, initial offset)
+     - uses ``first``, ``settings`` (modulation, bypass, gains, initial offset) and the seed fields ``seed``, ``w_seed`` and ``r_seed``
    * - ``valid_o``
      - out
      - ``logic``
@@ -48,7 +50,7 @@ Ports
    * - ``sb_o``
      - out
      - ``sideband_t``
-     - ``sb_i`` of the same beat
+     - ``sb_i`` of the same beat, with ``burst.w`` and ``burst.out_of_range`` written in the burst build
    * - ``w_est_o``
      - out
      - ``logic signed [W_W-1:0]``
@@ -217,6 +219,23 @@ A valid beat with ``sb.first`` clears the tracker as it passes the input. The cl
 
 With ``sb.settings.bypass`` set, ``W0`` is 0, the input selects 0 as the reference of every beat, the REF register is loaded with 0 and the fold stage takes no beat as live. ``V`` and ``R`` keep their cleared value, ``w`` is 0 and the phase passes through unrotated.
 
+Seed
+----
+
+In the burst build the beat ``m`` that carries ``sb.burst.seed`` loads the seed into the tracker as it passes the input, and the next valid beat ``m + 1`` restarts the tracker from it.
+
+* Beat ``m`` sets a pending flag and stores ``w_seed << 4``, ``(w_seed << 4) + r_seed`` and ``r_seed``. Beat ``m`` itself still uses the reference of the old trajectory.
+* Beat ``m + 1`` reads ``REF(m+1) = w_seed << 4``, and the REF register loads ``REF(m+2)``, the stored sum.
+* Beat ``m + 1`` acts as a clear for the tracker pipeline. The live bits of tree, total, scale, shift, loop and W are cleared, so the measurements of beats up to ``m`` are discarded, ``V`` is set to 0 and ``R`` to ``r_seed``, and the beat counter restarts, which restarts the acquisition gains.
+* Until the W stage carries the live result of beat ``m + 1``, which happens at valid beat ``m + 8``, the REF register adds the held rate on every valid beat, so ``REF(m+1+j) = (w_seed << 4) + j*r_seed`` for ``j`` up to 7. The held rate is zero after a clear, which keeps the continuous build's reference constant until the first live W, as before.
+
+The seed does not clear the ramp, and the pair of lane 0 of beat ``m + 1`` with the last symbol of beat ``m`` is measured as usual, because the symbol stream is not cleared. A beat with ``sb.first`` cancels a pending seed. With the bypass set a seed is ignored.
+
+Burst results
+-------------
+
+In the burst build stage c2 writes into the sideband of every beat the applied ``w(n)`` and the out-of-range flag, which is set when ``|w(n) - w_ref|`` is at least 2^21, with the difference taken on 25 bits without wrap. ``w_ref`` is ``INIT_OFFSET`` from the burst-start beat on and ``w_seed`` from the beat that carries the seed on, that beat included. It is held in a register that advances on valid beats.
+
 Checks
 ------
 
@@ -231,7 +250,10 @@ Checks
      - every field except the phase is unchanged three clocks later
    * - ``first_kept_a``
      - ``pcr_cfo``
-     - the sideband is unchanged three clocks later
+     - the sideband is unchanged three clocks later, apart from the burst results
+   * - ``result_w_a``
+     - ``pcr_cfo``
+     - in the burst build ``burst.w`` is the ``w`` applied to the beat
    * - ``input_legal_a``
      - ``pcr_cfo``
      - a valid beat has known symbols and sideband and no ring value 3
@@ -244,6 +266,12 @@ Checks
    * - ``clear_state_a``
      - ``pcr_cfo_tracker``
      - after a clear ``V`` and ``R`` are zero and no loop result is live
+   * - ``seed_state_a``
+     - ``pcr_cfo_tracker``
+     - after a seeded restart ``V`` is zero, ``R`` is ``r_seed``, no loop result is live and REF holds ``REF(m+2)``
+   * - ``seed_ramp_a``
+     - ``pcr_cfo_tracker``
+     - without a live W the reference advances by the held rate
    * - ``bypass_zero_a``
      - ``pcr_cfo_tracker``
      - the reference of a bypassed beat is zero
@@ -258,7 +286,7 @@ Checks
      - ``12 - s`` lies in 2 .. 8 when ``N > 0``
    * - ``gear_once_a``
      - ``pcr_cfo_detector``
-     - the acquisition gear never returns within a run
+     - the acquisition gear returns only with a clear or a seed
    * - ``stages_hold_a``
      - ``pcr_cfo_detector``
      - live bits and the beat counter change only on valid beats
