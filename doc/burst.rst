@@ -35,7 +35,9 @@ Burst gate
 
 The gate is part of the ingress and works on the aligned symbols. With ``a`` the magnitude estimate of the algorithm chapter, the energy of symbol ``k`` is the sum of ``a`` over both polarizations and the 32 symbols ``k-31 .. k``. A closed gate opens at the first symbol whose energy is at least ``GATE_OPEN``. An open gate closes at the symbol where the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols. After reset, after enable and after every close, the gate first waits until the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, so a burst whose start was not seen is ignored and produces no report.
 
-A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope (with the fast gain for that beat and the five after it), converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters. Symbols of the burst-start beat that precede the gate-opening symbol belong to the burst.
+A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters. Symbols of the burst-start beat that precede the gate-opening symbol belong to the burst. Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = u << 4`` on both), runs with the fast gain (shift 2) on the next five beats and with the slow gain (shift 5) from then on.
+
+A gate that closes and opens again in one beat ends the burst in flight at that beat, which then starts the next burst. A new run (enable after a drain) restarts the lane alignment and the gate, and a burst cut off by the drain ends without a report.
 
 Burst settings
 --------------
@@ -69,7 +71,7 @@ Sync search
 Timeout
   If no sync is found within ``SYNC_TIMEOUT`` symbols after ``kd + 64``, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
 
-The delay line between the converters and the tracker holds ``LAT_DELAY`` = 8 clocks, so the seed, formed within 8 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 8 = 37 clocks from an input beat to its output beat.
+The delay line between the converters and the tracker holds ``LAT_DELAY`` = 8 clocks, so the seed, formed within 8 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 8 = 38 clocks from an input beat to its output beat.
 
 Payload and end of burst
 ------------------------
@@ -113,6 +115,8 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
    * - ``REPORT_FLAGS``
      - 4
      - reports were lost between the previous stored report and this one
+
+The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``BURST_COUNT``, ``NOSYNC_COUNT``, ``LOST_COUNT`` and ``STATUS.GATE`` follow the edge rule of the input counters in the interface chapter, and a read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 24.
 
 The FIFO holds 16 reports. ``REPORT_*`` read the oldest report, and read as zero when the FIFO is empty. A write of any value to ``REPORT_POP`` removes the oldest report, and does nothing when the FIFO is empty. A report that arrives while the FIFO is full is dropped, ``LOST_COUNT`` counts it, and the next stored report carries the lost flag. A pop and a push in the same clock are both carried out, the pop first, so a push into a full FIFO that meets a pop is stored.
 

@@ -129,6 +129,7 @@ int pcr_weight(int mod, int ring) {
 void pcr_ingress_clear(pcr_ingress_t* st, int lanes, int delay0, int delay1) {
   memset(st, 0, sizeof *st);
   st->lanes = lanes;
+  st->loads = 1;
   int limit = lanes - 1 < PCR_MAX_ALIGN ? lanes - 1 : PCR_MAX_ALIGN;
   st->delay[0] = delay0 > limit ? limit : delay0;
   st->delay[1] = delay1 > limit ? limit : delay1;
@@ -138,6 +139,7 @@ void pcr_ingress_restart(pcr_ingress_t* st) {
   st->envelope[0] = st->envelope[1] = 0;
   st->last_phase[0] = st->last_phase[1] = 0;
   st->beat = 0;
+  st->loads = 2;
 }
 
 void pcr_ingress_align(pcr_ingress_t* st, const int* in_i, const int* in_q,
@@ -185,9 +187,9 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
     }
     sample = (57 * lane_sum * (PCR_MAX_LANES / lanes)) >> 6;
     target = sample << 4;
-    if (st->beat == 0)
+    if (st->beat < st->loads)
       st->envelope[pol] = target;
-    else if (st->beat <= 5)
+    else if (st->beat < st->loads + 5)
       st->envelope[pol] += pcr_asr(target - st->envelope[pol], 2);
     else
       st->envelope[pol] += pcr_asr(target - st->envelope[pol], 5);

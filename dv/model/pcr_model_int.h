@@ -75,6 +75,7 @@ typedef struct {
   int64_t envelope[PCR_NUM_POL];
   int last_phase[PCR_NUM_POL];
   long long beat;
+  int loads; /* beats that load the envelope: 1 for a run, 2 for a burst */
 } pcr_ingress_t;
 
 void pcr_ingress_clear(pcr_ingress_t* st, int lanes, int delay0, int delay1);
