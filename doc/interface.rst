@@ -167,7 +167,7 @@ Register map
    * - 0x010
      - ``GAIN``
      - RW
-     - 0x0040_B551
+     - 0x0040_B562
      - both
    * - 0x014
      - ``INIT_OFFSET``

@@ -154,7 +154,7 @@ package pcr_pkg;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5043_5201;
   localparam logic [APB_DATA_W-1:0] CTRL_RESET = 32'h0000_000C;
-  localparam logic [APB_DATA_W-1:0] GAIN_RESET = 32'h0040_B551;
+  localparam logic [APB_DATA_W-1:0] GAIN_RESET = 32'h0040_B562;
 
   localparam int unsigned CTRL_ENABLE_BIT = 0;
   localparam int unsigned CTRL_MOD_BIT = 1;
