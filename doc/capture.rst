@@ -34,8 +34,8 @@ With ``g = 1`` the recursion is the alpha-beta tracker with ``alpha = 2^-kw`` an
    * - acquisition (default)
      - 2
      - 6
-     - 0.933, 0.804
-     - 15 beats
+     - 0.912, 0.822
+     - 11 beats
      - 3.48
    * - tracking (default)
      - 5
@@ -44,4 +44,4 @@ With ``g = 1`` the recursion is the alpha-beta tracker with ``alpha = 2^-kw`` an
      - 63 beats
      - 3.94
 
-The acquisition set runs for ``GEAR_LEN`` = 64 beats after a clear, four time constants of that set, before the tracking set narrows the noise bandwidth. During acquisition the extrapolation term ``7 R`` can overshoot the true frequency while the rate estimate is still moving. A larger ``ACQ_KR`` keeps that overshoot below the Rs/8 alias limit. The defaults were chosen on the bit-exact model with the capture, chirp and penalty targets of ``make perf``: an acquisition set of 2^-1 and 2^-5 lost lock at -0.12 Rs and left more frequency noise in the first beats, and smaller tracking gains than 2^-5 and 2^-11 lengthened the settling after the gear change without lowering the error rate.
+The acquisition set runs for ``GEAR_LEN`` = 64 beats after a clear, about six time constants of that set, before the tracking set narrows the noise bandwidth. During acquisition the extrapolation term ``7 R`` can overshoot the true frequency while the rate estimate is still moving. A larger ``ACQ_KR`` keeps that overshoot below the Rs/8 alias limit. The defaults were chosen on the bit-exact model with the capture, chirp and penalty targets of ``make perf``: an acquisition set of 2^-1 and 2^-5 lost lock at -0.12 Rs and left more frequency noise in the first beats, and smaller tracking gains than 2^-5 and 2^-11 lengthened the settling after the gear change without lowering the error rate.
