@@ -104,9 +104,9 @@ The burst build delivers only the payload of each burst, as the burst chapter de
    * - build
      - clocks
    * - continuous
-     - ``LATENCY_CONT`` = 29
+     - ``LATENCY_CONT`` = 30
    * - burst
-     - ``LATENCY_BURST`` = 37, for beats that are delivered
+     - ``LATENCY_BURST`` = 38, for beats that are delivered
 
 Runs and settings
 -----------------

@@ -3,9 +3,10 @@
 module pcr_msdd_norm
   import pcr_pkg::*;
 #(
-    parameter  int unsigned LANES  = 48,
-    localparam int unsigned TAPS   = 8,
-    localparam int unsigned DIFF_W = 8
+    parameter  int unsigned LANES   = 48,
+    parameter  int unsigned TAPS    = 8,
+    localparam int unsigned DIFF_W  = 8,
+    localparam int unsigned TOTAL_W = 8
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -13,192 +14,259 @@ module pcr_msdd_norm
     input  logic  [LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_i,
     input  logic  [LANES-1:0][   TAPS-1:0]             tap_i,
     input  ring_e [LANES-1:0][   TAPS-1:0]             ring_i,
+    input  logic  [LANES-1:0][TOTAL_W-1:0]             total_i,
     input  logic  [LANES-1:0][PHASE_W-1:0]             offset_i,
     output logic                                       valid_o,
     output logic  [LANES-1:0][PHASE_W-1:0]             phase_o
 );
 
-  localparam int unsigned SUM_W = 15;
-  localparam int unsigned PROD_W = 20;
-  localparam int unsigned TOTAL_W = 7;
-  localparam int unsigned WEIGHT_W = 4;
-  localparam int CORRECTION_MIN = -135;
-  localparam int CORRECTION_MAX = 134;
+  localparam int unsigned MAX_WEIGHT = 8;
+  localparam int unsigned MAX_BIASED = 255;
+  localparam int unsigned SUM_W = $clog2(TAPS * MAX_WEIGHT * MAX_BIASED + 1);
+  localparam int unsigned MAX_SHIFT = 11;
+  localparam int unsigned PROD_W = MAX_SHIFT + PHASE_W;
+  localparam int unsigned PROD_TERMS = 10;
+  localparam int unsigned TABLE_SIZE = 1 << TOTAL_W;
+  localparam int unsigned RECIP_RANGE = 128;
   localparam int unsigned M_W = 5;
   localparam int unsigned S_W = 4;
+  localparam int CORRECTION_MIN = -135;
+  localparam int CORRECTION_MAX = 134;
 
-  typedef logic signed [PROD_W-1:0] wide_t;
+  typedef logic [PROD_W-1:0] wide_t;
 
   typedef struct packed {
-    wide_t sum;
-    wide_t carry;
-  } redundant_t;
+    logic [M_W-1:0] m;
+    logic [S_W-1:0] s;
+    wide_t          bias;
+  } scale_t;
 
-  function automatic redundant_t compress(input wide_t a, input wide_t b, input wide_t c);
-    redundant_t result;
-    result.sum   = a ^ b ^ c;
-    result.carry = ((a & b) | (a & c) | (b & c)) <<< 1;
-    return result;
+  // m, s and the constant 2^(s-1) - 1 - 127 * total * m of every total weight, with
+  // s = floor(log2 total) + 4 and m the largest value for which 2 * total * m <= 2^(s+1) + total
+  function automatic scale_t scale_entry(input int unsigned total);
+    scale_t      entry;
+    int unsigned s;
+    int unsigned m;
+    int unsigned product;
+    wide_t       scaled_total;
+
+    // no tap: any entry gives a zero correction, so take the one recip gives
+    if (total == 0) begin
+      s = 10;
+      m = 8;
+    end else begin
+      s = 4;
+      while ((total >> (s - 3)) != 0) s++;
+      m = 0;
+      product = 0;
+      while (product + (total << 1) <= (1 << (s + 1)) + total) begin
+        m++;
+        product += total << 1;
+      end
+    end
+    scaled_total = 0;
+    for (int unsigned count = 0; count < m; count++) scaled_total += wide_t'(total);
+
+    entry.m = M_W'(m);
+    entry.s = S_W'(s);
+    entry.bias = (wide_t'(1) << (s - 1)) - wide_t'(1) - (scaled_total << 7) + scaled_total;
+    return entry;
   endfunction
 
-  function automatic logic [WEIGHT_W-1:0] ring_weight(input ring_e ring);
-    logic [WEIGHT_W-1:0] weight;
-    unique case (ring)
-      RING_MIDDLE: weight = WEIGHT_W'(4);
-      RING_OUTER:  weight = WEIGHT_W'(8);
-      default:     weight = WEIGHT_W'(1);
-    endcase
-    return weight;
+  function automatic scale_t [TABLE_SIZE-1:0] scale_table();
+    scale_t [TABLE_SIZE-1:0] entries;
+    for (int unsigned total = 0; total < TABLE_SIZE; total++) entries[total] = scale_entry(total);
+    return entries;
   endfunction
 
-  function automatic wide_t weighted_term(input logic [DIFF_W-1:0] diff, input ring_e ring);
-    wide_t term;
-    term = wide_t'($signed(diff));
+  localparam scale_t [TABLE_SIZE-1:0] SCALE_TABLE = scale_table();
+
+  // 127 - d, so every term of the weighted sum is positive
+  function automatic logic [SUM_W-1:0] weighted_term(input logic [DIFF_W-1:0] diff,
+                                                     input ring_e ring);
+    logic [SUM_W-1:0] term;
+    term = SUM_W'({diff[DIFF_W-1], ~diff[DIFF_W-2:0]});
     unique case (ring)
-      RING_MIDDLE: term = term <<< 2;
-      RING_OUTER:  term = term <<< 3;
+      RING_MIDDLE: term = term << 2;
+      RING_OUTER:  term = term << 3;
       default:     ;
     endcase
     return term;
   endfunction
 
-  function automatic wide_t rounded_shift(input logic [PROD_W-1:0] product,
-                                          input logic [S_W-1:0] shift);
-    return $signed(product) >>> shift;
+  // correction of the algorithm, written out plainly for the checks
+  function automatic int reference_correction(
+      input logic [TAPS-1:0][DIFF_W-1:0] diff, input logic [TAPS-1:0] tap,
+      input ring_e [TAPS-1:0] ring, input logic [TOTAL_W-1:0] total);
+    int             weighted;
+    logic [M_W-1:0] m;
+    logic [S_W-1:0] s;
+    weighted = 0;
+    for (int index = 0; index < TAPS; index++) begin
+      if (tap[index]) begin
+        unique case (ring[index])
+          RING_MIDDLE: weighted += 32'($signed(diff[index])) <<< 2;
+          RING_OUTER:  weighted += 32'($signed(diff[index])) <<< 3;
+          default:     weighted += 32'($signed(diff[index]));
+        endcase
+      end
+    end
+    m = SCALE_TABLE[total].m;
+    s = SCALE_TABLE[total].s;
+    return (scale_by_m(weighted, m) + (32'sd1 <<< (s - 1'b1))) >>> s;
   endfunction
 
-  function automatic logic correction_in_range(input logic [PROD_W-1:0] product,
-                                               input logic [S_W-1:0] shift);
-    wide_t correction;
-    correction = rounded_shift(product, shift);
-    return correction >= wide_t'(CORRECTION_MIN) && correction <= wide_t'(CORRECTION_MAX);
+  function automatic logic [TOTAL_W-1:0] reference_total(input logic [TAPS-1:0] tap,
+                                                         input ring_e [TAPS-1:0] ring);
+    logic [TOTAL_W-1:0] total;
+    total = '0;
+    for (int index = 0; index < TAPS; index++) begin
+      if (tap[index]) begin
+        unique case (ring[index])
+          RING_MIDDLE: total += TOTAL_W'(4);
+          RING_OUTER:  total += TOTAL_W'(8);
+          default:     total += TOTAL_W'(1);
+        endcase
+      end
+    end
+    return total;
   endfunction
 
-  logic                            valid_sum_q;
+  logic                            valid_tree_q;
   logic                            valid_prod_q;
-  logic   [LANES-1:0][  SUM_W-1:0] sum_d;
-  logic   [LANES-1:0][  SUM_W-1:0] sum_q;
-  recip_t [LANES-1:0]              recip_d;
-  recip_t [LANES-1:0]              recip_q;
-  logic   [LANES-1:0][PHASE_W-1:0] offset_sum_q;
-  logic   [LANES-1:0][ PROD_W-1:0] prod_d;
-  logic   [LANES-1:0][ PROD_W-1:0] prod_q;
+  logic   [LANES-1:0][  SUM_W-1:0] tree_sum_d;
+  logic   [LANES-1:0][  SUM_W-1:0] tree_carry_d;
+  logic   [LANES-1:0][  SUM_W-1:0] tree_sum_q;
+  logic   [LANES-1:0][  SUM_W-1:0] tree_carry_q;
+  scale_t [LANES-1:0]              scale_q;
+  logic   [LANES-1:0][PHASE_W-1:0] offset_tree_q;
+  wide_t  [LANES-1:0]              prod_sum_d;
+  wide_t  [LANES-1:0]              prod_carry_d;
+  wide_t  [LANES-1:0]              prod_sum_q;
+  wide_t  [LANES-1:0]              prod_carry_q;
   logic   [LANES-1:0][    S_W-1:0] shift_prod_q;
-  logic   [LANES-1:0][PHASE_W-1:0] offset_prod_q;
   logic   [LANES-1:0][PHASE_W-1:0] phase_d;
 
-  // weighted sum and total weight
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      wide_t      [   TAPS-1:0]               terms;
-      logic       [   TAPS-1:0][WEIGHT_W-1:0] weights;
-      redundant_t                             level_a;
-      redundant_t                             level_b;
-      redundant_t                             level_c;
-      redundant_t                             level_d;
-      redundant_t                             level_e;
-      redundant_t                             level_f;
-      logic       [ TAPS/2-1:0][ TOTAL_W-1:0] pairs;
-      logic       [TOTAL_W-1:0]               total;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic  [      TAPS-1:0][SUM_W-1:0] tap_term;
+    wide_t [PROD_TERMS-1:0]            prod_term;
+    wide_t                             product;
 
+    // weighted taps
+    always_comb begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        terms[tap]   = tap_i[lane][tap] ? weighted_term(diff_i[lane][tap], ring_i[lane][tap]) : '0;
-        weights[tap] = tap_i[lane][tap] ? ring_weight(ring_i[lane][tap]) : '0;
+        tap_term[tap] = tap_i[lane][tap] ? weighted_term(diff_i[lane][tap], ring_i[lane][tap]) : '0;
       end
+    end
 
-      level_a = compress(terms[0], terms[1], terms[2]);
-      level_b = compress(terms[3], terms[4], terms[5]);
-      level_c = compress(level_a.sum, level_a.carry, level_b.sum);
-      level_d = compress(level_b.carry, terms[6], terms[7]);
-      level_e = compress(level_c.sum, level_c.carry, level_d.sum);
-      level_f = compress(level_e.sum, level_e.carry, level_d.carry);
+    pcr_cfo_csa #(
+        .OPERANDS(TAPS),
+        .WIDTH   (SUM_W)
+    ) u_tap_tree (
+        .operand_i(tap_term),
+        .sum_o    (tree_sum_d[lane]),
+        .carry_o  (tree_carry_d[lane])
+    );
 
-      for (int pair = 0; pair < TAPS / 2; pair++) begin
-        pairs[pair] = TOTAL_W'(weights[pair]) + TOTAL_W'(weights[pair+TAPS/2]);
+    // offset - corr equals ((offset << s) + T * m + K) >> s, where T = 127 * Wt - S is the tree
+    // sum and K the table constant, so the product needs no sign and no final subtraction
+    always_comb begin
+      logic [M_W-1:0] m;
+      m = scale_q[lane].m;
+      for (int row = 0; row < 2; row++) begin
+        wide_t value;
+        value = row == 0 ? wide_t'(tree_sum_q[lane]) : wide_t'(tree_carry_q[lane]);
+        prod_term[4*row] = m[4] ? value << 4 : m[3] ? value << 3 : '0;
+        prod_term[4*row+1] = m[2] ? value << 2 : '0;
+        prod_term[4*row+2] = m[1] ? value << 1 : '0;
+        prod_term[4*row+3] = m[0] ? value : '0;
       end
-      total = (pairs[0] + pairs[1]) + (pairs[2] + pairs[3]);
-
-      sum_d[lane] = SUM_W'(level_f.sum + level_f.carry);
-      recip_d[lane] = recip(total);
+      prod_term[8] = wide_t'(offset_tree_q[lane]) << scale_q[lane].s;
+      prod_term[9] = scale_q[lane].bias;
     end
-  end
 
-  // product with the reciprocal, rounding constant folded in
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      wide_t                value;
-      wide_t                high;
-      logic       [M_W-1:0] m;
-      wide_t                round;
-      redundant_t           level_a;
-      redundant_t           level_b;
-      redundant_t           level_c;
+    pcr_cfo_csa #(
+        .OPERANDS(PROD_TERMS),
+        .WIDTH   (PROD_W)
+    ) u_product_tree (
+        .operand_i(prod_term),
+        .sum_o    (prod_sum_d[lane]),
+        .carry_o  (prod_carry_d[lane])
+    );
 
-      value = wide_t'($signed(sum_q[lane]));
-      m = recip_q[lane].m;
-      round = wide_t'(1) <<< (recip_q[lane].s - 1'b1);
-
-      if (m[4]) high = value <<< 4;
-      else if (m[3]) high = value <<< 3;
-      else high = '0;
-
-      level_a = compress(high, m[2] ? value <<< 2 : '0, m[1] ? value <<< 1 : '0);
-      level_b = compress(level_a.sum, level_a.carry, m[0] ? value : '0);
-      level_c = compress(level_b.sum, level_b.carry, round);
-      prod_d[lane] = level_c.sum + level_c.carry;
-    end
-  end
-
-  // rounding shift and offset
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [PHASE_W-1:0] correction;
-      correction = PHASE_W'(rounded_shift(prod_q[lane], shift_prod_q[lane]));
-      phase_d[lane] = offset_prod_q[lane] - correction;
-    end
+    // final add, the phase sits at bits s + 9 .. s
+    assign product = prod_sum_q[lane] + prod_carry_q[lane];
+    assign phase_d[lane] = PHASE_W'(product >> shift_prod_q[lane]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_sum_q  <= 1'b0;
+      valid_tree_q <= 1'b0;
       valid_prod_q <= 1'b0;
       valid_o      <= 1'b0;
     end else begin
-      valid_sum_q  <= valid_i;
-      valid_prod_q <= valid_sum_q;
+      valid_tree_q <= valid_i;
+      valid_prod_q <= valid_tree_q;
       valid_o      <= valid_prod_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      sum_q        <= sum_d;
-      recip_q      <= recip_d;
-      offset_sum_q <= offset_i;
+      tree_sum_q    <= tree_sum_d;
+      tree_carry_q  <= tree_carry_d;
+      offset_tree_q <= offset_i;
+      for (int lane = 0; lane < LANES; lane++) scale_q[lane] <= SCALE_TABLE[total_i[lane]];
     end
-    if (valid_sum_q) begin
-      prod_q        <= prod_d;
-      offset_prod_q <= offset_sum_q;
-      for (int lane = 0; lane < LANES; lane++) shift_prod_q[lane] <= recip_q[lane].s;
+    if (valid_tree_q) begin
+      prod_sum_q   <= prod_sum_d;
+      prod_carry_q <= prod_carry_d;
+      for (int lane = 0; lane < LANES; lane++) shift_prod_q[lane] <= scale_q[lane].s;
     end
     if (valid_prod_q) phase_o <= phase_d;
   end
 
-  // the carry-save product must agree with the package's shift-add form
-  for (genvar lane = 0; lane < LANES; lane++) begin : gen_check
-    `PCR_ASSERT(ProductMatches,
-                valid_sum_q |-> prod_d[lane] == PROD_W'(scale_by_m(
-                    32'($signed(sum_q[lane])), recip_q[lane].m
-                ) + (32'sd1 <<< (recip_q[lane].s - 1'b1))))
-  end
-
-  // a weighted mean of fold8 values, scaled by recip, stays within these bounds for every Wt
-  for (genvar lane = 0; lane < LANES; lane++) begin : gen_bound
-    `PCR_ASSERT(CorrectionBounded,
-                valid_prod_q |-> correction_in_range(prod_q[lane], shift_prod_q[lane]))
-  end
-
   `PCR_ASSERT_KNOWN(ValidKnown, valid_i)
   `PCR_ASSERT(OutputKnown, valid_o |-> !$isunknown(phase_o))
+
+`ifndef SYNTHESIS
+  // expected phase from the plain formula, carried beside the pipeline
+  logic [LANES-1:0][PHASE_W-1:0] expected_tree_q;
+  logic [LANES-1:0][PHASE_W-1:0] expected_prod_q;
+  logic [LANES-1:0][PHASE_W-1:0] expected_q;
+  logic [LANES-1:0]              bounded_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int correction;
+        correction = reference_correction(diff_i[lane], tap_i[lane], ring_i[lane], total_i[lane]);
+        expected_tree_q[lane] <= offset_i[lane] - PHASE_W'(correction);
+        bounded_q[lane] <= correction >= CORRECTION_MIN && correction <= CORRECTION_MAX;
+      end
+    end
+    if (valid_tree_q) expected_prod_q <= expected_tree_q;
+    if (valid_prod_q) expected_q <= expected_prod_q;
+  end
+
+  initial begin
+    for (int unsigned total = 1; total < RECIP_RANGE; total++) begin
+      ScaleMatchesRecip :
+      assert (SCALE_TABLE[total].m == recip(
+          7'(total)
+      ).m && SCALE_TABLE[total].s == recip(
+          7'(total)
+      ).s)
+      else $error("%m: scale table differs from recip at %0d", total);
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_check
+    `PCR_ASSERT(TotalMatches,
+                valid_i |-> total_i[lane] == reference_total(tap_i[lane], ring_i[lane]))
+    `PCR_ASSERT(CorrectionBounded, valid_tree_q |-> bounded_q[lane])
+    `PCR_ASSERT(PhaseMatches, valid_o |-> phase_o[lane] == expected_q[lane])
+  end
+`endif
 
 endmodule
