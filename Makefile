@@ -6,6 +6,14 @@ export JOBS TEST_TIMEOUT
 TOP := pcr_top
 RTL_F := rtl/pcr_cont.f
 LINT_LANES := 48 4
+
+# shipped builds, each a file list and a BURST value
+SHIPPED := cont
+cont_F := rtl/pcr_cont.f
+cont_BURST := 0
+burst_F := rtl/pcr_burst.f
+burst_BURST := 1
+SHIPPED_F := $(foreach build,$(SHIPPED),$($(build)_F))
 RTL_SRC := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 
 MODEL_C := $(filter-out %_selftest.c,$(wildcard dv/model/*.c))
@@ -51,14 +59,15 @@ tools:
 
 # lint
 
-lint: tools $(RTL_F)
+lint: tools $(SHIPPED_F)
 	@if grep -n 'lint_off' $(filter-out %.f,$(RTL_SRC)); then \
 	  echo "error: lint waivers belong in lint/" >&2; exit 1; fi
-	@set -e; for lanes in $(LINT_LANES); do \
-	  echo "lint $(RTL_F) LANES=$$lanes"; \
-	  verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module $(TOP) -GLANES=$$lanes; \
-	  slang -f lint/slang.f -f $(RTL_F) --top $(TOP) -G LANES=$$lanes -q; \
-	done
+	@set -e; $(foreach build,$(SHIPPED),for lanes in $(LINT_LANES); do \
+	  echo "lint $($(build)_F) LANES=$$lanes BURST=$($(build)_BURST)"; \
+	  verilator --lint-only -Wall lint/verilator.vlt -f $($(build)_F) --top-module $(TOP) \
+	    -GLANES=$$lanes -GBURST=$($(build)_BURST); \
+	  slang -f lint/slang.f -f $($(build)_F) --top $(TOP) -G LANES=$$lanes -G BURST=$($(build)_BURST) -q; \
+	done;)
 
 # elaboration checks
 
@@ -70,14 +79,15 @@ elab: tools nomul $(RTL_F)
 NOMUL_STEPS_48 := :coarse
 NOMUL_STEPS_4 :=
 
-nomul: tools $(RTL_F)
+nomul: tools $(SHIPPED_F)
 	@mkdir -p $(BUILD)/nomul
-	@set -e; for lanes in $(LINT_LANES); do \
-	  echo "multiplier check $(RTL_F) LANES=$$lanes"; \
+	@set -e; $(foreach build,$(SHIPPED),for lanes in $(LINT_LANES); do \
+	  echo "multiplier check $($(build)_F) LANES=$$lanes BURST=$($(build)_BURST)"; \
 	  steps=$$(test $$lanes = 48 && echo "$(NOMUL_STEPS_48)" || echo "$(NOMUL_STEPS_4)"); \
-	  yosys -q -l $(BUILD)/nomul/lanes$$lanes.log -p "read_slang --no-proc --keep-hierarchy --unroll-limit 1000000 \
-	    -f $(RTL_F) --top $(TOP) -G LANES=$$lanes; script syn/nomul.ys $$steps" >/dev/null; \
-	done
+	  yosys -q -l $(BUILD)/nomul/$(build)_lanes$$lanes.log -p "read_slang --no-proc --keep-hierarchy \
+	    --unroll-limit 1000000 -f $($(build)_F) --top $(TOP) -G LANES=$$lanes -G BURST=$($(build)_BURST); \
+	    script syn/nomul.ys $$steps" >/dev/null; \
+	done;)
 
 # tests
 
