@@ -92,6 +92,45 @@ The two passes share one normalization block, ``pcr_msdd_norm``, which is instan
 
 Every stage holds at most one adder of up to 22 bits in series, or two of up to 13 bits, with their muxes. Stage 1 holds no adder. Its path runs from the modulation bit of the sideband through the diagonal flags and six levels of 2:1 muxes in the prefix select at 48 lanes. The differences to ``base1`` are taken from registers in stage 2, so that the fan-out of ``base1`` to 17 subtractors is not on the prefix path. The total weights are formed one stage ahead of the scale table that reads them.
 
+Timing
+------
+
+The unit alone was synthesized at 48 lanes for the slow corner at 1667 ps, with the port budgets of the top level on its own ports. Every stage meets setup. The table gives the worst slack of each stage by the netlist figure (ideal clock, wires by fan-out). Stage 1 is timed from the input ports, which carry an input delay of 333 ps there and are register outputs of the tracker in the block. The estimate of the layout meets the period with 5 ps to spare, on the path of stage 7. The unit has 254,529 cells, 36,855 flip-flops and an area of 34,398 um2. In the synthesis of the whole continuous build no endpoint inside either detector fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - worst endpoint
+     - slack
+   * - 1
+     - ``base1``
+     - +28 ps
+   * - 2
+     - ``Wt1``
+     - +374 ps
+   * - 3
+     - rows of the pass-1 tree
+     - +111 ps
+   * - 4
+     - thresholds in carry-save form
+     - +349 ps
+   * - 5
+     - ``e1``
+     - +268 ps
+   * - 6
+     - ``x``
+     - +89 ps
+   * - 7
+     - offset of pass 2
+     - +64 ps
+   * - 8, 9
+     - rows of the pass-2 tree and product
+     - above +400 ps
+   * - 10
+     - ``d``
+     - +223 ps
+
 Pass 1
 ------
 
