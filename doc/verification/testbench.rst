@@ -144,6 +144,10 @@ Tests
      - 8
      - ``GAIN``, ``INIT_OFFSET``, ``ALIGN`` and ``CTRL`` written during a 16-QAM run, then disable and enable again inside the drain with QPSK input
      - exact decoding of both runs, read-back values, ``STATUS`` active, draining and active again, the last beat of the first run at the edge of the disable write (*E*) and the first beat of the second run at the first valid beat from *E* + ``LATENCY_CONT`` + 3 on
+   * - ``run_isolation``
+     - 9
+     - four runs of alternating modulation and L with offsets of 0.3, -0.3, 0.2 and -0.45 Rs, each enabled again inside the drain of the one before, so that they follow at the shortest guard, with 10 % bubbles
+     - exact decoding of every run from beat 1, the edges of each handover as in ``apb_midstream``
    * - ``random``
      - 21, 22, 23, 26, 28
      - three runs each of random modulation, L, bypass, gains, skew and ``ALIGN``, ``INIT_OFFSET``, offset within 0.06 Rs of it, Es/N0 of 15 to 26 dB (9 to 26 dB for QPSK), phase noise and bubbles, with ten random APB accesses per run (reads of any register, counter clears, and writes of settings that keep the enable set)

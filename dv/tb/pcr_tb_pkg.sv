@@ -969,6 +969,33 @@ package pcr_tb_pkg;
       env.stop_run();
     endtask
 
+    // the last beat of a run is at the disable edge, the next run starts after the drain
+    function void check_handover(longint disable_edge, longint next_start);
+      pcr_scoreboard sb = env.scoreboard;
+      longint earliest = disable_edge + longint'(LATENCY_CONT) + 3;
+      longint last_valid = -1;
+      longint first_valid = -1;
+      longint last_accepted = -1;
+      foreach (sb.valid_edges[index]) begin
+        longint valid_edge = sb.valid_edges[index];
+        if (valid_edge <= disable_edge) last_valid = valid_edge;
+        if (valid_edge >= earliest && first_valid < 0) first_valid = valid_edge;
+      end
+      foreach (sb.accepted_edges[index])
+      if (sb.accepted_edges[index] < next_start) last_accepted = sb.accepted_edges[index];
+      env.require(last_accepted == last_valid, $sformatf(
+                  "last beat of a run at edge %0d, disable at %0d, last valid beat %0d",
+                  last_accepted,
+                  disable_edge,
+                  last_valid
+                  ));
+      env.require(next_start == first_valid, $sformatf(
+                  "next run starts at edge %0d, first valid beat after the drain at %0d",
+                  next_start,
+                  first_valid
+                  ));
+    endfunction
+
     function void summary();
       pcr_scoreboard sb = env.scoreboard;
       $display(
@@ -1444,35 +1471,75 @@ package pcr_tb_pkg;
       check_edges(disable_edge);
     endtask
 
-    // the last beat of the run is at the disable edge, the next run starts after the drain
     function void check_edges(longint disable_edge);
       pcr_scoreboard sb = env.scoreboard;
-      longint earliest = disable_edge + longint'(LATENCY_CONT) + 3;
-      longint last_valid = -1;
-      longint first_valid = -1;
-      longint last_accepted = -1;
-      longint second_start = sb.start_edges.size() > 0 ? sb.start_edges[$] : -1;
-      foreach (sb.valid_edges[index]) begin
-        longint valid_edge = sb.valid_edges[index];
-        if (valid_edge <= disable_edge) last_valid = valid_edge;
-        if (valid_edge >= earliest && first_valid < 0) first_valid = valid_edge;
-      end
-      foreach (sb.accepted_edges[index])
-      if (sb.accepted_edges[index] < second_start) last_accepted = sb.accepted_edges[index];
       env.require(sb.start_edges.size() == 2, $sformatf(
                   "%0d runs seen, 2 expected", sb.start_edges.size()));
-      env.require(last_accepted == last_valid, $sformatf(
-                  "last beat of the first run at edge %0d, disable at %0d, last valid beat %0d",
-                  last_accepted,
-                  disable_edge,
-                  last_valid
-                  ));
-      env.require(second_start == first_valid, $sformatf(
-                  "second run starts at edge %0d, first valid beat after the drain at %0d",
-                  second_start,
-                  first_valid
-                  ));
+      if (sb.start_edges.size() >= 2) check_handover(disable_edge, sb.start_edges[1]);
     endfunction
+  endclass
+
+  // runs back to back at the shortest guard, with opposite offsets
+  class test_run_isolation extends pcr_test;
+    bit running;
+
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats   = 4 * 40;
+      min_nibbles = 4 * 30 * 90;
+    endfunction
+
+    // channel and settings of one run, enable left to the caller
+    task prepare(int run, real offset_rs);
+      bit qpsk = run[0];
+      env.new_channel(seed + run, qpsk);
+      pcr_channel_set_phase(env.channel, 30.0 * run - 50.0, 75.0 - 40.0 * run, 0.0);
+      pcr_channel_set_frequency(env.channel, offset_rs, 0.0);
+      env.write_ok(ADDR_ALIGN, 32'h0);
+      env.write_ok(ADDR_INIT_OFFSET, offset_code(offset_rs));
+      env.ctrl = {27'd0, 1'b0, 2'(run), qpsk, 1'b0};
+    endtask
+
+    virtual task body();
+      real offsets[4] = '{0.3, -0.3, 0.2, -0.45};
+      longint disable_edges[$];
+      pcr_scoreboard sb = env.scoreboard;
+
+      env.write_ok(ADDR_GAIN, GAIN_RESET);
+      prepare(0, offsets[0]);
+      sb.decode_mode = 1;
+      sb.decode_from_beat = 1;
+      env.start_run();
+      running = 1;
+      fork
+        begin
+          while (running) begin
+            if (env.random.chance(10)) env.stream.bubble();
+            else env.stream.drive(env.channel);
+            @(negedge env.vif.clk);
+          end
+          env.stream.idle();
+        end
+        begin
+          for (int run = 1; run < 4; run++) begin
+            env.clocks(70);
+            env.write_ok(ADDR_CTRL, env.ctrl & ~32'h1);
+            disable_edges.push_back(sb.edge_count);
+            prepare(run, offsets[run]);
+            env.start_run();
+          end
+          env.clocks(70);
+          running = 0;
+        end
+      join
+      env.wait_quiet();
+      env.stop_run();
+
+      env.require(sb.start_edges.size() == 4, $sformatf(
+                  "%0d runs seen, 4 expected", sb.start_edges.size()));
+      for (int run = 0; run + 1 < sb.start_edges.size() && run < disable_edges.size(); run++)
+        check_handover(disable_edges[run], sb.start_edges[run+1]);
+    endtask
   endclass
 
   // random settings, channel, bubbles and register reads
@@ -1878,6 +1945,7 @@ package pcr_tb_pkg;
     test_reset_mid reset_mid;
     test_apb_midstream apb_midstream;
     test_random random_test;
+    test_run_isolation run_isolation;
     test_latency latency;
     test_smoke smoke;
     test_dr02 dr02;
@@ -1920,6 +1988,10 @@ package pcr_tb_pkg;
       "random": begin
         random_test = new(env, seed);
         return random_test;
+      end
+      "run_isolation": begin
+        run_isolation = new(env, seed);
+        return run_isolation;
       end
       "latency": begin
         latency = new(env, seed);
