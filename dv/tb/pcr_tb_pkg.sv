@@ -1370,7 +1370,7 @@ package pcr_tb_pkg;
         env.stream.send(env.channel, 150);
         begin
           env.clocks(100);
-          // assert away from the clock edges, as an asynchronous reset may
+          // asynchronous reset, asserted between clock edges
           #3;
           env.vif.rst_n = 0;
           env.clocks(5);
