@@ -81,7 +81,7 @@ module pcr_msdd_norm
 
   localparam scale_t [TABLE_SIZE-1:0] SCALE_TABLE = scale_table();
 
-  // 127 - d, so every term of the weighted sum is positive
+  // 127 - diff, so every term of the weighted sum is positive
   function automatic logic [SUM_W-1:0] weighted_term(input logic [DIFF_W-1:0] diff,
                                                      input ring_e ring);
     logic [SUM_W-1:0] term;

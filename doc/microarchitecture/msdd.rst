@@ -152,14 +152,14 @@ A tap of pass 2 is enabled when its symbol is not zero magnitude and its distanc
 Normalization
 -------------
 
-``pcr_msdd_norm`` computes ``offset - corr(S, Wt)`` per lane with ``corr(S, Wt) = (S * m + 2^(s-1)) >>> s`` and ``S`` the weighted sum of the tap differences ``d``. It never forms ``S`` or the correction in binary. Every tap enters the tree as ``127 - d`` (``d`` with its low seven bits inverted), so every term is positive and the tree needs no sign extension. Its sum ``T`` equals ``127 * Wt - S``. Since ``offset - floor(z / 2^s) = floor((offset * 2^s - z + 2^s - 1) / 2^s)`` for every integer ``z``, the result is::
+``pcr_msdd_norm`` computes ``offset - corr(S, Wt)`` per lane with ``corr(S, Wt) = (S * m + 2^(s-1)) >>> s`` and ``S`` the weighted sum of the tap differences ``v``. It never forms ``S`` or the correction in binary. Every tap enters the tree as ``127 - v`` (``v`` with its low seven bits inverted), so every term is positive and the tree needs no sign extension. Its sum ``T`` equals ``127 * Wt - S``. Since ``offset - floor(z / 2^s) = floor((offset * 2^s - z + 2^s - 1) / 2^s)`` for every integer ``z``, the result is::
 
     phase = ((offset << s) + T * m + K) >> s        modulo 2^10
     K     = 2^(s-1) - 1 - 127 * Wt * m              modulo 2^21
 
 ``K`` depends on ``Wt`` alone. A constant table of ``m``, ``s`` and ``K``, indexed by the total weight, is filled at elaboration. The product ``T * m`` with ``m`` in 8 .. 16 is formed from ``m``'s bits as at most four shifted copies of each of the two rows of the tree, which are compressed with ``offset << s`` and ``K`` into one 21 bit add. Only bits ``s + 9`` .. ``s`` of the sum are kept, and every sum may wrap at 21 bits because ``s`` is at most 11.
 
-The table follows the algorithm's formula for ``recip``. It equals ``pcr_pkg::recip`` for the totals 1 .. 127, which an assertion checks on every beat, and gives ``m`` = 16, ``s`` = 11 for the total of 128, which ``recip`` cannot take on its seven bit input. The reference model returns ``m`` = 8, ``s`` = 10 for 128. Both pairs give the same correction for every ``S``, because the second halves both the product and the rounding constant of the first. A total of zero takes ``m`` = 8, ``s`` = 10, as ``recip`` does.
+The table follows the algorithm's formula for ``recip``. It equals ``pcr_pkg::recip`` for the totals 1 .. 127, which the simulation checks for every total at its start, and gives ``m`` = 16, ``s`` = 11 for the total of 128, which ``recip`` cannot take on its seven bit input. The reference model returns ``m`` = 8, ``s`` = 10 for 128. Both pairs give the same correction for every ``S``, because 16 * 2^-11 equals 8 * 2^-10 and the rounding constant scales with it. A total of zero takes ``m`` = 8, ``s`` = 10, as ``recip`` does.
 
 .. list-table:: Value ranges
    :header-rows: 1
@@ -167,10 +167,10 @@ The table follows the algorithm's formula for ``recip``. It equals ``pcr_pkg::re
    * - quantity
      - range
      - width
-   * - ``fold8`` difference ``d``
+   * - ``fold8`` difference ``v``
      - -128 .. 127
      - 8 bit signed
-   * - tree term ``127 - d``
+   * - tree term ``127 - v``
      - 0 .. 255
      - 8 bit
    * - ``T`` in pass 1, pass 2
