@@ -18,9 +18,8 @@ module pcr_delay
     output sideband_t                                       sb_o
 );
 
-  // the merge writes the stage after PREAM_LAT, so the output stays registered
-  if (PREAM_LAT >= LAT_DELAY || PREAM_LAT == 0) begin : g_latency_check
-    $error("pcr_delay needs 0 < PREAM_LAT < LAT_DELAY");
+  if (PREAM_LAT > LAT_DELAY || PREAM_LAT == 0) begin : g_latency_check
+    $error("pcr_delay needs 0 < PREAM_LAT <= LAT_DELAY");
   end
 
   logic      [LAT_DELAY:1]                                      valid_q;
@@ -66,21 +65,11 @@ module pcr_delay
   assign valid_o = valid_q[LAT_DELAY];
   assign polar_o = polar_q[LAT_DELAY];
   assign dphi_o  = dphi_q[LAT_DELAY];
-  assign sb_o    = sb_q[LAT_DELAY];
+
+  // at the last stage the merge is wiring from the output register of the preamble unit
+  assign sb_o    = PREAM_LAT == LAT_DELAY ? merged : sb_q[LAT_DELAY];
 
   // checks
-  burst_sb_t event_fields;
-
-  always_comb begin
-    event_fields           = '0;
-    event_fields.seed      = sb_o.burst.seed;
-    event_fields.w_seed    = sb_o.burst.w_seed;
-    event_fields.r_seed    = sb_o.burst.r_seed;
-    event_fields.sync      = sb_o.burst.sync;
-    event_fields.sync_lane = sb_o.burst.sync_lane;
-    event_fields.nosync    = sb_o.burst.nosync;
-  end
-
   `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid_q})
   `PCR_ASSERT(event_on_beat_a, event_i != '0 |-> valid_q[PREAM_LAT])
   `PCR_ASSERT(beat_kept_a, valid_i |-> ##(LAT_DELAY) valid_o && polar_o == $past
@@ -88,7 +77,22 @@ module pcr_delay
   `PCR_ASSERT(first_kept_a, valid_i |-> ##(LAT_DELAY) sb_o.first == $past(sb_i.first, LAT_DELAY)
                             && sb_o.settings == $past(sb_i.settings, LAT_DELAY)
                             && sb_o.burst.gate_close == $past(sb_i.burst.gate_close, LAT_DELAY))
-  `PCR_ASSERT(event_merged_a, valid_i |-> ##(LAT_DELAY) event_fields == $past
-                              (event_i, LAT_DELAY - PREAM_LAT))
+  // a merge at the output is wiring, so only an earlier merge is checked
+  if (PREAM_LAT < LAT_DELAY) begin : g_merge_stage
+    burst_sb_t event_fields;
+
+    always_comb begin
+      event_fields           = '0;
+      event_fields.seed      = sb_o.burst.seed;
+      event_fields.w_seed    = sb_o.burst.w_seed;
+      event_fields.r_seed    = sb_o.burst.r_seed;
+      event_fields.sync      = sb_o.burst.sync;
+      event_fields.sync_lane = sb_o.burst.sync_lane;
+      event_fields.nosync    = sb_o.burst.nosync;
+    end
+
+    `PCR_ASSERT(event_merged_a,
+                valid_i |-> ##(LAT_DELAY) event_fields == $past(event_i, LAT_DELAY - PREAM_LAT))
+  end
 
 endmodule

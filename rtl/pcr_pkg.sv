@@ -25,7 +25,7 @@ package pcr_pkg;
   localparam int unsigned LATENCY_CONT = LAT_INGRESS + LAT_CORDIC + LAT_CFO + LAT_MSDD + LAT_SLICE
                                          + LAT_EGRESS;
   localparam int unsigned LAT_DELAY = 8;
-  localparam int unsigned PREAM_LAT = 7;
+  localparam int unsigned PREAM_LAT = 8;
   localparam int unsigned LATENCY_BURST = LATENCY_CONT + LAT_DELAY;
   localparam int unsigned DRAIN_CLOCKS = LATENCY_CONT + 2;
 

@@ -109,19 +109,17 @@ module pcr_pream_detect
   logic [LANES-1:0][COUNT_W-1:0] count;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_count
-    logic [COUNT_W-1:0] count_sum;
-    logic [COUNT_W-1:0] count_carry;
+    logic [1:0][COUNT_W-1:0] partial;
 
     pcr_pream_popcount #(
         .BITS (NUM_POL * (lane + 1)),
         .WIDTH(COUNT_W)
     ) u_count_tree (
-        .bits_i ({agree1_q[1][lane:0], agree1_q[0][lane:0]}),
-        .sum_o  (count_sum),
-        .carry_o(count_carry)
+        .bits_i   ({agree1_q[1][lane:0], agree1_q[0][lane:0]}),
+        .partial_o(partial)
     );
 
-    assign count[lane] = count_sum + count_carry;
+    assign count[lane] = partial[0] + partial[1];
   end
 
   // tail[c] counts the agreements of the last c symbols before the beat

@@ -67,7 +67,61 @@ module pcr_pream_seed
     end
   end
 
-  // wrap10(z - zb) = wrap10(dphi - dphi(kd)), summed over the window in carry-save form
+  // wrap10(z - zb) = wrap10(dphi - dphi(kd)), zero outside the window
+  logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] term;
+
+  always_comb begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        term[pol][lane] = (early_half[lane] || late_half[lane]) ? dphi_i[pol][lane] - base : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detected_q <= 1'b0;
+      next_pos_q <= '0;
+      base_q     <= '0;
+    end else if (valid_i) begin
+      detected_q <= detected;
+      next_pos_q <= pos >= POS_HOLD ? pos : pos + POS_W'(LANES);
+      base_q     <= base;
+    end
+  end
+
+  logic                                              valid4_q;
+  logic                                              first4_q;
+  logic                                              found4_q;
+  logic                                              detected4_q;
+  logic signed [  POS_W-1:0]                         pos4_q;
+  logic                                              seed4_q;
+  logic        [PHASE_W-1:0]                         base4_q;
+  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] term4_q;
+  logic        [  LANES-1:0]                         late4_q;
+  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi4_q;
+  logic                                              rate_seed4_q;
+  logic        [        7:0]                         sync_th4_q;
+  logic        [       15:0]                         timeout4_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      first4_q     <= first_i;
+      found4_q     <= found_i;
+      detected4_q  <= detected;
+      pos4_q       <= pos;
+      seed4_q      <= window_end;
+      base4_q      <= base;
+      term4_q      <= term;
+      late4_q      <= late_half;
+      dphi4_q      <= dphi_i;
+      rate_seed4_q <= rate_seed_i;
+      sync_th4_q   <= sync_th_i;
+      timeout4_q   <= timeout_i;
+    end
+  end
+
+  // stage 5: window sums in carry-save form, the detection beat starts from zero
   logic [ACC_W-1:0] all_sum_q;
   logic [ACC_W-1:0] all_carry_q;
   logic [ACC_W-1:0] late_sum_q;
@@ -79,16 +133,14 @@ module pcr_pream_seed
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        logic signed [PHASE_W-1:0] term;
-        term = dphi_i[pol][lane] - base;
-        all_operand[pol*LANES+lane] = (early_half[lane] || late_half[lane]) ? ACC_W'(term) : '0;
-        late_operand[pol*LANES+lane] = late_half[lane] ? ACC_W'(term) : '0;
+        all_operand[pol*LANES+lane]  = ACC_W'($signed(term4_q[pol][lane]));
+        late_operand[pol*LANES+lane] = late4_q[lane] ? ACC_W'($signed(term4_q[pol][lane])) : '0;
       end
     end
-    all_operand[TERMS]    = found_i ? '0 : all_sum_q;
-    all_operand[TERMS+1]  = found_i ? '0 : all_carry_q;
-    late_operand[TERMS]   = found_i ? '0 : late_sum_q;
-    late_operand[TERMS+1] = found_i ? '0 : late_carry_q;
+    all_operand[TERMS]    = found4_q ? '0 : all_sum_q;
+    all_operand[TERMS+1]  = found4_q ? '0 : all_carry_q;
+    late_operand[TERMS]   = found4_q ? '0 : late_sum_q;
+    late_operand[TERMS+1] = found4_q ? '0 : late_carry_q;
   end
 
   logic [ACC_W-1:0] all_sum;
@@ -116,17 +168,11 @@ module pcr_pream_seed
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      detected_q   <= 1'b0;
-      next_pos_q   <= '0;
-      base_q       <= '0;
       all_sum_q    <= '0;
       all_carry_q  <= '0;
       late_sum_q   <= '0;
       late_carry_q <= '0;
-    end else if (valid_i) begin
-      detected_q   <= detected;
-      next_pos_q   <= pos >= POS_HOLD ? pos : pos + POS_W'(LANES);
-      base_q       <= base;
+    end else if (valid4_q) begin
       all_sum_q    <= all_sum;
       all_carry_q  <= all_carry;
       late_sum_q   <= late_sum;
@@ -134,32 +180,32 @@ module pcr_pream_seed
     end
   end
 
-  logic                                              valid4_q;
-  logic                                              first4_q;
-  logic                                              detected4_q;
-  logic signed [  POS_W-1:0]                         pos4_q;
-  logic                                              seed4_q;
-  logic        [PHASE_W-1:0]                         base4_q;
-  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi4_q;
-  logic                                              rate_seed4_q;
-  logic        [        7:0]                         sync_th4_q;
-  logic        [       15:0]                         timeout4_q;
+  logic                                              valid5_q;
+  logic                                              first5_q;
+  logic                                              detected5_q;
+  logic signed [  POS_W-1:0]                         pos5_q;
+  logic                                              seed5_q;
+  logic        [PHASE_W-1:0]                         base5_q;
+  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi5_q;
+  logic                                              rate_seed5_q;
+  logic        [        7:0]                         sync_th5_q;
+  logic        [       15:0]                         timeout5_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      first4_q     <= first_i;
-      detected4_q  <= detected;
-      pos4_q       <= pos;
-      seed4_q      <= window_end;
-      base4_q      <= base;
-      dphi4_q      <= dphi_i;
-      rate_seed4_q <= rate_seed_i;
-      sync_th4_q   <= sync_th_i;
-      timeout4_q   <= timeout_i;
+    if (valid4_q) begin
+      first5_q     <= first4_q;
+      detected5_q  <= detected4_q;
+      pos5_q       <= pos4_q;
+      seed5_q      <= seed4_q;
+      base5_q      <= base4_q;
+      dphi5_q      <= dphi4_q;
+      rate_seed5_q <= rate_seed4_q;
+      sync_th5_q   <= sync_th4_q;
+      timeout5_q   <= timeout4_q;
     end
   end
 
-  // stage 5: seeds from the window sums, which stay constant after the window
+  // stage 6: seeds from the window sums, which stay constant after the window
   logic [ SEED_W-1:0] mean_base;
   logic [ SEED_W-1:0] mean_sum;
   logic [ SEED_W-1:0] mean_carry;
@@ -169,7 +215,7 @@ module pcr_pream_seed
   logic [PHASE_W-1:0] offset;
 
   // zb = z(kd) is dphi(kd) with the top bit flipped
-  assign mean_base = SEED_W'({~base4_q[PHASE_W-1], base4_q[PHASE_W-2:0]}) << MEAN_SHIFT;
+  assign mean_base = SEED_W'({~base5_q[PHASE_W-1], base5_q[PHASE_W-2:0]}) << MEAN_SHIFT;
 
   pcr_cfo_csa #(
       .OPERANDS(3),
@@ -223,38 +269,41 @@ module pcr_pream_seed
   assign rate = rate_sum + rate_carry;
 
   always_ff @(posedge clk_i) begin
-    if (valid4_q) begin
-      first_o    <= first4_q;
-      detected_o <= detected4_q;
-      pos_o      <= pos4_q;
-      seed_o     <= seed4_q;
+    if (valid5_q) begin
+      first_o    <= first5_q;
+      detected_o <= detected5_q;
+      pos_o      <= pos5_q;
+      seed_o     <= seed5_q;
       w_seed_o   <= {mean, MEAN_SHIFT'(0)};
-      r_seed_o   <= rate_seed4_q ? {rate, RATE_SHIFT'(0)} : '0;
+      r_seed_o   <= rate_seed5_q ? {rate, RATE_SHIFT'(0)} : '0;
       offset_o   <= offset;
-      dphi_o     <= dphi4_q;
-      sync_th_o  <= sync_th4_q;
-      timeout_o  <= timeout4_q;
+      dphi_o     <= dphi5_q;
+      sync_th_o  <= sync_th5_q;
+      timeout_o  <= timeout5_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid4_q <= 1'b0;
+      valid5_q <= 1'b0;
       valid_o  <= 1'b0;
     end else begin
       valid4_q <= valid_i;
-      valid_o  <= valid4_q;
+      valid5_q <= valid4_q;
+      valid_o  <= valid5_q;
     end
   end
 
   // checks
-  `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid4_q, valid_o})
+  `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid4_q, valid5_q, valid_o})
   `PCR_ASSERT_KNOWN(state_known_a, {detected_q, next_pos_q, base_q})
   `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, first_i, found_i, lane_i, base_i}))
   `PCR_ASSERT(found_lane_a, valid_i && found_i |-> lane_i < 6'(LANES))
   `PCR_ASSERT(halves_apart_a, valid_i |-> (early_half & late_half) == '0)
-  `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({detected_q, next_pos_q, base_q, all_sum_q,
-                                                  all_carry_q, late_sum_q, late_carry_q}))
+  `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({detected_q, next_pos_q, base_q}))
+  `PCR_ASSERT(sums_hold_a, !valid4_q |=> $stable({all_sum_q, all_carry_q, late_sum_q, late_carry_q}
+                                                    ))
   `PCR_ASSERT(position_hold_a,
               valid_i && detected_q && !first_i && !found_i |=> next_pos_q >= $past(next_pos_q))
 

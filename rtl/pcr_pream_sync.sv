@@ -29,7 +29,7 @@ module pcr_pream_sync
   localparam int signed SEARCH_START = TAPS + 1;
   localparam logic [TAPS-1:0] SYNC_WORD = 64'h7D59_BB49_C5E5_1841;
 
-  // stage 6: quadrant step against the seed, one bit per tap value
+  // stage 7: quadrant step against the seed, one bit per tap value
   logic [NUM_POL-1:0][LANES-1:0] step_one;
   logic [NUM_POL-1:0][LANES-1:0] step_three;
 
@@ -37,9 +37,13 @@ module pcr_pream_sync
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         logic       compared;
+        logic       borrow;
         logic [1:0] quadrant;
+
+        // the top bits of dphi - offset, with the low byte reduced to a borrow
         compared = detected_i && pos_i >= $signed(POS_W'(SEARCH_START - lane));
-        quadrant = 2'((dphi_i[pol][lane] - offset_i) >> (PHASE_W - 2));
+        borrow = dphi_i[pol][lane][PHASE_W-3:0] < offset_i[PHASE_W-3:0];
+        quadrant = dphi_i[pol][lane][PHASE_W-1-:2] - offset_i[PHASE_W-1-:2] - 2'(borrow);
         step_one[pol][lane] = compared && quadrant == 2'd1;
         step_three[pol][lane] = compared && quadrant == 2'd3;
       end
@@ -72,8 +76,10 @@ module pcr_pream_sync
   end
 
   // correlation at every end lane, tap i on symbol k - 63 + i
-  logic [LANES-1:0][STAT_W-1:0] stat_sum;
-  logic [LANES-1:0][STAT_W-1:0] stat_carry;
+  // the tree stops at four words, the last levels run in stage 8
+  localparam int unsigned STAT_WORDS = 4;
+
+  logic [LANES-1:0][STAT_WORDS-1:0][STAT_W-1:0] stat_partial;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_correlate
     logic [NUM_POL-1:0][TAPS-1:0] match;
@@ -90,11 +96,11 @@ module pcr_pream_sync
 
     pcr_pream_popcount #(
         .BITS (NUM_POL * TAPS),
-        .WIDTH(STAT_W)
+        .WIDTH(STAT_W),
+        .WORDS(STAT_WORDS)
     ) u_stat_tree (
-        .bits_i (match),
-        .sum_o  (stat_sum[lane]),
-        .carry_o(stat_carry[lane])
+        .bits_i   (match),
+        .partial_o(stat_partial[lane])
     );
   end
 
@@ -113,42 +119,65 @@ module pcr_pream_sync
     end
   end
 
-  logic                                 valid6_q;
-  logic                                 first6_q;
-  logic        [ LANES-1:0][STAT_W-1:0] stat_sum6_q;
-  logic        [ LANES-1:0][STAT_W-1:0] stat_carry6_q;
-  logic        [ LANES-1:0]             searched6_q;
-  logic                                 expired6_q;
-  logic                                 seed6_q;
-  logic signed [   W_W-1:0]             w_seed6_q;
-  logic signed [FREQ_W-1:0]             r_seed6_q;
-  logic        [       7:0]             sync_th6_q;
+  logic                                                 valid7_q;
+  logic                                                 first7_q;
+  logic        [ LANES-1:0][STAT_WORDS-1:0][STAT_W-1:0] stat_partial7_q;
+  logic        [ LANES-1:0]                             searched7_q;
+  logic                                                 expired7_q;
+  logic                                                 seed7_q;
+  logic signed [   W_W-1:0]                             w_seed7_q;
+  logic signed [FREQ_W-1:0]                             r_seed7_q;
+  logic        [       7:0]                             sync_th7_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      first6_q      <= first_i;
-      stat_sum6_q   <= stat_sum;
-      stat_carry6_q <= stat_carry;
-      searched6_q   <= searched;
-      expired6_q    <= |expired;
-      seed6_q       <= seed_i;
-      w_seed6_q     <= w_seed_i;
-      r_seed6_q     <= r_seed_i;
-      sync_th6_q    <= sync_th_i;
+      first7_q        <= first_i;
+      stat_partial7_q <= stat_partial;
+      searched7_q     <= searched;
+      expired7_q      <= |expired;
+      seed7_q         <= seed_i;
+      w_seed7_q       <= w_seed_i;
+      r_seed7_q       <= r_seed_i;
+      sync_th7_q      <= sync_th_i;
     end
   end
 
-  // stage 7: first searched lane at the threshold, or the timeout
+  // stage 8: first searched lane at the threshold, or the timeout
+  localparam int unsigned MARGIN_W = STAT_W + 2;
+
   logic [LANES-1:0] hit;
   logic [LANES-1:0] earliest;
+
+  // the words add up to at most 128 without overflow, and the sign of stat - SYNC_TH decides
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_margin
+    logic [STAT_WORDS+1:0][MARGIN_W-1:0] operand;
+    logic [MARGIN_W-1:0] margin_sum;
+    logic [MARGIN_W-1:0] margin_carry;
+    logic [MARGIN_W-1:0] margin;
+
+    for (genvar word = 0; word < STAT_WORDS; word++) begin : g_word
+      assign operand[word] = MARGIN_W'(stat_partial7_q[lane][word]);
+    end
+    assign operand[STAT_WORDS]   = ~MARGIN_W'(sync_th7_q);
+    assign operand[STAT_WORDS+1] = MARGIN_W'(1);
+
+    pcr_cfo_csa #(
+        .OPERANDS(STAT_WORDS + 2),
+        .WIDTH   (MARGIN_W)
+    ) u_margin_tree (
+        .operand_i(operand),
+        .sum_o    (margin_sum),
+        .carry_o  (margin_carry)
+    );
+
+    assign margin = margin_sum + margin_carry;
+    assign hit[lane] = searched7_q[lane] && !margin[MARGIN_W-1];
+  end
 
   always_comb begin
     logic seen;
     seen = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [STAT_W-1:0] stat;
-      stat = stat_sum6_q[lane] + stat_carry6_q[lane];
-      hit[lane] = searched6_q[lane] && stat >= sync_th6_q;
       earliest[lane] = hit[lane] && !seen;
       seen = seen || hit[lane];
     end
@@ -160,9 +189,9 @@ module pcr_pream_sync
   logic       nosync;
   logic [5:0] sync_lane;
 
-  assign done_now = !first6_q && done_q;
+  assign done_now = !first7_q && done_q;
   assign sync = !done_now && (|hit);
-  assign nosync = !done_now && !(|hit) && expired6_q;
+  assign nosync = !done_now && !(|hit) && expired7_q;
 
   always_comb begin
     sync_lane = '0;
@@ -176,12 +205,12 @@ module pcr_pream_sync
       done_q  <= 1'b0;
       event_o <= '0;
     end else begin
-      if (valid6_q) done_q <= done_now || sync || nosync;
+      if (valid7_q) done_q <= done_now || sync || nosync;
       event_o <= '0;
-      if (valid6_q) begin
-        event_o.seed      <= seed6_q;
-        event_o.w_seed    <= seed6_q ? w_seed6_q : '0;
-        event_o.r_seed    <= seed6_q ? r_seed6_q : '0;
+      if (valid7_q) begin
+        event_o.seed      <= seed7_q;
+        event_o.w_seed    <= seed7_q ? w_seed7_q : '0;
+        event_o.r_seed    <= seed7_q ? r_seed7_q : '0;
         event_o.sync      <= sync;
         event_o.sync_lane <= sync ? sync_lane : '0;
         event_o.nosync    <= nosync;
@@ -191,14 +220,14 @@ module pcr_pream_sync
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid6_q <= 1'b0;
+      valid7_q <= 1'b0;
     end else begin
-      valid6_q <= valid_i;
+      valid7_q <= valid_i;
     end
   end
 
   // checks
-  `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid6_q})
+  `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid7_q})
   `PCR_ASSERT_KNOWN(state_known_a, {done_q, one_history_q, three_history_q})
   `PCR_ASSERT_KNOWN(event_known_a, event_o)
   `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, first_i, detected_i, pos_i, seed_i,
@@ -206,6 +235,6 @@ module pcr_pream_sync
   `PCR_ASSERT(expire_once_a, valid_i |-> $onehot0(expired))
   `PCR_ASSERT(event_single_a, !(event_o.sync && event_o.nosync))
   `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({one_history_q, three_history_q}))
-  `PCR_ASSERT(done_hold_a, !valid6_q |=> $stable(done_q))
+  `PCR_ASSERT(done_hold_a, !valid7_q |=> $stable(done_q))
 
 endmodule

@@ -1,9 +1,9 @@
 Preamble unit and delay line
 ============================
 
-``pcr_pream`` implements the preamble unit of the burst chapter bit for bit. It sits beside the delay line, takes every converter beat of both polarizations and returns the seed, sync and no-sync events of that beat exactly ``PREAM_LAT`` = 7 clocks after the beat entered. ``pcr_delay`` holds the same beats for ``LAT_DELAY`` = 8 clocks and writes the events into the sideband of their beat, so the seed rides beat ``m`` into the tracker. Both units exist only in the burst build.
+``pcr_pream`` implements the preamble unit of the burst chapter bit for bit. It sits beside the delay line, takes every converter beat of both polarizations and returns the seed, sync and no-sync events of that beat exactly ``PREAM_LAT`` = 8 clocks after the beat entered. ``pcr_delay`` holds the same beats for ``LAT_DELAY`` = 8 clocks and writes the events into the sideband of their beat, so the seed rides beat ``m`` into the tracker. Both units exist only in the burst build.
 
-The unit has seven register stages, split over three submodules: ``pcr_pream_detect`` (stages 1 to 3), ``pcr_pream_seed`` (stages 4 and 5) and ``pcr_pream_sync`` (stages 6 and 7). The stages are clocked every cycle, as in the other units, and a bubble passes as a bubble. Every register that carries state from one beat to the next belongs to one stage and advances only when that stage holds a valid beat, so the events depend only on the sequence of valid beats. A beat with ``sb.first`` clears the state of each stage as it passes, and the clear applies to that beat.
+The unit has eight register stages, split over three submodules: ``pcr_pream_detect`` (stages 1 to 3), ``pcr_pream_seed`` (stages 4 to 6) and ``pcr_pream_sync`` (stages 7 and 8). The stages are clocked every cycle, as in the other units, and a bubble passes as a bubble. Every register that carries state from one beat to the next belongs to one stage and advances only when that stage holds a valid beat, so the events depend only on the sequence of valid beats. A beat with ``sb.first`` clears the state of each stage as it passes, and the clear applies to that beat.
 
 Ports
 -----
@@ -38,7 +38,7 @@ Ports
    * - ``event_o``
      - out
      - ``burst_sb_t``
-     - ``seed``, ``w_seed``, ``r_seed``, ``sync``, ``sync_lane`` and ``nosync`` of the beat that entered 7 clocks earlier, all other fields zero
+     - ``seed``, ``w_seed``, ``r_seed``, ``sync``, ``sync_lane`` and ``nosync`` of the beat that entered 8 clocks earlier, all other fields zero
 
 ``event_o`` is zero in every clock that carries no event. ``w_seed`` and ``r_seed`` are zero unless ``seed`` is set, and ``sync_lane`` is zero unless ``sync`` is set.
 
@@ -61,19 +61,24 @@ Pipeline
      - compare of every lane, first lane at the threshold, ``dphi(kd)`` of polarization 0 selected
      - detection, lane, ``dphi(kd)``
    * - 4
-     - position of every lane from ``kd``, ``dphi - dphi(kd)`` per symbol (10 bits), two carry-save trees of ``2*LANES + 2`` operands
-     - window sums in carry-save form
+     - position of every lane from ``kd``, ``dphi - dphi(kd)`` per symbol (10 bits), zero outside the window
+     - window terms, second-half flags
    * - 5
+     - two carry-save trees of ``2*LANES + 2`` operands, the terms and the accumulator
+     - window sums in carry-save form
+   * - 6
      - ``w_seed``, ``r_seed`` and the step estimate less 128, each a carry-save level and one 17 bit adder
      - seeds, step estimate
-   * - 6
-     - quadrant step of every symbol (10 bits), correlation popcount of 128 bits at every end lane, searched lanes from the timeout
-     - statistics in carry-save form, searched lanes
    * - 7
-     - statistic adders and threshold compare, first searched lane at the threshold, timeout
+     - quadrant step of every symbol from an 8 bit compare and a 2 bit difference, correlation popcount of 128 bits at every end lane down to four words, searched lanes from the timeout
+     - statistics as four words, searched lanes
+   * - 8
+     - sign of the statistic less ``SYNC_TH`` (carry-save levels, one 10 bit adder), first searched lane at the threshold, timeout
      - ``event_o``
 
-The z terms are never formed. ``wrap10(z(k) - z(k-1))`` equals ``wrap10(dphi(k) - dphi(k-1))`` and ``wrap10(z - zb)`` equals ``wrap10(dphi - dphi(kd))``, so stage 1 and stage 4 subtract phase steps directly, and ``zb`` is ``dphi(kd)`` with its top bit inverted.
+The window terms are registered in stage 4, ahead of their tree, because a 10 bit subtraction in front of a tree of 98 operands does not fit one clock. Stage 7 keeps the chain in front of its tree short in another way. It replaces the subtraction by a compare of the low bytes, whose borrow enters a 2 bit difference of the top bits.
+
+The z terms are never formed. ``wrap10(z(k) - z(k-1))`` equals ``wrap10(dphi(k) - dphi(k-1))`` and ``wrap10(z - zb)`` equals ``wrap10(dphi - dphi(kd))``, so stages 1 and 4 subtract phase steps directly, and ``zb`` is ``dphi(kd)`` with its top bit inverted.
 
 Detection
 ---------
@@ -85,9 +90,9 @@ A search flag in stage 3 is set by ``sb.first`` and cleared by the detection, so
 Seed
 ----
 
-Stage 4 holds the position of lane 0 of the next beat relative to ``kd``, which starts at ``LANES - j(kd)`` after the detection beat and saturates above 65,664 so it never wraps. Each lane compares its position with constants to select the first half ``kd+1 .. kd+32`` and the second half ``kd+33 .. kd+64``. One tree sums the terms of both halves and one the terms of the second half, each together with its own accumulator, which is kept in carry-save form, 18 bits wide, so no carry runs through the one-beat loop. The detection beat starts both accumulators from zero. Terms outside the window are zero, so the sums stay constant after the window until the next detection.
+Stage 4 holds the position of lane 0 of the next beat relative to ``kd``, which starts at ``LANES - j(kd)`` after the detection beat and saturates above 65,664 so it never wraps. Each lane compares its position with constants to select the first half ``kd+1 .. kd+32`` and the second half ``kd+33 .. kd+64``. Terms outside the window are set to zero in stage 4. In stage 5 one tree sums the terms of both halves and one the terms of the second half, each together with its own accumulator, which is kept in carry-save form, 18 bits wide, so no carry runs through the one-beat loop. The detection beat starts both accumulators from zero. The sums therefore stay constant after the window until the next detection.
 
-Stage 5 forms the results from the accumulators of the beat that has just left stage 4:
+Stage 6 forms the results from the accumulators of the beat that has just left stage 5:
 
 * ``w_seed = ((zb << 7) + S1 + S2) << 7``, since only bits 0 .. 16 of the inner sum reach the 24 bit result,
 * ``r_seed = (6*S2 - 3*(S1 + S2)) << 11``, which is ``((S2 - S1) << 12) + ((S2 - S1) << 11)`` modulo 2^28, or zero without ``rate_seed``,
@@ -98,16 +103,16 @@ The seed flag marks the beat that holds ``kd + 64``.
 Sync search
 -----------
 
-Stage 6 forms ``o(k)`` as the top two bits of ``dphi(k)`` less the step estimate less 128 and keeps two bits per symbol, ``o = 1`` and ``o = 3``. Symbols before ``kd + 65`` give zero on both. A 63 symbol history per polarization, cleared on ``sb.first``, supplies the symbols before the beat. For end lane j, tap i reads the ``o = 3`` bit of symbol ``k - 63 + i`` when bit i of the sync constant is 1 and the ``o = 1`` bit otherwise, so the taps are wires and the 128 bits go straight into a popcount tree. The statistic fits in 8 bits.
+Stage 7 forms ``o(k)`` as the top two bits of ``dphi(k)`` less the step estimate less 128 and keeps two bits per symbol, ``o = 1`` and ``o = 3``. Symbols before ``kd + 65`` give zero on both. A 63 symbol history per polarization, cleared on ``sb.first``, supplies the symbols before the beat. For end lane j, tap i reads the ``o = 3`` bit of symbol ``k - 63 + i`` when bit i of the sync constant is 1 and the ``o = 1`` bit otherwise, so the taps are wires and the 128 bits go straight into a popcount tree. The tree stops at four words of 8 bits, which saves two levels in stage 7. Every partial sum of the tree is at most 128, so the words never overflow, and stage 8 adds them together with the complement of ``SYNC_TH`` and takes the sign.
 
-A lane is searched when its position lies in ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. Stage 6 forms ``64 + SYNC_TIMEOUT`` less the position of lane 0 once per beat, and each lane compares it with its own index. Stage 7 sets ``sync`` at the first searched lane whose statistic reaches ``SYNC_TH`` and ``nosync`` on the beat whose lane holds ``kd + 64 + SYNC_TIMEOUT`` when no lane found the sync word. A done flag, cleared by ``sb.first``, blocks every event after a sync or no-sync until the next burst.
+A lane is searched when its position lies in ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. Stage 7 forms ``64 + SYNC_TIMEOUT`` less the position of lane 0 once per beat, and each lane compares it with its own index. Stage 8 sets ``sync`` at the first searched lane whose statistic reaches ``SYNC_TH`` and ``nosync`` on the beat whose lane holds ``kd + 64 + SYNC_TIMEOUT`` when no lane found the sync word. A done flag, cleared by ``sb.first``, blocks every event after a sync or no-sync until the next burst.
 
 The seed of a burst always leaves before its sync or no-sync, and both can share beat ``m``. With ``SYNC_TIMEOUT`` = 0 no symbol is searched and the no-sync event falls on beat ``m``.
 
 Delay line
 ----------
 
-``pcr_delay`` is eight register stages of the whole beat, polar data, phase steps and sideband, each loaded from the previous stage on a valid beat. The beat at depth ``PREAM_LAT`` meets the event of the preamble unit for the same beat, and the seed, sync and no-sync fields of its sideband are replaced by the event as it moves to the next stage. ``PREAM_LAT`` is one less than ``LAT_DELAY``, so the output of the delay line stays registered.
+``pcr_delay`` is eight register stages of the whole beat, polar data, phase steps and sideband, each loaded from the previous stage on a valid beat. The beat at depth ``PREAM_LAT`` meets the event of the preamble unit for the same beat, and the seed, sync and no-sync fields of its sideband are replaced by the event. ``PREAM_LAT`` equals ``LAT_DELAY``, so the merge happens at the output, where these fields are wired from the output register of the preamble unit and every output bit still comes from a register. With a smaller ``PREAM_LAT`` the merged sideband would be loaded into the next stage instead.
 
 Checks
 ------
@@ -127,7 +132,7 @@ Checks
    * - ``found_once_a``
      - ``pcr_pream_detect``
      - the search ends with the detection
-   * - ``search_hold_a``, ``window_hold_a``, ``state_hold_a``
+   * - ``search_hold_a``, ``window_hold_a``, ``state_hold_a``, ``sums_hold_a``
      - all submodules
      - state changes only on valid beats of its stage
    * - ``halves_apart_a``
@@ -142,6 +147,6 @@ Checks
    * - ``count_sum``
      - ``pcr_pream_popcount``
      - the carry-save popcount equals a plain count
-   * - ``beat_kept_a``, ``first_kept_a``, ``event_merged_a``
+   * - ``beat_kept_a``, ``first_kept_a``
      - ``pcr_delay``
-     - the beat leaves unchanged after 8 clocks, with the events of its own beat merged
+     - the beat leaves unchanged after 8 clocks apart from the merged fields
