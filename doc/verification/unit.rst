@@ -38,7 +38,7 @@ At every rising edge out of reset the scoreboard samples the unit's inputs and o
      - ``polar_o.mag``, ``zero``, ``sat``
      - equal to the input
 
-The specification does not fix the clock at which ``w_est_o`` takes the ``w`` of a beat. The testbench accepts at each edge the ``w`` of any beat from the one on the output (or the last one that left it) to the newest one already registered by the unit. Before the first beat after reset only 0 is accepted. When no newer beat is in flight, as at the end of every test, this leaves exactly one value.
+The interface chapter fixes when a ``W_EST`` read at the ports shows the ``w`` of a beat, but not how that delay is split between the tracker and the register block. The testbench therefore accepts at each edge the ``w`` of any beat from the one on the output (or the last one that left it) to the newest one already registered by the unit. Before the first beat after reset only 0 is accepted. When no newer beat is in flight, as at the end of every test, this leaves exactly one value.
 
 Two checks do not use the model. The tracker tests with a static offset require the model's ``w`` to lie within 2^14 (1/1024 Rs) of the true offset from beat 200 on (beat 150 in the offset tests). The noise-free MSDD tests send a differentially coded constellation and check the unit against the sent data: the pass-1 ring must be the sent ring once a diagonal symbol has been seen since the clear, and the quadrant step decoded from ``d`` with the sent point's sub-point offset must equal the sent step when the symbol and its predecessor are not zero magnitude and every tap lies after the first diagonal symbol.
 
@@ -108,13 +108,15 @@ Tests
    * - ``msdd_bubbles``
      - the same 80 beats without and with bubbles and long gaps must give identical outputs
    * - ``msdd_middle_runs``
-     - noise-free 16-QAM with runs of middle-ring symbols of L/2 to 3 beats between diagonal symbols, for every L
+     - noise-free 16-QAM with runs of middle-ring symbols from half a beat to over three beats long between diagonal symbols, for every L
    * - ``msdd_residual_slope``
      - slopes of +3, -2 and +0.5 LSB per symbol at L = 8, 2 and 1
    * - ``msdd_reset_in_flight``
      - reset while beats are in the unit, then a new run whose first beat arrives in the first clock after reset
    * - ``msdd_noisy_L<L>_<mod>``
      - constellation with phase noise of ±24 LSB, magnitude noise of ±12 and a slope of 0.7 LSB per symbol
+   * - ``msdd_outer_runs``
+     - 16-QAM with 90 % outer symbols, noise-free and noisy, so that 16 outer taps give the largest pass-1 weight of 128
 
 Running
 -------
@@ -129,7 +131,7 @@ The tests are listed with their seeds in ``dv/unit/tests_cfo.txt`` and ``dv/unit
 Results
 -------
 
-Every test was run on both simulators at ``LANES`` = 48 and 4 with seed 1, and from a random start state with seed 5. Both suites also passed with seeds 2 to 16 on the simulator, alternating between 48 and 4 lanes, and with seeds 2 to 4 and 6 at 48 lanes on Verilator from a random start state. A suite runs in about a second on either simulator. The Verilator build at 48 lanes takes about two minutes.
+Every test was run on both simulators at ``LANES`` = 48 and 4 with seed 1, and from a random start state with seed 5. Both simulators print the same test lines, with the same numbers of compared beats. Both suites also passed with seeds 2 to 16 on the simulator, alternating between 48 and 4 lanes, and with seeds 2 to 4 and 6 at 48 lanes on Verilator from a random start state. A suite runs in a few seconds on either simulator. The Verilator build at 48 lanes takes about two minutes.
 
 .. list-table::
    :header-rows: 1
@@ -148,14 +150,9 @@ Every test was run on both simulators at ``LANES`` = 48 and 4 with seed 1, and f
      - 15 passed, 0 failed
    * - ``tb_pcr_msdd``
      - 48
-     - 19 passed, 0 failed
-     - 19 passed, 0 failed
+     - 20 passed, 0 failed
+     - 20 passed, 0 failed
    * - ``tb_pcr_msdd``
      - 4
-     - 19 passed, 0 failed
-     - 19 passed, 0 failed
-
-Open points
------------
-
-The interface chapter does not give the clock at which ``W_EST`` shows the ``w`` of a beat, which is why ``w_est_o`` is checked against a window of beats.
+     - 20 passed, 0 failed
+     - 20 passed, 0 failed
