@@ -167,7 +167,7 @@ module tb_pcr_msdd;
     for (int pol = 0; pol < NUM_POL; pol++) carrier_phase[pol] = longint'(random_word());
   endfunction
 
-  function automatic int next_point(int pol, int lane);
+  function automatic int next_point(int pol);
     if (pattern == PATTERN_DR02) begin
       unique case (symbol_index[pol] % 4)
         0, 3: return POINT_INNER;
@@ -224,7 +224,7 @@ module tb_pcr_msdd;
         bit zero;
         bit diagonal;
 
-        point = next_point(pol, lane);
+        point = next_point(pol);
         quadrant = random_range(0, 3);
         zero = zero_beat || random_percent(zero_percent);
         if (run_settings.modulation == MOD_QPSK) point = POINT_INNER;
