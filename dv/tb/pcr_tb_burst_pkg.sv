@@ -1,0 +1,1166 @@
+package pcr_tb_burst_pkg;
+
+  import pcr_pkg::*;
+  import pcr_tb_pkg::*;
+
+  localparam int MAX_BURSTS = 64;
+  localparam int OFFSET_TOLERANCE = 1 << 14;
+  localparam longint BURST_LATENCY = longint'(LATENCY_BURST);
+
+  // register values of the burst tests
+  localparam int GATE_OPEN_VALUE = 600;
+  localparam int GATE_CLOSE_VALUE = 400;
+  localparam int GATE_HOLD_VALUE = 47;
+
+  import "DPI-C" function void pcr_model_free(chandle h);
+  import "DPI-C" function int pcr_model_irq(
+    chandle h,
+    longint edge_number
+  );
+
+  // burst channel
+  localparam int BURST_FULL = 0;
+  localparam int BURST_NO_SYNC = 1;
+  localparam int BURST_PART_A_ONLY = 2;
+  localparam int SEGMENT_GUARD = 0;
+  localparam int SEGMENT_STEADY = 1;
+  localparam int SEGMENT_DATA = 2;
+
+  import "DPI-C" function chandle pcr_burst_channel_new(
+    int lanes,
+    int seed
+  );
+  import "DPI-C" function void pcr_burst_channel_free(chandle h);
+  import "DPI-C" function void pcr_burst_channel_set_modulation(
+    chandle h,
+    int qpsk
+  );
+  import "DPI-C" function void pcr_burst_channel_set_noise(
+    chandle h,
+    int enable,
+    real esn0_db
+  );
+  import "DPI-C" function void pcr_burst_channel_set_linewidth(
+    chandle h,
+    real linewidth_ts
+  );
+  import "DPI-C" function void pcr_burst_channel_set_chirp(
+    chandle h,
+    real chirp_hz_per_s
+  );
+  import "DPI-C" function void pcr_burst_channel_set_guard(
+    chandle h,
+    real rms_lsb
+  );
+  import "DPI-C" function int pcr_burst_channel_add_burst(
+    chandle h,
+    real offset_rs,
+    real phase_deg,
+    real power,
+    int payload_len,
+    int format
+  );
+  import "DPI-C" function void pcr_burst_channel_cut(
+    chandle h,
+    int burst,
+    int symbols
+  );
+  import "DPI-C" function void pcr_burst_channel_add_segment(
+    chandle h,
+    int kind,
+    int symbols,
+    real offset_rs,
+    real power
+  );
+  import "DPI-C" function longint pcr_burst_channel_queued(chandle h);
+  import "DPI-C" function longint pcr_burst_channel_position(chandle h);
+  import "DPI-C" function void pcr_burst_channel_beat(
+    chandle h,
+    output in_beat_t tdata
+  );
+  import "DPI-C" function int pcr_burst_channel_burst(
+    chandle h,
+    int lane
+  );
+  import "DPI-C" function int pcr_burst_channel_payload_index(
+    chandle h,
+    int lane
+  );
+  import "DPI-C" function int pcr_burst_channel_sent(
+    chandle h,
+    int pol,
+    int lane
+  );
+  import "DPI-C" function int pcr_burst_channel_lock(
+    chandle h,
+    int burst
+  );
+  import "DPI-C" function real pcr_burst_channel_offset(
+    chandle h,
+    int burst
+  );
+
+  // channel data of one driven beat
+  class pcr_burst_info;
+    int burst[TB_LANES];
+    int payload[TB_LANES];
+    int sent[2][TB_LANES];
+  endclass
+
+  typedef struct {
+    int flags;
+    int offset;
+    int lock;
+    int sat;
+  } report_read_t;
+
+  // expected beats from the burst build of the model, and the checks against the channel
+  class pcr_burst_scoreboard extends pcr_scoreboard;
+    pcr_burst_info burst_driven[longint];
+    pcr_burst_info burst_inputs[longint];
+    int irq_expected;
+
+    // per burst, from the channel
+    int payload_len[MAX_BURSTS];
+    int next_payload[MAX_BURSTS];
+    int delivered[MAX_BURSTS];
+    bit decode_exact;
+    int kept_lanes;
+    int truncated_beats;
+    int tlast_beats;
+    int start_beats;
+    out_keep_t captured_keep[$];
+    bit captured_last[$];
+
+    // acceptance follows the enable, so the counter check of the base class can run
+    longint active_from;
+    longint active_until;
+
+    function new(virtual pcr_tb_if vif);
+      super.new(vif);
+      pcr_model_free(model);
+      model = pcr_model_new(TB_LANES, 1);
+      if (model == null) $fatal(1, "reference model did not start");
+      if (pcr_model_latency(model) != int'(LATENCY_BURST))
+        $fatal(
+            1,
+            "model latency %0d, package LATENCY_BURST %0d",
+            pcr_model_latency(
+                model
+            ),
+            LATENCY_BURST
+        );
+      decode_exact = 1;
+      active_from  = -1;
+      active_until = -1;
+      foreach (payload_len[burst]) payload_len[burst] = -1;
+    endfunction
+
+    // called once per rising edge, before any register of the design updates
+    function void burst_tick();
+      edge_count++;
+      drain_burst_model();
+
+      if (vif.rst_n !== 1'b1) begin
+        if (vif.m_tvalid !== 1'b0) error("m_tvalid not low in reset");
+        else check_idle_bus();
+        if (vif.pready !== 1'b0) error("pready not low in reset");
+        if (vif.irq !== 1'b0) error("irq not low in reset");
+        if (!in_reset) begin
+          pcr_model_reset(model);
+          expected.delete();
+          burst_inputs.delete();
+          counter_log.delete();
+          clear_edge = '{default: 0};
+          in_reset = 1;
+          active_from = -1;
+          active_until = -1;
+        end
+        irq_expected  = 0;
+        access_clocks = 0;
+        burst_driven.delete();
+        return;
+      end
+      in_reset = 0;
+
+      if (vif.irq !== 1'(irq_expected))
+        error($sformatf("irq %b, model %0d", vif.irq, irq_expected));
+      check_burst_output();
+
+      if (vif.s_tvalid === 1'b1) begin
+        pcr_model_beat_in(model, edge_count, vif.s_tdata);
+        record_burst_input();
+      end else if (vif.s_tvalid !== 1'b0) begin
+        error("s_tvalid unknown");
+      end
+      if (burst_driven.exists(edge_count)) burst_driven.delete(edge_count);
+
+      monitor_apb();
+      if (apb_done && access_clocks == 0 && vif.pready === 1'b1 && apb_write &&
+          apb_addr == ADDR_CTRL && apb_strb[0])
+        follow_enable(apb_wdata[0]);
+      irq_expected = pcr_model_irq(model, edge_count);
+      drain_burst_model();
+    endfunction
+
+    // activation and deactivation edges of the interface chapter
+    function void follow_enable(bit enable);
+      bit active = active_from >= 0 && active_from <= edge_count + 1 &&
+          (active_until < 0 || active_until >= edge_count + 1);
+      bit draining = active_until >= 0 && edge_count <= active_until + BURST_LATENCY + 2;
+      if (enable && !active) begin
+        active_from  = draining ? active_until + BURST_LATENCY + 3 : edge_count + 1;
+        active_until = -1;
+      end else if (!enable && active) begin
+        active_until = edge_count;
+      end
+    endfunction
+
+    function void record_burst_input();
+      pcr_burst_info info;
+      int sat = 0;
+      int zero = 0;
+      info = burst_driven.exists(edge_count) ? burst_driven[edge_count] : null;
+      if (info == null) begin
+        info = new();
+        foreach (info.burst[lane]) begin
+          info.burst[lane]   = -1;
+          info.payload[lane] = -1;
+          info.sent[0][lane] = -1;
+          info.sent[1][lane] = -1;
+        end
+      end
+      burst_inputs[edge_count] = info;
+      for (int index = 0; index < 2 * TB_LANES; index++) begin
+        bit [9:0] i_value = vif.s_tdata[index*20+:10];
+        bit [9:0] q_value = vif.s_tdata[index*20+10+:10];
+        if (i_value == 0 && q_value == 0) zero++;
+        if (i_value == 10'h200 || i_value == 10'h1FF || q_value == 10'h200 || q_value == 10'h1FF)
+          sat++;
+      end
+      if (active_from >= 0 && edge_count >= active_from &&
+          (active_until < 0 || edge_count <= active_until)) begin
+        counter_log.push_back('{edge_count, longint'(sat), longint'(zero)});
+        accepted_beats++;
+      end
+    endfunction
+
+    function void drain_burst_model();
+      out_data_t data;
+      out_keep_t keep;
+      out_user_t user;
+      int last;
+      longint out_edge;
+      while (pcr_model_beat_out(
+          model, data, keep, user, last, out_edge
+      ) != 0) begin
+        pcr_expected beat = new();
+        beat.edge_number = out_edge;
+        beat.tdata = data;
+        beat.tkeep = keep;
+        beat.tuser = user;
+        beat.tlast = last;
+        expected.push_back(beat);
+        expected_total++;
+      end
+    endfunction
+
+    function void check_burst_output();
+      pcr_expected beat;
+      while (expected.size() > 0 && expected[0].edge_number < edge_count) begin
+        beat = expected.pop_front();
+        error($sformatf("expected output beat for edge %0d did not appear", beat.edge_number));
+      end
+      if (expected.size() > 0 && expected[0].edge_number == edge_count) begin
+        beat = expected.pop_front();
+        if (vif.m_tvalid !== 1'b1) error("m_tvalid low where an output beat is expected");
+        else compare_burst(beat);
+      end else if (vif.m_tvalid !== 1'b0) begin
+        error($sformatf("unexpected m_tvalid %b", vif.m_tvalid));
+      end else begin
+        check_idle_bus();
+      end
+    endfunction
+
+    function void compare_burst(pcr_expected beat);
+      out_data_t data = vif.m_tdata;
+      out_keep_t keep = vif.m_tkeep;
+      out_user_t user = vif.m_tuser;
+      beats_checked++;
+      if ($isunknown(
+              vif.m_tdata
+          ) || $isunknown(
+              vif.m_tuser
+          ) || $isunknown(
+              vif.m_tkeep
+          ) || $isunknown(
+              vif.m_tlast
+          ))
+        error("unknown bits on a valid output beat");
+      if (data != beat.tdata) begin
+        for (int lane = 0; lane < TB_LANES; lane++) begin
+          if (data[8*lane+:8] != beat.tdata[8*lane+:8]) begin
+            error($sformatf(
+                  "edge %0d lane %0d tdata %02h, model %02h",
+                  beat.edge_number,
+                  lane,
+                  data[8*lane+:8],
+                  beat.tdata[8*lane+:8]
+                  ));
+            break;
+          end
+        end
+      end
+      if (user != beat.tuser)
+        error($sformatf("edge %0d m_tuser differs from the model", edge_count));
+      if (keep != beat.tkeep) error($sformatf("m_tkeep %h, model %h", keep, beat.tkeep));
+      if (int'(vif.m_tlast) != beat.tlast)
+        error($sformatf("m_tlast %b, model %0d", vif.m_tlast, beat.tlast));
+      if (capture) begin
+        captured_data.push_back(data);
+        captured_user.push_back(user);
+        captured_keep.push_back(keep);
+        captured_last.push_back(vif.m_tlast);
+      end
+      check_payload(beat.edge_number - longint'(LATENCY_BURST), data, keep, user);
+    endfunction
+
+    // kept lanes against the payload the channel sent
+    function void check_payload(longint in_edge, out_data_t data, out_keep_t keep, out_user_t user);
+      pcr_burst_info info;
+      bit holds_first = 0;
+      bit holds_last = 0;
+      longint stale[$];
+      if (!burst_inputs.exists(in_edge)) begin
+        error($sformatf("output beat has no input beat at edge %0d", in_edge));
+        return;
+      end
+      info = burst_inputs[in_edge];
+      foreach (burst_inputs[key]) if (key < in_edge) stale.push_back(key);
+      foreach (stale[index]) burst_inputs.delete(stale[index]);
+
+      if (keep == '0) begin
+        truncated_beats++;
+        if (vif.m_tlast !== 1'b1) error("beat without payload lanes and without m_tlast");
+      end
+      if (vif.m_tlast === 1'b1) tlast_beats++;
+      for (int lane = 0; lane < TB_LANES; lane++) begin
+        int burst = info.burst[lane];
+        int index = info.payload[lane];
+        if (!keep[lane]) begin
+          if (data[8*lane+:8] != 0 || user[6*lane+:6] != 0) error("lane outside m_tkeep not zero");
+          continue;
+        end
+        kept_lanes++;
+        if (burst < 0 || index < 0) begin
+          error($sformatf("edge %0d lane %0d kept outside the payload", in_edge, lane));
+          continue;
+        end
+        if (burst < MAX_BURSTS) begin
+          if (index != next_payload[burst])
+            error($sformatf(
+                  "burst %0d delivered payload symbol %0d, expected %0d",
+                  burst,
+                  index,
+                  next_payload[burst]
+                  ));
+          next_payload[burst] = index + 1;
+          delivered[burst]++;
+          if (index == 0) holds_first = 1;
+          if (index == payload_len[burst] - 1) holds_last = 1;
+        end
+        for (int pol = 0; pol < 2; pol++) begin
+          int sent = info.sent[pol][lane];
+          int seen = int'(data[8*lane+4*pol+:4]);
+          if (sent < 0 || !decode_exact) continue;
+          nibbles_checked++;
+          if (seen != sent)
+            error($sformatf(
+                  "burst %0d payload symbol %0d pol %0d decoded %x, sent %x",
+                  burst,
+                  index,
+                  pol,
+                  seen,
+                  sent
+                  ));
+        end
+      end
+      if (keep != '0) begin
+        if (user[USER_BITS-1] != holds_first)
+          error($sformatf(
+                "start marker %b on a beat %s payload symbol 0",
+                user[USER_BITS-1],
+                holds_first ? "with" : "without"
+                ));
+        if (holds_last && vif.m_tlast !== 1'b1) error("m_tlast low on the last payload symbol");
+        if (holds_first) start_beats++;
+      end
+    endfunction
+  endclass
+
+  class pcr_burst_env extends pcr_env;
+    pcr_burst_scoreboard burst_scoreboard;
+    chandle burst_channel;
+    int bursts;
+    real burst_offset[MAX_BURSTS];
+    int burst_lock[MAX_BURSTS];
+    longint last_edge[MAX_BURSTS];
+
+    function new(virtual pcr_tb_if vif, string test_name, int seed);
+      super.new(vif, test_name, seed);
+      burst_scoreboard = new(vif);
+      scoreboard = burst_scoreboard;
+      apb = new(vif, burst_scoreboard, random);
+      stream = new(vif, burst_scoreboard, random);
+    endfunction
+
+    function void new_burst_channel(int seed, bit qpsk);
+      if (burst_channel != null) pcr_burst_channel_free(burst_channel);
+      burst_channel = pcr_burst_channel_new(TB_LANES, seed);
+      pcr_burst_channel_set_modulation(burst_channel, int'(qpsk));
+      bursts = 0;
+    endfunction
+
+    // guard so that preamble symbol 0 of the next burst falls on the lane
+    function void guard_to_lane(int lane, int minimum = 192);
+      longint position = pcr_burst_channel_queued(
+          burst_channel
+      ) + pcr_burst_channel_position(
+          burst_channel
+      );
+      int pad = int'((longint'(lane) - position - longint'(minimum)) % longint'(TB_LANES));
+      if (pad < 0) pad += TB_LANES;
+      pcr_burst_channel_add_segment(burst_channel, SEGMENT_GUARD, minimum + pad, 0.0, 1.0);
+    endfunction
+
+    function int add_burst(real offset_rs, real power, int payload, int format = BURST_FULL,
+                           real phase_deg = -1.0);
+      int number;
+      if (phase_deg < 0.0) phase_deg = random.uniform(0.0, 360.0);
+      number =
+          pcr_burst_channel_add_burst(burst_channel, offset_rs, phase_deg, power, payload, format);
+      if (number < 0 || number >= MAX_BURSTS) $fatal(1, "burst channel is full");
+      burst_offset[number] = offset_rs;
+      burst_lock[number] = pcr_burst_channel_lock(burst_channel, number);
+      burst_scoreboard.payload_len[number] = (format == BURST_FULL) ? payload : -1;
+      bursts = number + 1;
+      return number;
+    endfunction
+
+    // drive one valid beat from the burst channel, called at a falling edge
+    function void drive_burst();
+      in_beat_t data;
+      pcr_burst_info info = new();
+      pcr_burst_channel_beat(burst_channel, data);
+      for (int lane = 0; lane < TB_LANES; lane++) begin
+        info.burst[lane]   = pcr_burst_channel_burst(burst_channel, lane);
+        info.payload[lane] = pcr_burst_channel_payload_index(burst_channel, lane);
+        info.sent[0][lane] = pcr_burst_channel_sent(burst_channel, 0, lane);
+        info.sent[1][lane] = pcr_burst_channel_sent(burst_channel, 1, lane);
+        if (info.burst[lane] >= 0 && info.burst[lane] < MAX_BURSTS)
+          last_edge[info.burst[lane]] = burst_scoreboard.edge_count + 1;
+      end
+      burst_scoreboard.burst_driven[burst_scoreboard.edge_count+1] = info;
+      vif.s_tvalid = 1;
+      vif.s_tdata = data;
+    endfunction
+
+    // every queued symbol, then guard beats
+    task send_queued(int bubble_percent = 0, int max_run = 4, int guard_beats = 4);
+      while (pcr_burst_channel_queued(burst_channel) > 0) send_beat(bubble_percent, max_run);
+      repeat (guard_beats) send_beat(0, 0);
+      stream.idle();
+    endtask
+
+    task send_beat(int bubble_percent = 0, int max_run = 4);
+      if (bubble_percent > 0 && random.chance(bubble_percent)) begin
+        repeat (random.range(
+            1, max_run
+        )) begin
+          stream.bubble();
+          @(negedge vif.clk);
+        end
+      end
+      drive_burst();
+      @(negedge vif.clk);
+    endtask
+
+    task setup(bit qpsk, int lsel, bit rate_seed, int payload, int sync_th = 110,
+               int sync_timeout = 300, real init_rs = 0.0, int preamble_th = 100);
+      write_ok(ADDR_GATE_OPEN, GATE_OPEN_VALUE);
+      write_ok(ADDR_GATE_CLOSE, GATE_CLOSE_VALUE);
+      write_ok(ADDR_GATE_HOLD, GATE_HOLD_VALUE);
+      write_ok(ADDR_PAYLOAD_LEN, payload);
+      write_ok(ADDR_PREAMBLE_TH, preamble_th);
+      write_ok(ADDR_SYNC_TH, sync_th);
+      write_ok(ADDR_SYNC_TIMEOUT, sync_timeout);
+      write_ok(ADDR_IRQ_EN, 1);
+      write_ok(ADDR_INIT_OFFSET, offset_code(init_rs));
+      write_ok(ADDR_CTRL, {26'd0, rate_seed, 1'b0, 2'(lsel), qpsk, 1'b1});
+    endtask
+
+    task wait_burst_quiet();
+      int waited = 0;
+      while (scoreboard.expected.size() > 0 && waited < LATENCY_BURST + 64) begin
+        @(negedge vif.clk);
+        waited++;
+      end
+      if (scoreboard.expected.size() > 0)
+        scoreboard.error($sformatf("%0d expected beats never appeared", scoreboard.expected.size()
+                         ));
+      repeat (LATENCY_BURST + 4) @(negedge vif.clk);
+    endtask
+
+    task read_value(bit [11:0] addr, output int value);
+      bit [31:0] data;
+      read_ok(addr, data);
+      value = int'(data);
+    endtask
+
+    // oldest report, then pop it
+    task pop_report(output report_read_t report);
+      read_value(ADDR_REPORT_FLAGS, report.flags);
+      read_value(ADDR_REPORT_OFFSET, report.offset);
+      read_value(ADDR_REPORT_LOCK, report.lock);
+      read_value(ADDR_REPORT_SAT, report.sat);
+      write_ok(ADDR_REPORT_POP, 0);
+    endtask
+
+    // a report of a burst that synced, against the channel
+    task expect_report(int burst, bit check_offset = 1);
+      report_read_t report;
+      int error;
+      pop_report(report);
+      require(report.flags == 1, $sformatf(
+              "burst %0d: report flags %0h, expected 1", burst, report.flags));
+      require(report.lock == burst_lock[burst], $sformatf(
+              "burst %0d: lock %0d, channel %0d", burst, report.lock, burst_lock[burst]));
+      error = report.offset - offset_code(burst_offset[burst]);
+      error = (error << 8) >>> 8;
+      if (check_offset)
+        require(error <= OFFSET_TOLERANCE && error >= -OFFSET_TOLERANCE, $sformatf(
+                "burst %0d: offset %0d, channel %0d",
+                burst,
+                report.offset,
+                offset_code(
+                    burst_offset[burst]
+                )
+                ));
+    endtask
+
+    task expect_nosync_report(string what);
+      report_read_t report;
+      pop_report(report);
+      require(report.flags == 3 && report.lock == 0, $sformatf(
+              "%s: report flags %0h lock %0d, expected a no-sync report",
+              what,
+              report.flags,
+              report.lock
+              ));
+    endtask
+
+    task expect_empty();
+      int flags;
+      read_value(ADDR_REPORT_FLAGS, flags);
+      require(flags == 0, $sformatf("report FIFO not empty, flags %0h", flags));
+    endtask
+
+    // every payload symbol of the burst delivered once and in order
+    function void require_delivered(int burst, int count);
+      require(burst_scoreboard.delivered[burst] == count, $sformatf(
+              "burst %0d: %0d payload symbols delivered, expected %0d",
+              burst,
+              burst_scoreboard.delivered[burst],
+              count
+              ));
+    endfunction
+  endclass
+
+  class pcr_burst_test;
+    pcr_burst_env env;
+    int seed;
+    int min_beats;
+    int min_nibbles;
+
+    function new(pcr_burst_env env, int seed);
+      this.env = env;
+      this.seed = seed;
+      min_beats = 1;
+      min_nibbles = 0;
+    endfunction
+
+    virtual task body();
+    endtask
+
+    function void summary();
+      pcr_burst_scoreboard sb = env.burst_scoreboard;
+      $display("checks: %0d beats, %0d kept lanes, %0d nibbles, %0d apb accesses",
+               sb.beats_checked, sb.kept_lanes, sb.nibbles_checked, sb.apb_checked);
+      if (sb.beats_checked < min_beats)
+        sb.error($sformatf("only %0d output beats compared, %0d needed", sb.beats_checked, min_beats
+                 ));
+      if (sb.nibbles_checked < min_nibbles)
+        sb.error($sformatf(
+                 "only %0d decoded nibbles compared, %0d needed", sb.nibbles_checked, min_nibbles));
+      if (sb.expected.size() != 0)
+        sb.error($sformatf("%0d expected beats left over", sb.expected.size()));
+    endfunction
+  endclass
+
+  // three noise-free bursts, decoded from payload symbol 0
+  class test_burst_basic extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 3 * 960 * 2;
+    endfunction
+
+    virtual task body();
+      real offsets[3] = '{0.05, -0.1, 0.15};
+      int  count;
+      env.new_burst_channel(seed, 0);
+      env.setup(0, 1, 0, 960);
+      foreach (offsets[burst]) begin
+        env.guard_to_lane(7 + 13 * burst);
+        void'(env.add_burst(offsets[burst], 1.0, 960));
+      end
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      foreach (offsets[burst]) begin
+        env.require_delivered(burst, 960);
+        env.expect_report(burst);
+      end
+      env.expect_empty();
+      env.read_value(ADDR_BURST_COUNT, count);
+      env.require(count == 3, $sformatf("BURST_COUNT %0d, expected 3", count));
+      env.read_value(ADDR_NOSYNC_COUNT, count);
+      env.require(count == 0, $sformatf("NOSYNC_COUNT %0d, expected 0", count));
+      env.require(env.burst_scoreboard.tlast_beats == 3, "m_tlast count");
+      env.require(env.burst_scoreboard.start_beats == 3, "start marker count");
+    endtask
+  endclass
+
+  // preamble symbol 0 on lane 47, both modulations
+  class test_burst_lane47 extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 2 * 2 * 720 * 2;
+    endfunction
+
+    virtual task body();
+      for (int mode = 0; mode < 2; mode++) begin
+        env.new_burst_channel(seed + mode, mode[0]);
+        env.setup(mode[0], 2 + mode, mode[0], 720);
+        env.guard_to_lane(TB_LANES - 1);
+        void'(env.add_burst(0.08, 0.9, 720));
+        env.guard_to_lane(TB_LANES - 1);
+        void'(env.add_burst(-0.17, 1.1, 720));
+        env.guard_to_lane(0);
+        env.send_queued();
+        env.wait_burst_quiet();
+        for (int burst = 0; burst < 2; burst++) begin
+          env.require_delivered(burst, 720);
+          env.expect_report(burst);
+        end
+        env.burst_scoreboard.next_payload = '{default: 0};
+        env.burst_scoreboard.delivered = '{default: 0};
+      end
+    endtask
+  endclass
+
+  // minimum guard, offsets of opposite sign, reports read only at the end
+  class test_burst_back_to_back extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 8 * 480 * 2;
+    endfunction
+
+    virtual task body();
+      int  count;
+      real offsets[8] = '{0.1, -0.1, 0.1, -0.1, 0.15, -0.05, 0.15, -0.05};
+      env.new_burst_channel(seed, 0);
+      env.setup(0, 1, 1, 480);
+      for (int burst = 0; burst < 8; burst++) begin
+        pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_GUARD, 192, 0.0, 1.0);
+        void'(env.add_burst(offsets[burst], env.random.uniform(0.8, 1.2), 480));
+      end
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      for (int burst = 0; burst < 8; burst++) begin
+        env.require_delivered(burst, 480);
+        env.expect_report(burst);
+      end
+      env.expect_empty();
+      env.read_value(ADDR_BURST_COUNT, count);
+      env.require(count == 8, $sformatf("BURST_COUNT %0d, expected 8", count));
+    endtask
+  endclass
+
+  // loud stretches without a burst format: every gate opening ends without sync
+  class test_burst_lookalike extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_beats = 0;
+    endfunction
+
+    virtual task body();
+      int openings;
+      int nosyncs;
+      int reports;
+      report_read_t report;
+      env.new_burst_channel(seed, 0);
+      env.setup(0, 1, 1, 200, 110, 150);
+      for (int stretch = 0; stretch < 12; stretch++) begin
+        pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_GUARD, env.random.range(192, 400),
+                                      0.0, 1.0);
+        case (stretch % 3)
+          0:
+          pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_STEADY, env.random.range(80, 400
+                                        ), env.random.uniform(-0.25, 0.25), 1.0);
+          1:
+          pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_DATA, env.random.range(100, 500),
+                                        env.random.uniform(-0.25, 0.25), 1.0);
+          default:
+          void'(env.add_burst(
+              env.random.uniform(-0.25, 0.25), 1.0, env.random.range(0, 400), BURST_PART_A_ONLY
+          ));
+        endcase
+      end
+      pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_GUARD, 400, 0.0, 1.0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      env.read_value(ADDR_BURST_COUNT, openings);
+      env.read_value(ADDR_NOSYNC_COUNT, nosyncs);
+      env.require(env.burst_scoreboard.beats_checked == 0, "a look-alike delivered payload");
+      env.require(openings >= 12, $sformatf("only %0d gate openings for 12 stretches", openings));
+      env.require(nosyncs == openings, $sformatf(
+                  "%0d no-sync reports for %0d gate openings", nosyncs, openings));
+      reports = 0;
+      for (int index = 0; index < 16; index++) begin
+        int flags;
+        env.read_value(ADDR_REPORT_FLAGS, flags);
+        if (flags == 0) break;
+        env.expect_nosync_report("look-alike");
+        reports++;
+      end
+      env.require(reports == openings, $sformatf(
+                  "%0d reports for %0d gate openings", reports, openings));
+    endtask
+  endclass
+
+  // reset in mid-burst, an access in the first clock after it, then a normal burst
+  class test_burst_reset_mid extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 600 * 2;
+    endfunction
+
+    virtual task body();
+      bit [31:0] data;
+      bit err;
+      int count;
+      env.new_burst_channel(seed, 0);
+      env.setup(0, 1, 1, 600);
+      env.guard_to_lane(10);
+      void'(env.add_burst(0.12, 1.0, 600));
+      // into the payload of the first burst, then reset
+      repeat (12) env.send_beat();
+      env.reset(3);
+      env.apb.access(0, ADDR_ID, 0, 0, data, err, 1);
+      env.require(!err && data == ID_VALUE, $sformatf(
+                  "first read after reset: 0x%08h pslverr %b", data, err));
+      // the rest of the interrupted burst arrives while the block is set up again
+      fork
+        env.send_queued();
+        env.setup(0, 1, 1, 600);
+      join
+      env.expect_empty();
+      env.guard_to_lane(25);
+      void'(env.add_burst(-0.09, 1.0, 600));
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      env.require_delivered(0, 0);
+      env.require_delivered(1, 600);
+      env.expect_report(1);
+      env.expect_empty();
+      env.read_value(ADDR_BURST_COUNT, count);
+      env.require(count == 1, $sformatf("BURST_COUNT %0d after reset, expected 1", count));
+    endtask
+  endclass
+
+  // gate closing before detection and during the sync search
+  class test_burst_gate_close_preamble extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 400 * 2;
+    endfunction
+
+    virtual task body();
+      int cuts  [3] = '{20, 100, 200};
+      int count;
+      env.new_burst_channel(seed, 0);
+      env.setup(0, 1, 1, 400, 110, 2000);
+      foreach (cuts[index]) begin
+        int burst;
+        env.guard_to_lane(5 + 11 * index);
+        burst = env.add_burst(0.05 - 0.1 * index, 1.0, 400);
+        pcr_burst_channel_cut(env.burst_channel, burst, cuts[index]);
+      end
+      env.guard_to_lane(30);
+      void'(env.add_burst(0.1, 1.0, 400));
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      foreach (cuts[index]) begin
+        env.require_delivered(index, 0);
+        env.expect_nosync_report($sformatf("cut at %0d", cuts[index]));
+      end
+      env.require_delivered(3, 400);
+      env.expect_report(3);
+      env.read_value(ADDR_NOSYNC_COUNT, count);
+      env.require(count == 3, $sformatf("NOSYNC_COUNT %0d, expected 3", count));
+    endtask
+  endclass
+
+  // gate closing in the payload truncates the burst at the closing beat
+  class test_burst_gate_close_payload extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 2 * 500 * 2;
+    endfunction
+
+    virtual task body();
+      report_read_t report;
+      int burst;
+      env.new_burst_channel(seed, 0);
+      env.setup(0, 2, 1, 3000);
+      env.guard_to_lane(17);
+      burst = env.add_burst(-0.07, 1.0, 3000);
+      pcr_burst_channel_cut(env.burst_channel, burst, 256 + 700);
+      env.guard_to_lane(40);
+      burst = env.add_burst(0.19, 1.0, 3000);
+      pcr_burst_channel_cut(env.burst_channel, burst, 256 + 1234);
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      env.require(env.burst_scoreboard.truncated_beats == 2, $sformatf(
+                  "%0d empty closing beats, expected 2", env.burst_scoreboard.truncated_beats));
+      for (int index = 0; index < 2; index++) begin
+        env.require(env.burst_scoreboard.delivered[index] >= (index == 0 ? 700 : 1234), $sformatf(
+                    "burst %0d: only %0d payload symbols before the close",
+                    index,
+                    env.burst_scoreboard.delivered[index]
+                    ));
+        env.pop_report(report);
+        env.require(report.flags == 5 && report.lock == env.burst_lock[index], $sformatf(
+                    "burst %0d: flags %0h lock %0d, expected a truncated report with lock %0d",
+                    index,
+                    report.flags,
+                    report.lock,
+                    env.burst_lock[index]
+                    ));
+      end
+      env.expect_empty();
+    endtask
+  endclass
+
+  // no sync word within the timeout, then a normal burst
+  class test_burst_sync_timeout extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 500 * 2;
+    endfunction
+
+    virtual task body();
+      int count;
+      env.new_burst_channel(seed, 1);
+      env.setup(1, 3, 0, 500, 100, 250);
+      env.guard_to_lane(3);
+      void'(env.add_burst(0.02, 1.0, 800, BURST_NO_SYNC));
+      env.guard_to_lane(44);
+      void'(env.add_burst(-0.2, 1.0, 800, BURST_PART_A_ONLY));
+      env.guard_to_lane(12);
+      void'(env.add_burst(0.21, 1.0, 500));
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      env.expect_nosync_report("no sync word");
+      env.expect_nosync_report("part A only");
+      env.require_delivered(2, 500);
+      env.expect_report(2);
+      env.read_value(ADDR_NOSYNC_COUNT, count);
+      env.require(count == 2, $sformatf("NOSYNC_COUNT %0d, expected 2", count));
+    endtask
+  endclass
+
+  // sixteen stored, two lost, then a push that meets a pop
+  class test_burst_fifo_full extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 19 * 96 * 2;
+    endfunction
+
+    virtual task body();
+      int count;
+      int flags;
+      longint push_edge;
+      report_read_t report;
+      env.new_burst_channel(seed, 1);
+      env.setup(1, 1, 1, 96);
+      for (int burst = 0; burst < 19; burst++) begin
+        env.guard_to_lane(env.random.range(0, TB_LANES - 1));
+        void'(env.add_burst(env.random.uniform(-0.2, 0.2), 1.0, 96));
+      end
+      env.guard_to_lane(0);
+      env.send_queued();
+      // the report of burst 18 is stored at the output edge of its last beat plus one
+      push_edge = env.last_edge[18] + BURST_LATENCY + 1;
+      while (env.burst_scoreboard.edge_count < push_edge - 3) @(negedge env.vif.clk);
+      env.require(env.burst_scoreboard.edge_count == push_edge - 3, "pop write started late");
+      begin
+        bit [31:0] unused;
+        bit err;
+        env.apb.access(1, ADDR_REPORT_POP, 0, 4'hF, unused, err, 1);
+      end
+      env.wait_burst_quiet();
+      env.read_value(ADDR_LOST_COUNT, count);
+      env.require(count == 2, $sformatf("LOST_COUNT %0d, expected 2", count));
+      for (int burst = 1; burst < 16; burst++) env.expect_report(burst);
+      env.pop_report(report);
+      env.require(report.flags == 'h11 && report.lock == env.burst_lock[18], $sformatf(
+                  "report after the lost ones: flags %0h lock %0d, expected 11 and %0d",
+                  report.flags,
+                  report.lock,
+                  env.burst_lock[18]
+                  ));
+      env.expect_empty();
+    endtask
+  endclass
+
+  // settings written in mid-burst apply from the next burst
+  class test_burst_regs_midburst extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = (2500 + 2000 + 300) * 2;
+    endfunction
+
+    virtual task body();
+      env.new_burst_channel(seed, 0);
+      env.setup(0, 1, 0, 2500);
+      env.guard_to_lane(9);
+      void'(env.add_burst(0.06, 1.0, 2500));
+      // long guards, so the next burst starts after the length is written
+      env.guard_to_lane(31, 1200);
+      void'(env.add_burst(-0.11, 1.0, 2000));
+      env.guard_to_lane(2, 1200);
+      void'(env.add_burst(0.16, 1.0, 300));
+      env.guard_to_lane(0);
+      fork
+        env.send_queued();
+        begin
+          // in the preamble of burst 0
+          env.clocks(8);
+          env.write_ok(ADDR_CTRL, {26'd0, 1'b1, 1'b0, 2'd3, 1'b0, 1'b1});
+          env.write_ok(ADDR_GAIN, 32'h0020_B562);
+          env.write_ok(ADDR_SYNC_TH, 120);
+          env.write_ok(ADDR_PREAMBLE_TH, 90);
+          env.write_ok(ADDR_GATE_CLOSE, 380);
+          env.write_ok(ADDR_INIT_OFFSET, offset_code(-0.1));
+          // while burst 0 delivers its payload
+          while (env.burst_scoreboard.delivered[0] == 0) @(negedge env.vif.clk);
+          env.write_ok(ADDR_PAYLOAD_LEN, 2000);
+          while (env.burst_scoreboard.delivered[1] == 0) @(negedge env.vif.clk);
+          env.write_ok(ADDR_PAYLOAD_LEN, 300);
+          env.write_ok(ADDR_SYNC_TIMEOUT, 200);
+          env.write_ok(ADDR_GATE_HOLD, 50);
+        end
+      join
+      env.wait_burst_quiet();
+      env.require_delivered(0, 2500);
+      env.require_delivered(1, 2000);
+      env.require_delivered(2, 300);
+      for (int burst = 0; burst < 3; burst++) env.expect_report(burst);
+    endtask
+  endclass
+
+  // the same bursts without and with bubbles in preamble and payload
+  class test_burst_bubbles extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_beats = 2 * 3 * 12;
+    endfunction
+
+    virtual task body();
+      out_data_t first_data[$];
+      out_user_t first_user[$];
+      out_keep_t first_keep[$];
+      bit first_last[$];
+      report_read_t first_reports[3];
+      report_read_t report;
+      env.setup(0, 2, 1, 600);
+      for (int pass = 0; pass < 2; pass++) begin
+        env.new_burst_channel(seed, 0);
+        pcr_burst_channel_set_noise(env.burst_channel, 1, 22.0);
+        pcr_burst_channel_set_linewidth(env.burst_channel, 1.0e-5);
+        env.guard_to_lane(4);
+        void'(env.add_burst(0.09, 1.0, 600, BURST_FULL, 30.0));
+        env.guard_to_lane(45);
+        void'(env.add_burst(-0.14, 0.8, 600, BURST_FULL, 200.0));
+        env.guard_to_lane(23);
+        void'(env.add_burst(0.2, 1.2, 600, BURST_FULL, 300.0));
+        env.guard_to_lane(0);
+        env.burst_scoreboard.decode_exact = 0;
+        env.burst_scoreboard.next_payload = '{default: 0};
+        env.burst_scoreboard.delivered = '{default: 0};
+        env.scoreboard.captured_data.delete();
+        env.scoreboard.captured_user.delete();
+        env.burst_scoreboard.captured_keep.delete();
+        env.burst_scoreboard.captured_last.delete();
+        env.scoreboard.capture = 1;
+        env.send_queued(pass == 0 ? 0 : 35, 6);
+        env.wait_burst_quiet();
+        env.scoreboard.capture = 0;
+        for (int burst = 0; burst < 3; burst++) begin
+          env.require_delivered(burst, 600);
+          env.pop_report(report);
+          if (pass == 0) first_reports[burst] = report;
+          else
+            env.require(report == first_reports[burst], $sformatf(
+                        "burst %0d: report differs with bubbles", burst));
+        end
+        if (pass == 0) begin
+          first_data = env.scoreboard.captured_data;
+          first_user = env.scoreboard.captured_user;
+          first_keep = env.burst_scoreboard.captured_keep;
+          first_last = env.burst_scoreboard.captured_last;
+          env.require(first_data.size() > 0, "nothing captured");
+        end else begin
+          env.require(first_data.size() == env.scoreboard.captured_data.size(), $sformatf(
+                      "%0d beats with bubbles, %0d without",
+                      env.scoreboard.captured_data.size(),
+                      first_data.size()
+                      ));
+          foreach (first_data[index]) begin
+            if (index >= env.scoreboard.captured_data.size()) break;
+            if (first_data[index] != env.scoreboard.captured_data[index] ||
+                first_user[index] != env.scoreboard.captured_user[index] ||
+                first_keep[index] != env.burst_scoreboard.captured_keep[index] ||
+                first_last[index] != env.burst_scoreboard.captured_last[index]) begin
+              env.require(0, $sformatf("output beat %0d differs with bubbles", index));
+              break;
+            end
+          end
+        end
+      end
+    endtask
+  endclass
+
+  // +0.2 Rs from INIT_OFFSET 0, seeded on part A
+  class test_burst_seed extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 4 * 1200 * 2;
+    endfunction
+
+    virtual task body();
+      for (int mode = 0; mode < 2; mode++) begin
+        env.new_burst_channel(seed + mode, mode[0]);
+        env.setup(mode[0], 1 + 2 * mode, !mode[0], 1200);
+        env.guard_to_lane(mode == 0 ? 0 : 29);
+        void'(env.add_burst(0.2, 1.0, 1200));
+        env.guard_to_lane(mode == 0 ? 36 : 1);
+        void'(env.add_burst(0.2, 1.0, 1200));
+        env.guard_to_lane(0);
+        fork
+          env.send_queued();
+          begin
+            int value;
+            int error;
+            // in the payload of the first burst
+            env.clocks(40);
+            env.read_value(ADDR_W_EST, value);
+            error = ((value - offset_code(0.2)) << 8) >>> 8;
+            env.require(error <= OFFSET_TOLERANCE && error >= -OFFSET_TOLERANCE, $sformatf(
+                        "W_EST %0d in the payload, 0.2 Rs is %0d", value, offset_code(0.2)));
+          end
+        join
+        env.wait_burst_quiet();
+        for (int burst = 0; burst < 2; burst++) begin
+          env.require_delivered(burst, 1200);
+          env.expect_report(burst);
+        end
+        env.burst_scoreboard.next_payload = '{default: 0};
+        env.burst_scoreboard.delivered = '{default: 0};
+      end
+    endtask
+  endclass
+
+  function automatic pcr_burst_test make_burst_test(string name, pcr_burst_env env, int seed);
+    test_burst_basic basic;
+    test_burst_lane47 lane47;
+    test_burst_back_to_back back_to_back;
+    test_burst_lookalike lookalike;
+    test_burst_reset_mid reset_mid;
+    test_burst_gate_close_preamble gate_close_preamble;
+    test_burst_gate_close_payload gate_close_payload;
+    test_burst_sync_timeout sync_timeout;
+    test_burst_fifo_full fifo_full;
+    test_burst_regs_midburst regs_midburst;
+    test_burst_bubbles bubbles;
+    test_burst_seed seed_test;
+    case (name)
+      "burst_basic": begin
+        basic = new(env, seed);
+        return basic;
+      end
+      "burst_lane47": begin
+        lane47 = new(env, seed);
+        return lane47;
+      end
+      "burst_back_to_back": begin
+        back_to_back = new(env, seed);
+        return back_to_back;
+      end
+      "burst_lookalike": begin
+        lookalike = new(env, seed);
+        return lookalike;
+      end
+      "burst_reset_mid": begin
+        reset_mid = new(env, seed);
+        return reset_mid;
+      end
+      "burst_gate_close_preamble": begin
+        gate_close_preamble = new(env, seed);
+        return gate_close_preamble;
+      end
+      "burst_gate_close_payload": begin
+        gate_close_payload = new(env, seed);
+        return gate_close_payload;
+      end
+      "burst_sync_timeout": begin
+        sync_timeout = new(env, seed);
+        return sync_timeout;
+      end
+      "burst_fifo_full": begin
+        fifo_full = new(env, seed);
+        return fifo_full;
+      end
+      "burst_regs_midburst": begin
+        regs_midburst = new(env, seed);
+        return regs_midburst;
+      end
+      "burst_bubbles": begin
+        bubbles = new(env, seed);
+        return bubbles;
+      end
+      "burst_seed": begin
+        seed_test = new(env, seed);
+        return seed_test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
