@@ -156,3 +156,40 @@ Every test was run on both simulators at ``LANES`` = 48 and 4 with seed 1, and f
      - 4
      - 20 passed, 0 failed
      - 20 passed, 0 failed
+
+Preamble unit
+-------------
+
+The preamble unit (``pcr_pream``) has the testbench ``tb_pcr_pream`` in ``dv/unit``, built like the two above. It drives converter beats of both polarizations and compares ``event_o`` at every rising edge. The event of a valid beat is due exactly ``PREAM_LAT`` edges after the beat enters, with the value of ``pcr_pream_model_beat``, and ``event_o`` must be zero at every other edge. The whole ``burst_sb_t`` is compared, so a field that the unit does not own must stay zero. The model is cleared with the beat's ``preamble_th``, ``sync_th``, ``sync_timeout`` and ``rate_seed`` when ``sb.first`` is set. After reset and before the first burst-start beat no event is expected.
+
+The stimulus is a symbol stream built from the burst format: guard of random phases, part A, part B with the sync word, and 16-QAM data with sub-point offsets of 0 and ±76 LSB. A carrier of 32 bits per polarization with a shared offset and sweep, uniform phase noise and random zero-magnitude symbols are added, and ``dphi`` and the zero flag are formed as the converter forms them. The opening symbol can lie anywhere in the burst-start beat, with guard ahead of it. Valid beats carry random envelopes and random ingress fields (``gate_close``, ``gate_close_lane``, ``sat_count``), which the unit must ignore, and the settings of their burst. Bubbles carry random data and a random sideband.
+
+Besides the comparison with the model, some tests require the events that their stimulus must produce, for example a seed and a sync for every clean burst, or the sync on a given lane.
+
+.. list-table:: Preamble unit tests (``tb_pcr_pream``)
+   :header-rows: 1
+
+   * - test
+     - stimulus and purpose
+   * - ``pream_detect``
+     - four clean bursts at 0, 0.12, -0.2 and 0.249 Rs, each must seed and sync
+   * - ``pream_seed``
+     - six bursts with chirp, phase noise up to ±40 LSB and guard ahead of the opening symbol, with and without the rate seed
+   * - ``pream_sync_lanes``
+     - the last sync symbol on lanes ``LANES`` - 1, 0, 1, ``LANES``/2 and ``LANES`` - 2, with ``SYNC_TH`` = 128 so the sync falls on that lane exactly
+   * - ``pream_timeout``
+     - no sync word with ``SYNC_TIMEOUT`` of 0, 1, 77 and 1000, a threshold out of reach cut off by the next burst start
+   * - ``pream_lookalike``
+     - one burst start followed by stretches of constant phase steps, noise and data, part A without part B, then a real burst
+   * - ``pream_zero``
+     - 2 to 14 % zero-magnitude symbols in the bursts, then two whole zero beats
+   * - ``pream_bubbles``
+     - the same two bursts without and with 40 % bubbles and gaps longer than the unit must give the same events
+   * - ``pream_clear_mid``
+     - a burst start during detection, during the seed window and during the sync search of the burst before
+   * - ``pream_reset_in_flight``
+     - reset with beats in the unit, beats without a burst start after it, and a burst whose first beat comes in the first clock after a reset
+   * - ``pream_random``
+     - ten bursts with random thresholds, timeouts, offsets, chirp, noise, zero symbols and bubbles
+
+The tests are listed in ``dv/unit/tests_pream.txt`` and the sources in ``dv/unit/tb_pcr_pream.f``. Against the preamble unit of commit ec2b8e1 (``PREAM_LAT`` = 8) every test passed on the simulator at ``LANES`` = 48 and 4 with seed 1, with seeds 2 (4 lanes) and 3 (48 lanes), and from a random start state (start-state seed 7), and on Verilator at 48 lanes with seed 1 and from a random start state with seed 5.
