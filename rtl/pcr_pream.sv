@@ -29,8 +29,7 @@ module pcr_pream
   logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] detect_dphi;
   logic                                       detect_first;
   logic                                       detect_found;
-  logic [        5:0]                         detect_lane;
-  logic [PHASE_W-1:0]                         detect_base;
+  logic [  LANES-1:0]                         detect_earliest;
   logic                                       detect_rate_seed;
   logic [        7:0]                         detect_sync_th;
   logic [       15:0]                         detect_timeout;
@@ -52,14 +51,13 @@ module pcr_pream
       .dphi_o     (detect_dphi),
       .first_o    (detect_first),
       .found_o    (detect_found),
-      .lane_o     (detect_lane),
-      .base_o     (detect_base),
+      .earliest_o (detect_earliest),
       .rate_seed_o(detect_rate_seed),
       .sync_th_o  (detect_sync_th),
       .timeout_o  (detect_timeout)
   );
 
-  // seed window, stages 4 and 5
+  // seed window, stages 4 to 7
   logic                                              seed_valid;
   logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] seed_dphi;
   logic                                              seed_first;
@@ -82,8 +80,7 @@ module pcr_pream
       .dphi_i     (detect_dphi),
       .first_i    (detect_first),
       .found_i    (detect_found),
-      .lane_i     (detect_lane),
-      .base_i     (detect_base),
+      .earliest_i (detect_earliest),
       .rate_seed_i(detect_rate_seed),
       .sync_th_i  (detect_sync_th),
       .timeout_i  (detect_timeout),
@@ -92,15 +89,15 @@ module pcr_pream
       .first_o    (seed_first),
       .detected_o (seed_detected),
       .pos_o      (seed_pos),
-      .seed_o     (seed_end),
-      .w_seed_o   (seed_w),
-      .r_seed_o   (seed_r),
       .offset_o   (seed_offset),
       .sync_th_o  (seed_sync_th),
-      .timeout_o  (seed_timeout)
+      .timeout_o  (seed_timeout),
+      .seed_o     (seed_end),
+      .w_seed_o   (seed_w),
+      .r_seed_o   (seed_r)
   );
 
-  // sync search and timeout, stages 6 and 7
+  // sync search and timeout, stages 7 and 8
   pcr_pream_sync #(
       .LANES(LANES),
       .POS_W(POS_W)

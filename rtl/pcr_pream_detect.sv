@@ -19,8 +19,7 @@ module pcr_pream_detect
     output logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_o,
     output logic                                       first_o,
     output logic                                       found_o,
-    output logic [        5:0]                         lane_o,
-    output logic [PHASE_W-1:0]                         base_o,
+    output logic [  LANES-1:0]                         earliest_o,
     output logic                                       rate_seed_o,
     output logic [        7:0]                         sync_th_o,
     output logic [       15:0]                         timeout_o
@@ -29,7 +28,8 @@ module pcr_pream_detect
   localparam int unsigned WINDOW = 64;
   localparam int unsigned TAIL = WINDOW - 1;
   localparam int unsigned COUNT_W = $clog2(NUM_POL * WINDOW + 1) - 1;
-  localparam int unsigned LIMIT_W = 10;
+  localparam int unsigned COUNT_WORDS = 4;
+  localparam int unsigned MARGIN_W = 10;
   localparam int unsigned STEP_LIMIT_BIT = 7;
 
   // stage 1: agreement of neighbouring steps
@@ -84,9 +84,28 @@ module pcr_pream_detect
     end
   end
 
+  // agreements of both polarizations per lane, and per group of three lanes
+  localparam int unsigned GROUP = 3;
+  localparam int unsigned GROUPS = LANES / GROUP;
+  localparam int unsigned GROUP_TOP = GROUPS > 0 ? GROUPS - 1 : 0;
+
+  logic [  LANES-1:0][1:0] pair;
+  logic [GROUP_TOP:0][2:0] group;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      pair[lane] = 2'(agree[0][lane]) + 2'(agree[1][lane]);
+    end
+    group = '0;
+    for (int index = 0; index < GROUPS; index++) begin
+      group[index] = 3'(pair[GROUP*index]) + 3'(pair[GROUP*index+1]) + 3'(pair[GROUP*index+2]);
+    end
+  end
+
   logic                                       valid1_q;
   logic                                       first1_q;
-  logic [NUM_POL-1:0][LANES-1:0]              agree1_q;
+  logic [  LANES-1:0][      1:0]              pair1_q;
+  logic [GROUP_TOP:0][      2:0]              group1_q;
   logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi1_q;
   logic [        7:0]                         threshold1_q;
   logic                                       rate_seed1_q;
@@ -99,79 +118,153 @@ module pcr_pream_detect
       sync_th1_q   <= sync_th_i;
       timeout1_q   <= timeout_i;
       first1_q     <= first_i;
-      agree1_q     <= agree;
+      pair1_q      <= pair;
+      group1_q     <= group;
       dphi1_q      <= dphi_i;
       threshold1_q <= threshold_i;
     end
   end
 
-  // stage 2: agreements up to each lane, and the threshold less the window part in older beats
-  logic [LANES-1:0][COUNT_W-1:0] count;
+  // stage 2: agreements up to each lane, as four words
+  logic [LANES-1:0][COUNT_WORDS-1:0][COUNT_W-1:0] partial;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_count
-    logic [1:0][COUNT_W-1:0] partial;
+    localparam int unsigned WHOLE = (lane + 1) / GROUP;
+    localparam int unsigned REST = (lane + 1) % GROUP;
 
-    pcr_pream_popcount #(
-        .BITS (NUM_POL * (lane + 1)),
-        .WIDTH(COUNT_W)
+    logic [WHOLE+REST-1:0][COUNT_W-1:0] operand;
+
+    for (genvar index = 0; index < WHOLE; index++) begin : g_group
+      assign operand[index] = COUNT_W'(group1_q[index]);
+    end
+    for (genvar index = 0; index < REST; index++) begin : g_pair
+      assign operand[WHOLE+index] = COUNT_W'(pair1_q[GROUP*WHOLE+index]);
+    end
+
+    pcr_pream_compress #(
+        .OPERANDS(WHOLE + REST),
+        .WIDTH   (COUNT_W),
+        .WORDS   (COUNT_WORDS)
     ) u_count_tree (
-        .bits_i   ({agree1_q[1][lane:0], agree1_q[0][lane:0]}),
-        .partial_o(partial)
+        .operand_i(operand),
+        .word_o   (partial[lane])
     );
-
-    assign count[lane] = partial[0] + partial[1];
   end
 
-  // tail[c] counts the agreements of the last c symbols before the beat
-  logic [LANES-1:0][COUNT_W-1:0] count2_q;
+  logic                                             valid2_q;
+  logic                                             first2_q;
+  logic [  LANES-1:0][COUNT_WORDS-1:0][COUNT_W-1:0] partial2_q;
+  logic [        7:0]                               threshold2_q;
+  logic [NUM_POL-1:0][      LANES-1:0][PHASE_W-1:0] dphi2_q;
+  logic                                             rate_seed2_q;
+  logic [        7:0]                               sync_th2_q;
+  logic [       15:0]                               timeout2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid1_q) begin
+      rate_seed2_q <= rate_seed1_q;
+      sync_th2_q   <= sync_th1_q;
+      timeout2_q   <= timeout1_q;
+      first2_q     <= first1_q;
+      partial2_q   <= partial;
+      threshold2_q <= threshold1_q;
+      dphi2_q      <= dphi1_q;
+    end
+  end
+
+  // stage 3: counts, and tail[c], the agreements of the last c symbols before the beat
+  logic [LANES-1:0][COUNT_W-1:0] count;
+  logic [LANES-1:0][COUNT_W-1:0] count_q;
   logic [TAIL:1][COUNT_W-1:0] tail_q;
   logic [TAIL:1][COUNT_W-1:0] tail;
-  logic [LANES-1:0][LIMIT_W-1:0] limit;
+  logic [COUNT_W-1:0] beat_total;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_total
+    logic [COUNT_W-1:0] count_sum;
+    logic [COUNT_W-1:0] count_carry;
+
+    pcr_cfo_csa #(
+        .OPERANDS(COUNT_WORDS),
+        .WIDTH   (COUNT_W)
+    ) u_count_tree (
+        .operand_i(partial2_q[lane]),
+        .sum_o    (count_sum),
+        .carry_o  (count_carry)
+    );
+
+    assign count[lane] = count_sum + count_carry;
+  end
+
+  // the previous beat's counts are final in count_q
+  assign beat_total = count_q[LANES-1];
 
   always_comb begin
     for (int back = 1; back <= TAIL; back++) begin
-      if (first1_q) tail[back] = '0;
-      else if (back < LANES) tail[back] = count2_q[LANES-1] - count2_q[LANES-1-back];
-      else if (back == LANES) tail[back] = count2_q[LANES-1];
-      else tail[back] = count2_q[LANES-1] + tail_q[back-LANES];
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (lane < TAIL) limit[lane] = LIMIT_W'(threshold1_q) - LIMIT_W'(tail[TAIL-lane]);
-      else limit[lane] = LIMIT_W'(threshold1_q);
+      if (first2_q) tail[back] = '0;
+      else if (back < LANES) tail[back] = beat_total - count_q[LANES-1-back];
+      else if (back == LANES) tail[back] = beat_total;
+      else tail[back] = beat_total + tail_q[back-LANES];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count2_q <= '0;
-      tail_q   <= '0;
-    end else if (valid1_q) begin
-      count2_q <= count;
-      tail_q   <= tail;
+      count_q <= '0;
+      tail_q  <= '0;
+    end else if (valid2_q) begin
+      count_q <= count;
+      tail_q  <= tail;
     end
   end
 
-  logic                                         valid2_q;
-  logic                                         first2_q;
-  logic [  LANES-1:0][LIMIT_W-1:0]              limit2_q;
-  logic [NUM_POL-1:0][  LANES-1:0][PHASE_W-1:0] dphi2_q;
-  logic                                         rate_seed2_q;
-  logic [        7:0]                           sync_th2_q;
-  logic [       15:0]                           timeout2_q;
-
-  always_ff @(posedge clk_i) begin
-    if (valid1_q) begin
-      rate_seed2_q <= rate_seed1_q;
-      sync_th2_q <= sync_th1_q;
-      timeout2_q <= timeout1_q;
-      first2_q <= first1_q;
-      limit2_q <= limit;
-      dphi2_q <= dphi1_q;
-    end
-  end
-
-  // stage 3: first lane whose window reaches the threshold
+  // C(k) >= PREAMBLE_TH as the sign of words + tail - threshold, with the tail as operands
   logic [LANES-1:0] hit;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_hit
+    localparam int BACK = int'(TAIL) - lane;
+
+    logic [COUNT_WORDS+3:0][MARGIN_W-1:0] operand;
+    logic [   MARGIN_W-1:0]               margin_sum;
+    logic [   MARGIN_W-1:0]               margin_carry;
+    logic [   MARGIN_W-1:0]               margin;
+
+    for (genvar word = 0; word < COUNT_WORDS; word++) begin : g_word
+      assign operand[word] = MARGIN_W'(partial2_q[lane][word]);
+    end
+
+    if (BACK <= 0) begin : g_inside
+      assign operand[COUNT_WORDS]   = '0;
+      assign operand[COUNT_WORDS+1] = '0;
+      assign operand[COUNT_WORDS+3] = MARGIN_W'(1);
+    end else if (BACK < int'(LANES)) begin : g_previous
+      assign operand[COUNT_WORDS]   = first2_q ? '0 : MARGIN_W'(beat_total);
+      assign operand[COUNT_WORDS+1] = first2_q ? '0 : ~MARGIN_W'(count_q[int'(LANES)-1-BACK]);
+      assign operand[COUNT_WORDS+3] = first2_q ? MARGIN_W'(1) : MARGIN_W'(2);
+    end else if (BACK == int'(LANES)) begin : g_whole
+      assign operand[COUNT_WORDS]   = first2_q ? '0 : MARGIN_W'(beat_total);
+      assign operand[COUNT_WORDS+1] = '0;
+      assign operand[COUNT_WORDS+3] = MARGIN_W'(1);
+    end else begin : g_older
+      assign operand[COUNT_WORDS]   = first2_q ? '0 : MARGIN_W'(beat_total);
+      assign operand[COUNT_WORDS+1] = first2_q ? '0 : MARGIN_W'(tail_q[BACK-int'(LANES)]);
+      assign operand[COUNT_WORDS+3] = MARGIN_W'(1);
+    end
+    assign operand[COUNT_WORDS+2] = ~MARGIN_W'(threshold2_q);
+
+    pcr_cfo_csa #(
+        .OPERANDS(COUNT_WORDS + 4),
+        .WIDTH   (MARGIN_W)
+    ) u_margin_tree (
+        .operand_i(operand),
+        .sum_o    (margin_sum),
+        .carry_o  (margin_carry)
+    );
+
+    assign margin = margin_sum + margin_carry;
+    assign hit[lane] = !margin[MARGIN_W-1];
+  end
+
+  // first lane whose window reaches the threshold
   logic [LANES-1:0] earliest;
   logic             search_q;
   logic             search_now;
@@ -181,7 +274,6 @@ module pcr_pream_detect
     logic seen;
     seen = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
-      hit[lane] = $signed(LIMIT_W'(count2_q[lane])) >= $signed(limit2_q[lane]);
       earliest[lane] = hit[lane] && !seen;
       seen = seen || hit[lane];
     end
@@ -198,24 +290,11 @@ module pcr_pream_detect
     end
   end
 
-  logic [        5:0] found_lane;
-  logic [PHASE_W-1:0] found_base;
-
-  always_comb begin
-    found_lane = '0;
-    found_base = '0;
-    for (int index = 0; index < LANES; index++) begin
-      found_lane = found_lane | ({6{earliest[index]}} & 6'(index));
-      found_base = found_base | ({PHASE_W{earliest[index]}} & dphi2_q[0][index]);
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (valid2_q) begin
       first_o <= first2_q;
       found_o <= found;
-      lane_o <= found_lane;
-      base_o <= found_base;
+      earliest_o <= earliest;
       dphi_o <= dphi2_q;
       rate_seed_o <= rate_seed2_q;
       sync_th_o <= sync_th2_q;
@@ -240,9 +319,10 @@ module pcr_pream_detect
   `PCR_ASSERT_KNOWN(state_known_a, {search_q, last_zero_q, last_usable_q})
   `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({zero_i, dphi_i, first_i, threshold_i,
                                                       rate_seed_i, sync_th_i, timeout_i}))
-  `PCR_ASSERT(window_range_a, valid2_q |-> count2_q[LANES-1] <= COUNT_W'(NUM_POL * LANES))
+  `PCR_ASSERT(window_range_a, valid2_q |-> count[LANES-1] <= COUNT_W'(NUM_POL * LANES))
   `PCR_ASSERT(found_once_a, valid2_q && found |=> !search_q)
   `PCR_ASSERT(search_hold_a, !valid2_q |=> $stable(search_q))
-  `PCR_ASSERT(window_hold_a, !valid1_q |=> $stable({count2_q, tail_q}))
+  `PCR_ASSERT(window_hold_a, !valid2_q |=> $stable({count_q, tail_q}))
+  `PCR_ASSERT(earliest_one_a, valid2_q |-> $onehot0(earliest))
 
 endmodule

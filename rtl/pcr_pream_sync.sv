@@ -13,7 +13,7 @@ module pcr_pream_sync
     input  logic                                              first_i,
     input  logic                                              detected_i,
     input  logic signed [  POS_W-1:0]                         pos_i,
-    input  logic                                              seed_i,
+    input  logic                                              seed_i,      // of the beat in stage 7
     input  logic signed [    W_W-1:0]                         w_seed_i,
     input  logic signed [ FREQ_W-1:0]                         r_seed_i,
     input  logic        [PHASE_W-1:0]                         offset_i,
@@ -94,13 +94,19 @@ module pcr_pream_sync
       end
     end
 
-    pcr_pream_popcount #(
-        .BITS (NUM_POL * TAPS),
-        .WIDTH(STAT_W),
-        .WORDS(STAT_WORDS)
+    logic [NUM_POL*TAPS-1:0][STAT_W-1:0] operand;
+
+    for (genvar tap = 0; tap < NUM_POL * TAPS; tap++) begin : g_operand
+      assign operand[tap] = STAT_W'(match[tap/TAPS][tap%TAPS]);
+    end
+
+    pcr_pream_compress #(
+        .OPERANDS(NUM_POL * TAPS),
+        .WIDTH   (STAT_W),
+        .WORDS   (STAT_WORDS)
     ) u_stat_tree (
-        .bits_i   (match),
-        .partial_o(stat_partial[lane])
+        .operand_i(operand),
+        .word_o   (stat_partial[lane])
     );
   end
 
@@ -119,15 +125,12 @@ module pcr_pream_sync
     end
   end
 
-  logic                                                 valid7_q;
-  logic                                                 first7_q;
-  logic        [ LANES-1:0][STAT_WORDS-1:0][STAT_W-1:0] stat_partial7_q;
-  logic        [ LANES-1:0]                             searched7_q;
-  logic                                                 expired7_q;
-  logic                                                 seed7_q;
-  logic signed [   W_W-1:0]                             w_seed7_q;
-  logic signed [FREQ_W-1:0]                             r_seed7_q;
-  logic        [       7:0]                             sync_th7_q;
+  logic                                         valid7_q;
+  logic                                         first7_q;
+  logic [LANES-1:0][STAT_WORDS-1:0][STAT_W-1:0] stat_partial7_q;
+  logic [LANES-1:0]                             searched7_q;
+  logic                                         expired7_q;
+  logic [      7:0]                             sync_th7_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
@@ -135,9 +138,6 @@ module pcr_pream_sync
       stat_partial7_q <= stat_partial;
       searched7_q     <= searched;
       expired7_q      <= |expired;
-      seed7_q         <= seed_i;
-      w_seed7_q       <= w_seed_i;
-      r_seed7_q       <= r_seed_i;
       sync_th7_q      <= sync_th_i;
     end
   end
@@ -208,9 +208,9 @@ module pcr_pream_sync
       if (valid7_q) done_q <= done_now || sync || nosync;
       event_o <= '0;
       if (valid7_q) begin
-        event_o.seed      <= seed7_q;
-        event_o.w_seed    <= seed7_q ? w_seed7_q : '0;
-        event_o.r_seed    <= seed7_q ? r_seed7_q : '0;
+        event_o.seed      <= seed_i;
+        event_o.w_seed    <= seed_i ? w_seed_i : '0;
+        event_o.r_seed    <= seed_i ? r_seed_i : '0;
         event_o.sync      <= sync;
         event_o.sync_lane <= sync ? sync_lane : '0;
         event_o.nosync    <= nosync;
@@ -230,8 +230,9 @@ module pcr_pream_sync
   `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid7_q})
   `PCR_ASSERT_KNOWN(state_known_a, {done_q, one_history_q, three_history_q})
   `PCR_ASSERT_KNOWN(event_known_a, event_o)
-  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, first_i, detected_i, pos_i, seed_i,
-                                                      offset_i, timeout_i}))
+  `PCR_ASSERT(seed_beat_a, seed_i |-> valid7_q)
+  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, first_i, detected_i, pos_i, offset_i,
+                                                      timeout_i}))
   `PCR_ASSERT(expire_once_a, valid_i |-> $onehot0(expired))
   `PCR_ASSERT(event_single_a, !(event_o.sync && event_o.nosync))
   `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({one_history_q, three_history_q}))

@@ -3,7 +3,7 @@ Preamble unit and delay line
 
 ``pcr_pream`` implements the preamble unit of the burst chapter bit for bit. It sits beside the delay line, takes every converter beat of both polarizations and returns the seed, sync and no-sync events of that beat exactly ``PREAM_LAT`` = 8 clocks after the beat entered. ``pcr_delay`` holds the same beats for ``LAT_DELAY`` = 8 clocks and writes the events into the sideband of their beat, so the seed rides beat ``m`` into the tracker. Both units exist only in the burst build.
 
-The unit has eight register stages, split over three submodules: ``pcr_pream_detect`` (stages 1 to 3), ``pcr_pream_seed`` (stages 4 to 6) and ``pcr_pream_sync`` (stages 7 and 8). The stages are clocked every cycle, as in the other units, and a bubble passes as a bubble. Every register that carries state from one beat to the next belongs to one stage and advances only when that stage holds a valid beat, so the events depend only on the sequence of valid beats. A beat with ``sb.first`` clears the state of each stage as it passes, and the clear applies to that beat.
+The unit has eight register stages, split over three submodules: ``pcr_pream_detect`` (stages 1 to 3), ``pcr_pream_seed`` (stages 4 to 7, the seeds alone in stage 7) and ``pcr_pream_sync`` (stages 7 and 8). ``pcr_pream_compress`` is the carry-save tree used for every multi-operand sum that stops at several words. The stages are clocked every cycle, as in the other units, and a bubble passes as a bubble. Every register that carries state from one beat to the next belongs to one stage and advances only when that stage holds a valid beat, so the events depend only on the sequence of valid beats. A beat with ``sb.first`` clears the state of each stage as it passes, and the clear applies to that beat.
 
 Ports
 -----
@@ -52,58 +52,58 @@ Pipeline
      - logic
      - registered
    * - 1
-     - usable pairs, ``dphi(k) - dphi(k-1)`` per symbol (10 bits) and the test ``|change| < 128``
-     - agreement bits
+     - usable pairs, ``dphi(k) - dphi(k-1)`` per symbol (10 bits) and the test ``|change| < 128``, agreements of both polarizations per lane and per group of three lanes
+     - lane and group counts
    * - 2
-     - agreements of lanes 0 .. j for every lane j (carry-save popcount, 7 bit adder), and the threshold less the agreements of the window part in earlier beats (two 8 bit adders)
-     - counts, limits
+     - agreements of lanes 0 .. j for every lane j from the group and lane counts, compressed to four words
+     - count words
    * - 3
-     - compare of every lane, first lane at the threshold, ``dphi(kd)`` of polarization 0 selected
-     - detection, lane, ``dphi(kd)``
+     - sign of count plus tail count less ``PREAMBLE_TH`` for every lane (carry-save levels, one 10 bit adder), first lane at the threshold, final counts and tail counts for the next beat
+     - detection, one-hot lane of ``kd``
    * - 4
-     - position of every lane from ``kd``, ``dphi - dphi(kd)`` per symbol (10 bits), zero outside the window
-     - window terms, second-half flags
+     - lane of ``kd`` and ``dphi(kd)`` of polarization 0 from the one-hot lane, position of every lane from ``kd``, ``dphi - dphi(kd)`` per symbol (10 bits), zero outside the window
+     - window terms, second-half terms
    * - 5
-     - two carry-save trees of ``2*LANES + 2`` operands, the terms and the accumulator
-     - window sums in carry-save form
+     - two trees of ``2*LANES`` operands, compressed to four words each
+     - term words
    * - 6
-     - ``w_seed``, ``r_seed`` and the step estimate less 128, each a carry-save level and one 17 bit adder
-     - seeds, step estimate
+     - accumulators (carry-save levels), step estimate less 128 (one 17 bit adder)
+     - window sums in carry-save form, step estimate
    * - 7
-     - quadrant step of every symbol from an 8 bit compare and a 2 bit difference, correlation popcount of 128 bits at every end lane down to four words, searched lanes from the timeout
-     - statistics as four words, searched lanes
+     - ``w_seed`` and ``r_seed`` from the window sums (one 17 bit adder each), and the quadrant step of every symbol from an 8 bit compare and a 2 bit difference, correlation popcount of 128 bits at every end lane down to four words, searched lanes from the timeout
+     - seeds, statistics as four words, searched lanes
    * - 8
      - sign of the statistic less ``SYNC_TH`` (carry-save levels, one 10 bit adder), first searched lane at the threshold, timeout
      - ``event_o``
 
-The window terms are registered in stage 4, ahead of their tree, because a 10 bit subtraction in front of a tree of 98 operands does not fit one clock. Stage 7 keeps the chain in front of its tree short in another way. It replaces the subtraction by a compare of the low bytes, whose borrow enters a 2 bit difference of the top bits.
+No stage holds a wide tree behind a carry chain longer than a byte, and every tree that cannot finish in one clock stops at four words, which the next stage adds with the operands it has to add anyway. Stage 7 replaces the 10 bit subtraction ahead of the correlation tree by a compare of the low bytes, whose borrow enters a 2 bit difference of the top bits.
 
 The z terms are never formed. ``wrap10(z(k) - z(k-1))`` equals ``wrap10(dphi(k) - dphi(k-1))`` and ``wrap10(z - zb)`` equals ``wrap10(dphi - dphi(kd))``, so stages 1 and 4 subtract phase steps directly, and ``zb`` is ``dphi(kd)`` with its top bit inverted.
 
 Detection
 ---------
 
-``C(k)`` is split at the beat boundary. Stage 2 counts the agreements of lanes 0 .. j of the current beat and keeps, for every ``c`` from 1 to 63, the agreements of the last ``c`` symbols before the beat. That tail count is formed from the counts of the previous beat, and for ``c`` larger than ``LANES`` from the tail count of the previous beat as well, so the window can span any number of beats. Lane j compares its own count with ``PREAMBLE_TH`` less the tail count for ``c = 63 - j``, which is formed in stage 2 from registers only, so the compare of stage 3 needs no wide sum. The tail counts are cleared on ``sb.first``.
+``C(k)`` is split at the beat boundary. Stage 1 counts the agreements of each lane and of each group of three lanes, so that stage 2 counts the agreements of lanes 0 .. j of the current beat from at most 17 operands, as four words. Stage 3 keeps the final counts of the previous beat and, for every ``c`` from 1 to 63, the tail count, which is the number of agreements in the last ``c`` symbols before the beat. The tail count of a beat is formed from the counts of the previous beat, and for ``c`` larger than ``LANES`` from the tail count of the previous beat as well, so the window can span any number of beats. Lane j needs the tail count for ``c = 63 - j``, and it takes it as operands rather than as a sum: the last count of the previous beat, together with the complement of one of its counts or with one of the stored tail counts. These enter one carry-save tree with the four count words and the complement of ``PREAMBLE_TH``, and the sign of the 10 bit result decides. The tail counts are cleared on ``sb.first``.
 
 A search flag in stage 3 is set by ``sb.first`` and cleared by the detection, so only the first symbol of a burst at the threshold counts, and nothing is detected after reset until the first burst-start beat.
 
 Seed
 ----
 
-Stage 4 holds the position of lane 0 of the next beat relative to ``kd``, which starts at ``LANES - j(kd)`` after the detection beat and saturates above 65,664 so it never wraps. Each lane compares its position with constants to select the first half ``kd+1 .. kd+32`` and the second half ``kd+33 .. kd+64``. Terms outside the window are set to zero in stage 4. In stage 5 one tree sums the terms of both halves and one the terms of the second half, each together with its own accumulator, which is kept in carry-save form, 18 bits wide, so no carry runs through the one-beat loop. The detection beat starts both accumulators from zero. The sums therefore stay constant after the window until the next detection.
+Stage 4 holds the position of lane 0 of the next beat relative to ``kd``, which starts at ``LANES - j(kd)`` after the detection beat and saturates above 65,664 so it never wraps. Each lane compares its position with constants to select the first half ``kd+1 .. kd+32`` and the second half ``kd+33 .. kd+64``, and terms outside the window are set to zero. Stage 5 compresses the terms of both halves and the terms of the second half to four words each. Stage 6 adds them into two accumulators, which are kept in carry-save form, 18 bits wide, so no carry runs through the one-beat loop. The detection beat starts both accumulators from zero, and the sums stay constant after the window until the next detection.
 
-Stage 6 forms the results from the accumulators of the beat that has just left stage 5:
+The results are formed from the sums after the beat:
 
-* ``w_seed = ((zb << 7) + S1 + S2) << 7``, since only bits 0 .. 16 of the inner sum reach the 24 bit result,
-* ``r_seed = (6*S2 - 3*(S1 + S2)) << 11``, which is ``((S2 - S1) << 12) + ((S2 - S1) << 11)`` modulo 2^28, or zero without ``rate_seed``,
-* the step estimate less 128, bits 7 .. 16 of ``(zb << 7) + S1 + S2 - (128 << 7)``.
+* the step estimate less 128, bits 7 .. 16 of ``(zb << 7) + S1 + S2 - (128 << 7)``, in stage 6, because the sync search needs it for the same beat,
+* ``w_seed = ((zb << 7) + S1 + S2) << 7`` in stage 7, since only bits 0 .. 16 of the inner sum reach the 24 bit result,
+* ``r_seed = (6*S2 - 3*(S1 + S2)) << 11`` in stage 7, which is ``((S2 - S1) << 12) + ((S2 - S1) << 11)`` modulo 2^28, or zero without ``rate_seed``.
 
-The seed flag marks the beat that holds ``kd + 64``.
+The seeds of stage 7 are computed from the accumulators in the clock after the beat left stage 6, before the next beat can change them. The seed flag marks the beat that holds ``kd + 64``.
 
 Sync search
 -----------
 
-Stage 7 forms ``o(k)`` as the top two bits of ``dphi(k)`` less the step estimate less 128 and keeps two bits per symbol, ``o = 1`` and ``o = 3``. Symbols before ``kd + 65`` give zero on both. A 63 symbol history per polarization, cleared on ``sb.first``, supplies the symbols before the beat. For end lane j, tap i reads the ``o = 3`` bit of symbol ``k - 63 + i`` when bit i of the sync constant is 1 and the ``o = 1`` bit otherwise, so the taps are wires and the 128 bits go straight into a popcount tree. The tree stops at four words of 8 bits, which saves two levels in stage 7. Every partial sum of the tree is at most 128, so the words never overflow, and stage 8 adds them together with the complement of ``SYNC_TH`` and takes the sign.
+Stage 7 forms ``o(k)`` as the top two bits of ``dphi(k)`` less the step estimate less 128 and keeps two bits per symbol, ``o = 1`` and ``o = 3``. Symbols before ``kd + 65`` give zero on both. A 63 symbol history per polarization, cleared on ``sb.first``, supplies the symbols before the beat. For end lane j, tap i reads the ``o = 3`` bit of symbol ``k - 63 + i`` when bit i of the sync constant is 1 and the ``o = 1`` bit otherwise, so the taps are wires and the 128 bits go straight into a carry-save tree. The tree stops at four words of 8 bits, which saves two levels in stage 7. Every partial sum of the tree is at most 128, so the words never overflow, and stage 8 adds them together with the complement of ``SYNC_TH`` and takes the sign.
 
 A lane is searched when its position lies in ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. Stage 7 forms ``64 + SYNC_TIMEOUT`` less the position of lane 0 once per beat, and each lane compares it with its own index. Stage 8 sets ``sync`` at the first searched lane whose statistic reaches ``SYNC_TH`` and ``nosync`` on the beat whose lane holds ``kd + 64 + SYNC_TIMEOUT`` when no lane found the sync word. A done flag, cleared by ``sb.first``, blocks every event after a sync or no-sync until the next burst.
 
@@ -144,9 +144,12 @@ Checks
    * - ``event_single_a``
      - ``pcr_pream_sync``
      - sync and no-sync never meet
-   * - ``count_sum``
-     - ``pcr_pream_popcount``
-     - the carry-save popcount equals a plain count
+   * - ``word_sum``
+     - ``pcr_pream_compress``
+     - the compressed words add up to the plain sum of the operands
+   * - ``earliest_one_a``
+     - ``pcr_pream_detect``
+     - at most one lane is marked as ``kd``
    * - ``beat_kept_a``, ``first_kept_a``
      - ``pcr_delay``
      - the beat leaves unchanged after 8 clocks apart from the merged fields

@@ -1,20 +1,20 @@
-module pcr_pream_popcount #(
-    parameter int unsigned BITS  = 128,
-    parameter int unsigned WIDTH = $clog2(BITS + 1),
-    parameter int unsigned WORDS = 2
+module pcr_pream_compress #(
+    parameter int unsigned OPERANDS = 128,
+    parameter int unsigned WIDTH    = 8,
+    parameter int unsigned WORDS    = 2
 ) (
-    input  logic [ BITS-1:0]            bits_i,
-    output logic [WORDS-1:0][WIDTH-1:0] partial_o
+    input  logic [OPERANDS-1:0][WIDTH-1:0] operand_i,
+    output logic [   WORDS-1:0][WIDTH-1:0] word_o
 );
 
   // levels of 3:2 compressors until WORDS words remain
   always_comb begin
-    logic        [WIDTH-1:0] node  [BITS];
+    logic        [WIDTH-1:0] node  [OPERANDS];
     int unsigned             count;
     int unsigned             next;
 
-    for (int unsigned index = 0; index < BITS; index++) node[index] = WIDTH'(bits_i[index]);
-    count = BITS;
+    for (int unsigned index = 0; index < OPERANDS; index++) node[index] = operand_i[index];
+    count = OPERANDS;
     while (count > WORDS) begin
       next = 0;
       for (int unsigned index = 0; index + 2 < count; index += 3) begin
@@ -35,23 +35,23 @@ module pcr_pream_popcount #(
       count = next;
     end
     for (int unsigned index = 0; index < WORDS; index++) begin
-      partial_o[index] = index < count ? node[index] : '0;
+      word_o[index] = index < count ? node[index] : '0;
     end
   end
 
 `ifndef SYNTHESIS
-  // tree against a plain count
+  // words against a plain sum
   always_comb begin
     logic [WIDTH-1:0] total;
-    logic [WIDTH-1:0] tree;
+    logic [WIDTH-1:0] words;
     total = '0;
-    tree  = '0;
-    for (int unsigned index = 0; index < BITS; index++) total += WIDTH'(bits_i[index]);
-    for (int unsigned index = 0; index < WORDS; index++) tree += partial_o[index];
-    if (!$isunknown(bits_i)) begin
-      count_sum :
-      assert final (tree == total)
-      else $error("%m: popcount tree disagrees with the plain count");
+    words = '0;
+    for (int unsigned index = 0; index < OPERANDS; index++) total += operand_i[index];
+    for (int unsigned index = 0; index < WORDS; index++) words += word_o[index];
+    if (!$isunknown(operand_i)) begin
+      word_sum :
+      assert final (words == total)
+      else $error("%m: compressed words disagree with the plain sum");
     end
   end
 `endif
