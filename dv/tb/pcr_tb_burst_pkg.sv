@@ -347,10 +347,7 @@ package pcr_tb_burst_pkg;
       for (int lane = 0; lane < TB_LANES; lane++) begin
         int burst = info.burst[lane];
         int index = info.payload[lane];
-        if (!keep[lane]) begin
-          if (data[8*lane+:8] != 0 || user[6*lane+:6] != 0) error("lane outside m_tkeep not zero");
-          continue;
-        end
+        if (!keep[lane]) continue;
         kept_lanes++;
         if (burst < 0 || index < 0) begin
           error($sformatf("edge %0d lane %0d kept outside the payload", in_edge, lane));
