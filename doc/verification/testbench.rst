@@ -222,6 +222,6 @@ Every test of the list was run on Verilator 5.052 and on the simulator against c
 
 The design matches the reference model on every beat and every APB access of every test, and the four failures are decode checks that fail on the reference model alone as well. A second bit-exact implementation of the data path written from the algorithm chapter agrees with the reference model, so they are properties of the algorithm as specified.
 
-``dr02`` fails because the envelope of the repeated inner, middle+, middle-, inner pattern is 2.29 d instead of 2.9954 d. The tentative class then takes middle symbols as outer, pass 1 references them as diagonal symbols, and about a quarter of the symbols are decoded wrongly. ``dr03`` (6 errors at the start of the first run) and ``dr15`` (errors from beat 13) pass with a tentative outer threshold of ``(ENV*79) >> 9`` and fail with ``(ENV*85) >> 9``, which sits 2.7 % below the outer ring for a middle-heavy stream and above it once full-scale corners raise the envelope. In ``dr10`` the symbol error rate is 8.5e-3 against 5.2e-4 for the known-carrier receiver, and the ring error rate 5.8e-3 against 3.6e-4. The slicer thresholds alone give a ring error rate 1.35 times that of the Cartesian receiver with an exact phase reference, so the excess comes from the reference of the differential detector.
+``dr02`` fails because the envelope of the repeated inner, middle+, middle-, inner pattern is 2.29 d instead of 2.9954 d. The tentative class then takes middle symbols as outer, pass 1 references them as diagonal symbols, and about a quarter of the symbols are decoded wrongly. ``dr03`` (6 errors at the start of the first run) and ``dr15`` (errors from beat 13) passed with the tentative outer threshold ``(ENV*79) >> 9`` and a pass-1 window of L symbols, and fail since the threshold became ``(ENV*85) >> 9`` with a 16-symbol window. The new threshold sits 2.7 % below the outer ring for a middle-heavy stream, and above it once full-scale corners raise the envelope. In ``dr10`` the symbol error rate is 8.5e-3 against 5.2e-4 for the known-carrier receiver, and the ring error rate 5.8e-3 against 3.6e-4. The slicer thresholds alone give a ring error rate 1.35 times that of the Cartesian receiver with an exact phase reference, so the excess comes from the reference of the differential detector.
 
 A rail in I (one component clipped, the other not) is classed as an outer symbol with its phase up to 34 degrees off, and it can spoil decoding beyond the symbols that the channel model marks. The third run of ``zero_sat`` therefore compares rails with the model only.
