@@ -225,3 +225,143 @@ The design matches the reference model on every beat and every APB access of eve
 ``dr02`` fails because the envelope of the repeated inner, middle+, middle-, inner pattern is 2.29 d instead of 2.9954 d. The tentative class then takes middle symbols as outer, pass 1 references them as diagonal symbols, and about a quarter of the symbols are decoded wrongly. ``dr03`` (6 errors at the start of the first run) and ``dr15`` (errors from beat 13) passed with the tentative outer threshold ``(ENV*79) >> 9`` and a pass-1 window of L symbols, and fail since the threshold became ``(ENV*85) >> 9`` with a 16-symbol window. The new threshold sits 2.7 % below the outer ring for a middle-heavy stream, and above it once full-scale corners raise the envelope. In ``dr10`` the symbol error rate is 8.5e-3 against 5.2e-4 for the known-carrier receiver, and the ring error rate 5.8e-3 against 3.6e-4. The slicer thresholds alone give a ring error rate 1.35 times that of the Cartesian receiver with an exact phase reference, so the excess comes from the reference of the differential detector.
 
 A rail in I (one component clipped, the other not) is classed as an outer symbol with its phase up to 34 degrees off, and it can spoil decoding beyond the symbols that the channel model marks. The third run of ``zero_sat`` therefore compares rails with the model only.
+
+Burst testbench
+===============
+
+The burst testbench drives ``pcr_top`` at 48 lanes with ``BURST`` = 1. It is the module ``tb_burst`` in ``dv/tb/pcr_tb_burst.sv``, with its classes in the package ``pcr_tb_burst_pkg`` (``dv/tb/pcr_tb_burst_pkg.sv``). It reuses the port bundle, the random generator, the APB and stream drivers and the environment of the continuous testbench. Its scoreboard extends ``pcr_scoreboard`` with the burst build of the reference model (``pcr_model_new(48, 1)``) and takes over the APB monitor, the idle-bus check and the counter tally. The model's latency must equal ``LATENCY_BURST`` of the package, or the run stops.
+
+At every rising edge the scoreboard compares ``irq_o`` with ``pcr_model_irq`` of the previous edge, compares the output ports with the next expected beat of the model, passes a valid input beat to the model and then the APB access that completes at that edge. Every delivered beat and every read is compared with the model, as in the continuous testbench.
+
+Checks against the channel
+--------------------------
+
+The burst channel records, for each lane of each driven beat, the burst it belongs to, the payload index and the sent nibble of both polarizations. ``ALIGN`` stays 0 in the burst tests, so lane ``j`` of an output beat is lane ``j`` of the input beat ``LATENCY_BURST`` edges earlier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - kept lanes
+     - every lane in ``m_tkeep_o`` holds a payload symbol, and the payload indices of a burst arrive in order without a gap or a repeat
+   * - decoded nibble
+     - equal to the sent nibble from payload symbol 0 on, for every noise-free payload symbol that was sent before a cut
+   * - start marker
+     - set exactly on the beats that hold payload symbol 0
+   * - ``m_tlast_o``
+     - set on the beat that holds the last payload symbol, and on every beat without kept lanes
+   * - delivered count
+     - each burst delivers the number of payload symbols its test requires
+   * - reports
+     - flags, ``REPORT_LOCK`` equal to 256 plus the lane of preamble symbol 0, and ``REPORT_OFFSET`` within 2^14 of the burst's offset where the test requires it
+
+The gate thresholds of the tests (``GATE_OPEN`` 600, ``GATE_CLOSE`` 400, ``GATE_HOLD`` 47) open the gate on preamble symbol 0 of every burst whose power is at least 0.7, which is why the expected lock index is 256 plus the lane of that symbol. The guard noise of 3 LSB rms per component keeps the energy near 240, below both thresholds.
+
+Burst channel
+-------------
+
+The burst channel (``dv/model/pcr_channel_burst.c``) queues bursts and segments and sends them one beat at a time, with guard after the queue runs dry. It uses its own xoshiro256** generator and needs only the C library.
+
+.. list-table::
+   :header-rows: 1
+
+   * - function
+     - effect
+   * - ``pcr_burst_channel_set_modulation``, ``_set_scale``
+     - 16-QAM (100 LSB per unit) or QPSK (250 LSB per unit)
+   * - ``pcr_burst_channel_set_noise``, ``_set_linewidth``, ``_set_chirp``
+     - AWGN at a given Es/N0, Wiener phase noise and a linear chirp, for the bursts queued afterwards
+   * - ``pcr_burst_channel_set_guard``
+     - guard noise in LSB rms per component, 0 for zeros
+   * - ``pcr_burst_channel_add_burst``
+     - a burst with its offset, carrier phase and power: the full format, part A followed by data where the sync word should be, or part A followed by data
+   * - ``pcr_burst_channel_cut``
+     - the burst falls silent after a given number of symbols, which closes the gate
+   * - ``pcr_burst_channel_add_segment``
+     - guard, a loud stretch of constant phase steps, or loud random data
+   * - ``pcr_burst_channel_beat``
+     - the next input beat
+   * - ``pcr_burst_channel_burst``, ``_payload_index``, ``_sent``
+     - burst, payload index and sent nibble of each lane of that beat
+   * - ``pcr_burst_channel_lock``, ``_start``, ``_payload_start``, ``_offset``
+     - per burst: the lock index, the symbol index of preamble symbol 0 and of payload symbol 0, and the offset
+
+Each burst starts its carrier afresh, with its own offset, phase and quadrant 0, so nothing of one burst carries into the next. The payload is precoded from the quadrant of the last sync symbol and its nibbles follow the transmitter convention of the algorithm chapter.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - stimulus
+     - checks beyond the model comparison
+   * - ``burst_basic``
+     - 41
+     - three noise-free 16-QAM bursts, L = 2, offsets 0.05, -0.1 and 0.15 Rs, 960 payload symbols
+     - exact decoding, three reports, ``BURST_COUNT`` 3, ``NOSYNC_COUNT`` 0
+   * - ``burst_lane47``
+     - 42
+     - preamble symbol 0 on lane 47 in two bursts of each modulation
+     - exact decoding, lock 303
+   * - ``burst_back_to_back``
+     - 43
+     - eight bursts at the minimum guard of 192 symbols, offsets alternating in sign with steps of 0.2 Rs, random power
+     - exact decoding of every burst, each report with its own lock and offset
+   * - ``burst_lookalike``
+     - 44
+     - twelve loud stretches of constant phase steps, random data and part A alone between noise
+     - no output beat, one no-sync report per gate opening, ``NOSYNC_COUNT`` equal to ``BURST_COUNT``
+   * - ``burst_reset_mid``
+     - 45
+     - reset in the payload of a burst, an ID read whose setup phase is the first clock after reset, the rest of the burst, then a new burst
+     - ID read back, empty FIFO, nothing of the interrupted burst, exact decoding of the next, ``BURST_COUNT`` 1
+   * - ``burst_gate_close_preamble``
+     - 46
+     - bursts cut after 20, 100 and 200 symbols, then a normal burst
+     - no output, no-sync reports with lock 0, ``NOSYNC_COUNT`` 3
+   * - ``burst_gate_close_payload``
+     - 47
+     - bursts with ``PAYLOAD_LEN`` 3000 cut after 700 and 1234 payload symbols
+     - exact decoding up to the cut, one empty closing beat with ``m_tlast_o`` per burst, truncated reports
+   * - ``burst_sync_timeout``
+     - 48
+     - QPSK bursts without the sync word and with part A alone, ``SYNC_TIMEOUT`` 250, then a normal burst
+     - two no-sync reports, ``NOSYNC_COUNT`` 2
+   * - ``burst_fifo_full``
+     - 49
+     - 19 short QPSK bursts without a pop, then a ``REPORT_POP`` write completing at the edge that stores the report of the last burst
+     - ``LOST_COUNT`` 2, reports of bursts 1 to 15 in order, the last report stored with the lost flag
+   * - ``burst_regs_midburst``
+     - 50
+     - ``CTRL``, ``GAIN``, thresholds and ``INIT_OFFSET`` written in the preamble, ``PAYLOAD_LEN`` written while the burst before delivers its payload
+     - each burst delivers the length set before its start, exact decoding
+   * - ``burst_bubbles``
+     - 51
+     - three bursts with 22 dB Es/N0 and phase noise, sent without and with 35 % bubbles in runs of up to six
+     - identical output beats and reports
+   * - ``burst_seed``
+     - 52
+     - two bursts at +0.2 Rs with ``INIT_OFFSET`` 0, 16-QAM with the rate seed and QPSK without
+     - exact decoding from payload symbol 0, ``W_EST`` in the payload and ``REPORT_OFFSET`` within 2^14 of 0.2 Rs
+
+A test fails when a check fails, when fewer output beats or nibbles were compared than it requires, or when expected beats are still owed after ``LATENCY_BURST`` + 64 clocks.
+
+Running
+-------
+
+The file lists ``dv/tb/burst_poppy.f`` and ``dv/tb/burst_verilator.f`` hold the sources with the burst RTL, and ``dv/tb/tests_burst.txt`` the test list. With Verilator::
+
+    verilator --binary --timing --assert --x-initial unique --x-assign unique \
+      -f dv/tb/burst_verilator.f libmodel.a -LDFLAGS -lm --top-module tb_burst -o Vtb_burst
+    Vtb_burst +TEST=burst_basic +SEED=41
+
+The list ``dv/tb/burst_model_only.f`` defines ``PCR_TB_MODEL_ONLY``, which puts ``pcr_tb_burst_standin`` in place of ``pcr_top``. The stand-in answers at the ports from a second instance of the model, so the comparison with the model passes by construction, and only the checks against the channel and the register rules of the tests are exercised. It serves to run the tests before the burst RTL elaborates.
+
+Results
+-------
+
+Every test of the list passed with the stand-in on both simulators, with the same counts of compared beats and nibbles. The stand-in was also changed in five ways (a flipped data bit, ``m_tlast_o`` held low, lane 0 left out of ``m_tkeep_o``, a wrong ``REPORT_LOCK`` and ``irq_o`` held low), and each change failed the test that exercises it, through the comparison with the model and through the check against the channel. The tests have not yet run against the burst RTL, which did not elaborate when this was written.
