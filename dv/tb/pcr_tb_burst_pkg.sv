@@ -632,6 +632,11 @@ package pcr_tb_burst_pkg;
       env.require(count == 3, $sformatf("BURST_COUNT %0d, expected 3", count));
       env.read_value(ADDR_NOSYNC_COUNT, count);
       env.require(count == 0, $sformatf("NOSYNC_COUNT %0d, expected 0", count));
+      // input counters against the testbench's own tally
+      env.read_value(ADDR_BEAT_COUNT, count);
+      env.read_value(ADDR_SAT_COUNT, count);
+      env.read_value(ADDR_ZERO_COUNT, count);
+      env.require(env.burst_scoreboard.counter_checked == 3, "counter reads not checked");
       env.require(env.burst_scoreboard.tlast_beats == 3, "m_tlast count");
       env.require(env.burst_scoreboard.start_beats == 3, "start marker count");
     endtask
@@ -1001,6 +1006,7 @@ package pcr_tb_burst_pkg;
         env.new_burst_channel(seed, 0);
         pcr_burst_channel_set_noise(env.burst_channel, 1, 22.0);
         pcr_burst_channel_set_linewidth(env.burst_channel, 1.0e-5);
+        pcr_burst_channel_set_chirp(env.burst_channel, 8.0e15);
         env.guard_to_lane(4);
         void'(env.add_burst(0.09, 1.0, 600, BURST_FULL, 30.0));
         env.guard_to_lane(45);
