@@ -107,7 +107,7 @@ Stage 7 forms ``o(k)`` as the top two bits of ``dphi(k)`` less the step estimate
 
 A lane is searched when its position lies in ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. Stage 7 forms ``64 + SYNC_TIMEOUT`` less the position of lane 0 once per beat, and each lane compares it with its own index. Stage 8 sets ``sync`` at the first searched lane whose statistic reaches ``SYNC_TH`` and ``nosync`` on the beat whose lane holds ``kd + 64 + SYNC_TIMEOUT`` when no lane found the sync word. A done flag, cleared by ``sb.first``, blocks every event after a sync or no-sync until the next burst.
 
-The seed of a burst always leaves before its sync or no-sync, and both can share beat ``m``. With ``SYNC_TIMEOUT`` = 0 no symbol is searched and the no-sync event falls on beat ``m``.
+The seed event of a burst never comes after its sync or no-sync event, and both can fall on beat ``m``. With ``SYNC_TIMEOUT`` = 0 no symbol is searched and the no-sync event falls on beat ``m``.
 
 Delay line
 ----------
