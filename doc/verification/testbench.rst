@@ -302,7 +302,7 @@ Tests
    * - ``burst_basic``
      - 41
      - three noise-free 16-QAM bursts, L = 2, offsets 0.05, -0.1 and 0.15 Rs, 960 payload symbols
-     - exact decoding, three reports, ``BURST_COUNT`` 3, ``NOSYNC_COUNT`` 0
+     - exact decoding, three reports, ``BURST_COUNT`` 3, ``NOSYNC_COUNT`` 0, input counters against the testbench's own tally
    * - ``burst_lane47``
      - 42
      - preamble symbol 0 on lane 47 in two bursts of each modulation
@@ -341,7 +341,7 @@ Tests
      - each burst delivers the length set before its start, exact decoding
    * - ``burst_bubbles``
      - 51
-     - three bursts with 22 dB Es/N0 and phase noise, sent without and with 35 % bubbles in runs of up to six
+     - three bursts with 22 dB Es/N0, phase noise and a chirp of 8e15 Hz/s, sent without and with 35 % bubbles in runs of up to six
      - identical output beats and reports
    * - ``burst_seed``
      - 52
@@ -364,4 +364,4 @@ The list ``dv/tb/burst_model_only.f`` defines ``PCR_TB_MODEL_ONLY``, which puts 
 Results
 -------
 
-Every test of the list passed with the stand-in on both simulators, with the same counts of compared beats and nibbles. The stand-in was also changed in five ways (a flipped data bit, ``m_tlast_o`` held low, lane 0 left out of ``m_tkeep_o``, a wrong ``REPORT_LOCK`` and ``irq_o`` held low), and each change failed the test that exercises it, through the comparison with the model and through the check against the channel. The tests have not yet run against the burst RTL, which did not elaborate when this was written.
+Every test of the list passed with the stand-in on both simulators, with the same counts of compared beats and nibbles, and on the simulator with seeds 101 to 103 as well. The stand-in was also changed in five ways (a flipped data bit, ``m_tlast_o`` held low, lane 0 left out of ``m_tkeep_o``, a wrong ``REPORT_LOCK`` and ``irq_o`` held low), and each change failed the test that exercises it, through the comparison with the model and through the check against the channel. The tests have not yet run against the burst RTL, which did not elaborate when this was written.
