@@ -44,6 +44,7 @@
 #define PCR_STATUS_RESET         0x00000000u
 #define PCR_W_EST_RESET          0x00000000u
 #define PCR_COUNT_RESET          0x00000000u
+#define PCR_BURST_REG_RESET      0x00000000u
 
 /* BUILD */
 #define PCR_BUILD_BURST_SHIFT    0u
@@ -100,5 +101,38 @@
 #define PCR_W_EST_W_SHIFT        0u
 #define PCR_W_EST_W_MASK         0x00FFFFFFu
 #define PCR_W_EST_W_BITS         24u
+
+/* burst build: gate, burst settings and interrupt */
+#define PCR_GATE_OPEN_MASK                0x0000FFFFu
+#define PCR_GATE_CLOSE_MASK               0x0000FFFFu
+#define PCR_GATE_HOLD_MASK                0x0000FFFFu
+#define PCR_PAYLOAD_LEN_MASK              0x000FFFFFu
+#define PCR_PREAMBLE_TH_MASK              0x000000FFu
+#define PCR_PREAMBLE_TH_MAX               128u
+#define PCR_SYNC_TH_MASK                  0x000000FFu
+#define PCR_SYNC_TH_MAX                   128u
+#define PCR_SYNC_TIMEOUT_MASK             0x0000FFFFu
+#define PCR_IRQ_EN_REPORT_SHIFT           0u
+#define PCR_IRQ_EN_REPORT_MASK            0x00000001u
+#define PCR_IRQ_STATUS_REPORT_SHIFT       0u
+#define PCR_IRQ_STATUS_REPORT_MASK        0x00000001u
+
+/* report FIFO, REPORT_* read the oldest report and read zero when it is empty,
+   REPORT_OFFSET is sign extended from 24 bits */
+#define PCR_REPORT_DEPTH                  16u
+#define PCR_REPORT_OFFSET_MASK            0x00FFFFFFu
+#define PCR_REPORT_OFFSET_BITS            24u
+#define PCR_REPORT_LOCK_MASK              0x0000FFFFu
+#define PCR_REPORT_SAT_MASK               0x0000FFFFu
+#define PCR_REPORT_FLAGS_VALID_SHIFT      0u
+#define PCR_REPORT_FLAGS_VALID_MASK       0x00000001u
+#define PCR_REPORT_FLAGS_NOSYNC_SHIFT     1u
+#define PCR_REPORT_FLAGS_NOSYNC_MASK      0x00000002u
+#define PCR_REPORT_FLAGS_TRUNCATED_SHIFT  2u
+#define PCR_REPORT_FLAGS_TRUNCATED_MASK   0x00000004u
+#define PCR_REPORT_FLAGS_RANGE_SHIFT      3u
+#define PCR_REPORT_FLAGS_RANGE_MASK       0x00000008u
+#define PCR_REPORT_FLAGS_LOST_SHIFT       4u
+#define PCR_REPORT_FLAGS_LOST_MASK        0x00000010u
 
 #endif
