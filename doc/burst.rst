@@ -71,7 +71,7 @@ Sync search
 Timeout
   If no sync is found within ``SYNC_TIMEOUT`` symbols after ``kd + 64``, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
 
-The delay line between the converters and the tracker holds ``LAT_DELAY`` = 8 clocks, so the seed, formed within 8 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 8 = 38 clocks from an input beat to its output beat.
+The delay line between the converters and the tracker holds ``LAT_DELAY`` = 8 clocks, so the seed, formed within 8 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 8 = 44 clocks from an input beat to its output beat.
 
 Payload and end of burst
 ------------------------
@@ -116,7 +116,7 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
      - 4
      - reports were lost between the previous stored report and this one
 
-The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``BURST_COUNT``, ``NOSYNC_COUNT``, ``LOST_COUNT`` and ``STATUS.GATE`` follow the edge rule of the input counters in the interface chapter, and a read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 24.
+The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``BURST_COUNT``, ``NOSYNC_COUNT``, ``LOST_COUNT`` and ``STATUS.GATE`` follow the edge rule of the input counters in the interface chapter, and a read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 29.
 
 The FIFO holds 16 reports. ``REPORT_*`` read the oldest report, and read as zero when the FIFO is empty. A write of any value to ``REPORT_POP`` removes the oldest report, and does nothing when the FIFO is empty. A report that arrives while the FIFO is full is dropped, ``LOST_COUNT`` counts it, and the next stored report carries the lost flag. A pop and a push in the same clock are both carried out, the pop first, so a push into a full FIFO that meets a pop is stored.
 

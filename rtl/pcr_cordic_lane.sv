@@ -5,17 +5,17 @@ module pcr_cordic_lane
 #(
     parameter int unsigned BIAS_W = 20
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic        [        7:0] advance_i,
-    input  sample_t                   sample_i,
-    input  logic signed [ BIAS_W-1:0] bias_inner_i,
-    input  logic signed [ BIAS_W-1:0] bias_outer_i,
-    input  logic                      outer_allowed_i,
-    output logic        [PHASE_W-1:0] phase_o,
-    output logic        [  MAG_W-1:0] mag_o,
-    output ring_e                     ring_o,
-    output logic                      zero_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic        [LAT_CORDIC-1:0] advance_i,
+    input  sample_t                      sample_i,
+    input  logic signed [    BIAS_W-1:0] bias_inner_i,
+    input  logic signed [    BIAS_W-1:0] bias_outer_i,
+    input  logic                         outer_allowed_i,
+    output logic        [   PHASE_W-1:0] phase_o,
+    output logic        [     MAG_W-1:0] mag_o,
+    output ring_e                        ring_o,
+    output logic                         zero_o
 );
 
   localparam int unsigned XY_W = 15;
@@ -24,8 +24,15 @@ module pcr_cordic_lane
   localparam int unsigned SCALED_W = XY_W + 4;
   localparam int unsigned MAG_SHIFT = 7;
   localparam int unsigned ITERATIONS = 12;
+  localparam int unsigned LAST = ITERATIONS - 1;
+  localparam int unsigned PAIR_W = IQ_W + 2;
   localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(2 ** (ANGLE_W - 1));
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
+
+  // one stage per iteration, then the output stage
+  if (LAT_CORDIC != ITERATIONS + 1) begin : g_latency_check
+    $error("LAT_CORDIC must be ITERATIONS + 1");
+  end
 
   typedef struct packed {
     logic signed [XY_W-1:0] x;
@@ -65,54 +72,88 @@ module pcr_cordic_lane
     return result;
   endfunction
 
-  // stage 1: pre-rotation into the right half plane, on 11 bits so -512 negates
+  // stage 1: pre-rotation and iteration 0 together
+  //
+  // After the pre-rotation by s = sign(I), iteration 0 gives X = 4*s*(I + c*Q) and
+  // Y = 4*s*(Q - c*I) with c = +1 when s*Q >= 0. Each is one of I + Q, I - Q and their
+  // negatives, so the four sums run side by side on 12 bits and the signs only select.
+  logic i_negative;
+  logic y_nonnegative;
+  logic signed [PAIR_W-1:0] wide_i;
+  logic signed [PAIR_W-1:0] wide_q;
+  logic signed [PAIR_W-1:0] sum;
+  logic signed [PAIR_W-1:0] difference;
+  logic signed [PAIR_W-1:0] negative_sum;
+  logic signed [PAIR_W-1:0] negative_difference;
+  logic signed [PAIR_W-1:0] pair_x;
+  logic signed [PAIR_W-1:0] pair_y;
   vector_t start;
-  logic signed [XY_W-1:0] wide_i;
-  logic signed [XY_W-1:0] wide_q;
 
-  assign wide_i = XY_W'(sample_i.i);
-  assign wide_q = XY_W'(sample_i.q);
+  assign wide_i = PAIR_W'(sample_i.i);
+  assign wide_q = PAIR_W'(sample_i.q);
+  assign sum = wide_i + wide_q;
+  assign difference = wide_i - wide_q;
+  assign negative_sum = -wide_i - wide_q;
+  assign negative_difference = wide_q - wide_i;
+
+  assign i_negative = sample_i.i[IQ_W-1];
+  assign y_nonnegative = i_negative ? (sample_i.q[IQ_W-1] || sample_i.q == '0) :
+      !sample_i.q[IQ_W-1];
 
   always_comb begin
-    if (sample_i.i[IQ_W-1]) begin
-      start.x = (-wide_i) <<< 2;
-      start.y = (-wide_q) <<< 2;
-      start.z = HALF_TURN;
-    end else begin
-      start.x = wide_i <<< 2;
-      start.y = wide_q <<< 2;
-      start.z = '0;
-    end
+    unique case ({
+      i_negative, y_nonnegative
+    })
+      2'b01: begin
+        pair_x = sum;
+        pair_y = negative_difference;
+      end
+      2'b00: begin
+        pair_x = difference;
+        pair_y = sum;
+      end
+      2'b11: begin
+        pair_x = negative_sum;
+        pair_y = difference;
+      end
+      default: begin
+        pair_x = negative_difference;
+        pair_y = negative_sum;
+      end
+    endcase
+    start.x = XY_W'(pair_x) <<< 2;
+    start.y = XY_W'(pair_y) <<< 2;
+    start.z = (i_negative ? HALF_TURN : '0) + (y_nonnegative ? arctangent(0) : -arctangent(0));
   end
 
-  // stages 2 to 7: two micro-rotations each
-  vector_t stage_q[1:6];
+  // stages 2 to 12: iterations 1 to 11, the last one on X and Z only
+  vector_t stage_q[1:LAST];
+  vector_t last;
   logic signed [XY_W-1:0] last_x_q;
   logic [ANGLE_W-1:0] last_z_q;
-  logic [7:1] zero_q;
-  vector_t last;
+  logic [ITERATIONS:1] zero_q;
 
-  assign last = rotate(rotate(stage_q[6], ITERATIONS - 2), ITERATIONS - 1);
+  assign last = rotate(stage_q[LAST], LAST);
 
   always_ff @(posedge clk_i) begin
     if (advance_i[0]) begin
       stage_q[1] <= start;
       zero_q[1]  <= sample_i == '0;
     end
-    for (int stage = 2; stage <= 6; stage++) begin
+    for (int stage = 2; stage <= LAST; stage++) begin
       if (advance_i[stage-1]) begin
-        stage_q[stage] <= rotate(rotate(stage_q[stage-1], 2 * stage - 4), 2 * stage - 3);
+        stage_q[stage] <= rotate(stage_q[stage-1], stage - 1);
         zero_q[stage]  <= zero_q[stage-1];
       end
     end
-    if (advance_i[6]) begin
-      last_x_q  <= last.x;
-      last_z_q  <= last.z;
-      zero_q[7] <= zero_q[6];
+    if (advance_i[LAST]) begin
+      last_x_q <= last.x;
+      last_z_q <= last.z;
+      zero_q[ITERATIONS] <= zero_q[LAST];
     end
   end
 
-  // output stage, registered by the parent when advance_i[7] is set
+  // output stage, registered by the parent when advance_i[ITERATIONS] is set
   logic [SCALED_W-1:0] magnitude;
   logic [BIAS_W-1:0] wide_magnitude;
   logic [SCALED_W-MAG_SHIFT-1:0] rounded;
@@ -135,8 +176,8 @@ module pcr_cordic_lane
     if (inner_margin < 0) ring_o = RING_INNER;
     else if (outer_margin >= 0 && outer_allowed_i) ring_o = RING_OUTER;
     else ring_o = RING_MIDDLE;
-    zero_o = zero_q[7];
-    if (zero_q[7]) begin
+    zero_o = zero_q[ITERATIONS];
+    if (zero_q[ITERATIONS]) begin
       phase_o = '0;
       mag_o   = '0;
     end
@@ -147,8 +188,8 @@ module pcr_cordic_lane
 
   // assertions
   `PCR_ASSERT(RightHalfPlane, advance_i[1] |-> !stage_q[1].x[XY_W-1])
-  `PCR_ASSERT(MagnitudeNonNegative, advance_i[7] |-> !last_x_q[XY_W-1])
-  `PCR_ASSERT(ZeroStaysZero, advance_i[7] && zero_q[7] |-> last_x_q == '0)
-  `PCR_ASSERT(ZeroOutput, advance_i[7] && zero_o |-> phase_o == '0 && mag_o == '0)
+  `PCR_ASSERT(MagnitudeNonNegative, advance_i[ITERATIONS] |-> !last_x_q[XY_W-1])
+  `PCR_ASSERT(ZeroStaysZero, advance_i[ITERATIONS] && zero_q[ITERATIONS] |-> last_x_q == '0)
+  `PCR_ASSERT(ZeroOutput, advance_i[ITERATIONS] && zero_o |-> phase_o == '0 && mag_o == '0)
 
 endmodule

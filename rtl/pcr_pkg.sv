@@ -17,10 +17,10 @@ package pcr_pkg;
 
   // stage counts, input register to output register
   localparam int unsigned LAT_INGRESS = 5;
-  localparam int unsigned LAT_CORDIC = 8;
+  localparam int unsigned LAT_CORDIC = 13;
   localparam int unsigned LAT_CFO = 3;
   localparam int unsigned LAT_MSDD = 10;
-  localparam int unsigned LAT_SLICE = 3;
+  localparam int unsigned LAT_SLICE = 4;
   localparam int unsigned LAT_EGRESS = 1;
   localparam int unsigned LATENCY_CONT = LAT_INGRESS + LAT_CORDIC + LAT_CFO + LAT_MSDD + LAT_SLICE
                                          + LAT_EGRESS;

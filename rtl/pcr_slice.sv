@@ -28,6 +28,14 @@ module pcr_slice
   localparam logic [FOLD_ABS_W-1:0] HALF_QUADRANT = 8'd128;
   localparam logic [REL_W-1:0] REL_MAX = '1;
 
+  localparam int unsigned FACTOR_W = 10;
+  localparam int unsigned PRODUCT_W = 22;
+  localparam int unsigned PRODUCT_SHIFT = 9;
+
+  // threshold factors CIN and COUT per bin
+  localparam int unsigned INNER_FACTOR[NUM_BINS] = '{58, 53, 50, 47, 45, 44, 43, 43};
+  localparam int unsigned OUTER_FACTOR[NUM_BINS] = '{64, 72, 83, 100, 127, 176, 291, 871};
+
   typedef logic [THRESHOLD_W-1:0] threshold_t;
   typedef logic [NUM_BINS-1:0][THRESHOLD_W-1:0] threshold_table_t;
 
@@ -64,37 +72,96 @@ module pcr_slice
     return 3'd0;
   endfunction
 
+  // set bits of a factor below a bit position, the operand index of that bit
+  function automatic int unsigned ones_below(input int unsigned factor,
+                                             input int unsigned position);
+    int unsigned count;
+    count = 0;
+    for (int unsigned index = 0; index < position; index++) count += (factor >> index) & 1;
+    return count;
+  endfunction
+
   function automatic logic [REL_W-1:0] saturate_rel(input logic [THRESHOLD_W-1:0] value);
     if (|value[THRESHOLD_W-1:REL_W]) return REL_MAX;
     return value[REL_W-1:0];
   endfunction
 
-  logic                                                      valid_fold_q;
-  logic                                                      valid_margin_q;
-  sideband_t                                                 sb_fold_q;
-  sideband_t                                                 sb_margin_q;
-  logic             [NUM_POL-1:0]                            last_zero_q;
-  fold_t            [NUM_POL-1:0][  LANES-1:0]               fold_d;
-  fold_t            [NUM_POL-1:0][  LANES-1:0]               fold_q;
-  threshold_table_t [NUM_POL-1:0]                            inner_table_d;
-  threshold_table_t [NUM_POL-1:0]                            inner_table_q;
-  threshold_table_t [NUM_POL-1:0]                            outer_table_d;
-  threshold_table_t [NUM_POL-1:0]                            outer_table_q;
-  logic             [NUM_POL-1:0][SHIFT_W-1:0]               shift_fold_d;
-  logic             [NUM_POL-1:0][SHIFT_W-1:0]               shift_fold_q;
-  logic             [NUM_POL-1:0][SHIFT_W-1:0]               shift_margin_q;
-  margin_t          [NUM_POL-1:0][  LANES-1:0]               margin_d;
-  margin_t          [NUM_POL-1:0][  LANES-1:0]               margin_q;
-  logic             [NUM_POL-1:0][  LANES-1:0][NIBBLE_W-1:0] nibble_d;
-  logic             [NUM_POL-1:0][  LANES-1:0][   REL_W-1:0] rel_d;
+  logic valid_fold_q;
+  logic valid_table_q;
+  logic valid_margin_q;
+  sideband_t sb_fold_q;
+  sideband_t sb_table_q;
+  sideband_t sb_margin_q;
+  logic [NUM_POL-1:0] last_zero_q;
+  fold_t [NUM_POL-1:0][LANES-1:0] fold_d;
+  fold_t [NUM_POL-1:0][LANES-1:0] fold_q;
+  fold_t [NUM_POL-1:0][LANES-1:0] fold_table_q;
+  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] inner_sum_d;
+  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] inner_carry_d;
+  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] outer_sum_d;
+  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] outer_carry_d;
+  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] inner_sum_q;
+  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] inner_carry_q;
+  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] outer_sum_q;
+  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] outer_carry_q;
+  threshold_table_t [NUM_POL-1:0] inner_table_d;
+  threshold_table_t [NUM_POL-1:0] inner_table_q;
+  threshold_table_t [NUM_POL-1:0] outer_table_d;
+  threshold_table_t [NUM_POL-1:0] outer_table_q;
+  logic [NUM_POL-1:0][SHIFT_W-1:0] shift_fold_d;
+  logic [NUM_POL-1:0][SHIFT_W-1:0] shift_fold_q;
+  logic [NUM_POL-1:0][SHIFT_W-1:0] shift_table_q;
+  logic [NUM_POL-1:0][SHIFT_W-1:0] shift_margin_q;
+  margin_t [NUM_POL-1:0][LANES-1:0] margin_d;
+  margin_t [NUM_POL-1:0][LANES-1:0] margin_q;
+  logic [NUM_POL-1:0][LANES-1:0][NIBBLE_W-1:0] nibble_d;
+  logic [NUM_POL-1:0][LANES-1:0][REL_W-1:0] rel_d;
 
-  // stage 1: fold, bin, quadrant candidates, per-beat thresholds
+  // stage 1: threshold products in carry-save form, one operand per set bit of the factor
+  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
+    for (genvar index = 0; index < NUM_BINS; index++) begin : g_bin
+      localparam int unsigned INNER_TERMS = ones_below(INNER_FACTOR[index], FACTOR_W);
+      localparam int unsigned OUTER_TERMS = ones_below(OUTER_FACTOR[index], FACTOR_W);
+
+      logic [INNER_TERMS-1:0][PRODUCT_W-1:0] inner_terms;
+      logic [OUTER_TERMS-1:0][PRODUCT_W-1:0] outer_terms;
+
+      for (genvar position = 0; position < FACTOR_W; position++) begin : g_term
+        if (((INNER_FACTOR[index] >> position) & 1) != 0) begin : g_inner
+          assign inner_terms[ones_below(
+              INNER_FACTOR[index], position
+          )] = PRODUCT_W'(sb_i.env[pol]) << position;
+        end
+        if (((OUTER_FACTOR[index] >> position) & 1) != 0) begin : g_outer
+          assign outer_terms[ones_below(
+              OUTER_FACTOR[index], position
+          )] = PRODUCT_W'(sb_i.env[pol]) << position;
+        end
+      end
+
+      pcr_cfo_csa #(
+          .OPERANDS(INNER_TERMS),
+          .WIDTH   (PRODUCT_W)
+      ) u_inner (
+          .operand_i(inner_terms),
+          .sum_o    (inner_sum_d[pol][index]),
+          .carry_o  (inner_carry_d[pol][index])
+      );
+
+      pcr_cfo_csa #(
+          .OPERANDS(OUTER_TERMS),
+          .WIDTH   (PRODUCT_W)
+      ) u_outer (
+          .operand_i(outer_terms),
+          .sum_o    (outer_sum_d[pol][index]),
+          .carry_o  (outer_carry_d[pol][index])
+      );
+    end
+  end
+
+  // stage 1: fold, bin, quadrant candidates, margin shift
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int index = 0; index < NUM_BINS; index++) begin
-        inner_table_d[pol][index] = threshold_inner(sb_i.env[pol], 3'(index));
-        outer_table_d[pol][index] = threshold_outer(sb_i.env[pol], 3'(index));
-      end
       shift_fold_d[pol] = margin_shift(sb_i.env[pol][ENV_W-1-:4]);
 
       for (int lane = 0; lane < LANES; lane++) begin
@@ -130,7 +197,19 @@ module pcr_slice
     end
   end
 
-  // stage 2: ring decision, distances to both thresholds, phase margins
+  // stage 2: final adds of the threshold tables, wrapping at 22 bits like the products
+  always_comb begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int index = 0; index < NUM_BINS; index++) begin
+        inner_table_d[pol][index] = THRESHOLD_W'(PRODUCT_W'(
+            inner_sum_q[pol][index] + inner_carry_q[pol][index]) >> PRODUCT_SHIFT);
+        outer_table_d[pol][index] = THRESHOLD_W'(PRODUCT_W'(
+            outer_sum_q[pol][index] + outer_carry_q[pol][index]) >> PRODUCT_SHIFT);
+      end
+    end
+  end
+
+  // stage 3: ring decision, distances to both thresholds, phase margins
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -144,7 +223,7 @@ module pcr_slice
         logic        [FOLD_ABS_W-1:0] pm_edge;
         logic        [FOLD_ABS_W-1:0] pm_middle;
 
-        fold = fold_q[pol][lane];
+        fold = fold_table_q[pol][lane];
         inner_threshold = inner_table_q[pol][fold.bin];
         outer_threshold = outer_table_q[pol][fold.bin];
 
@@ -176,7 +255,7 @@ module pcr_slice
     end
   end
 
-  // stage 3: magnitude margin, reliability, bits
+  // stage 4: magnitude margin, reliability, bits
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -233,11 +312,13 @@ module pcr_slice
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_fold_q <= 1'b0;
+      valid_table_q <= 1'b0;
       valid_margin_q <= 1'b0;
       valid_o <= 1'b0;
     end else begin
       valid_fold_q <= valid_i;
-      valid_margin_q <= valid_fold_q;
+      valid_table_q <= valid_fold_q;
+      valid_margin_q <= valid_table_q;
       valid_o <= valid_margin_q;
     end
   end
@@ -246,15 +327,24 @@ module pcr_slice
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       fold_q <= fold_d;
-      inner_table_q <= inner_table_d;
-      outer_table_q <= outer_table_d;
+      inner_sum_q <= inner_sum_d;
+      inner_carry_q <= inner_carry_d;
+      outer_sum_q <= outer_sum_d;
+      outer_carry_q <= outer_carry_d;
       shift_fold_q <= shift_fold_d;
       sb_fold_q <= sb_i;
     end
     if (valid_fold_q) begin
+      fold_table_q <= fold_q;
+      inner_table_q <= inner_table_d;
+      outer_table_q <= outer_table_d;
+      shift_table_q <= shift_fold_q;
+      sb_table_q <= sb_fold_q;
+    end
+    if (valid_table_q) begin
       margin_q <= margin_d;
-      shift_margin_q <= shift_fold_q;
-      sb_margin_q <= sb_fold_q;
+      shift_margin_q <= shift_table_q;
+      sb_margin_q <= sb_table_q;
     end
     if (valid_margin_q) begin
       nibble_o <= nibble_d;
@@ -266,6 +356,22 @@ module pcr_slice
   `PCR_ASSERT_KNOWN(ValidKnown, valid_o)
   `PCR_ASSERT_KNOWN(OutputKnown, valid_o ? {nibble_o, rel_o, sb_o.first} : '0)
 `ifndef SYNTHESIS
+  logic tables_match;
+
+  always_comb begin
+    tables_match = 1'b1;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int index = 0; index < NUM_BINS; index++) begin
+        logic [ENV_W-1:0] env;
+        env = sb_table_q.env[pol];
+        if (inner_table_q[pol][index] != threshold_inner(env, 3'(index))) tables_match = 1'b0;
+        if (outer_table_q[pol][index] != threshold_outer(env, 3'(index))) tables_match = 1'b0;
+      end
+    end
+  end
+
+  `PCR_ASSERT(TablesMatchEnvelope, valid_table_q |-> tables_match)
+
   logic upper_bits_set;
 
   always_comb begin

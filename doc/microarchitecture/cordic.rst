@@ -1,7 +1,7 @@
 Converter
 =========
 
-``pcr_cordic`` converts every aligned symbol to polar form. It holds ``2*LANES`` instances of the single-symbol converter ``pcr_cordic_lane`` and adds the per-beat ring thresholds and the phase step between neighbouring symbols. The arithmetic is that of the Converter section of the algorithm chapter, bit for bit. The unit has exactly ``LAT_CORDIC`` = 8 register stages and no stall, and a bubble passes as a bubble.
+``pcr_cordic`` converts every aligned symbol to polar form. It holds ``2*LANES`` instances of the single-symbol converter ``pcr_cordic_lane`` and adds the per-beat ring thresholds and the phase step between neighbouring symbols. The arithmetic is that of the Converter section of the algorithm chapter, bit for bit. The unit has exactly ``LAT_CORDIC`` = 13 register stages and no stall, and a bubble passes as a bubble.
 
 Ports
 -----
@@ -36,7 +36,7 @@ Ports
    * - ``valid_o``
      - out
      - ``logic``
-     - output beat valid, ``valid_i`` delayed by 8 clocks
+     - output beat valid, ``valid_i`` delayed by 13 clocks
    * - ``polar_o``
      - out
      - ``polar_t [NUM_POL-1:0][LANES-1:0]``
@@ -60,22 +60,24 @@ Pipeline
      - logic
      - registers loaded
    * - 1
-     - pre-rotation (negate on 15 bits), zero detect, tentative thresholds ``T1`` and ``T2`` from ``sb_i.env``
+     - pre-rotation and micro-rotation 0, zero detect, tentative thresholds ``T1`` and ``T2`` from ``sb_i.env``
      - ``X``, ``Y``, ``Z``, zero flag, thresholds
    * - 2
-     - micro-rotations 0 and 1, ring biases ``64 - 128*T``
+     - micro-rotation 1, ring biases ``64 - 128*T``
      - ``X``, ``Y``, ``Z``, biases
-   * - 3 to 6
-     - micro-rotations 2 to 9, two per stage
+   * - 3 to 11
+     - micro-rotations 2 to 10, one per stage
      - ``X``, ``Y``, ``Z``
-   * - 7
-     - micro-rotations 10 and 11
+   * - 12
+     - micro-rotation 11
      - ``X``, ``Z``
-   * - 8
+   * - 13
      - phase rounding, magnitude scaling, ring compares, zero handling, phase steps
      - ``polar_o``, ``dphi_o``, ``valid_o``, ``sb_o``, last phase
 
-A micro-rotation is one 15 bit add or subtract on ``X`` and on ``Y`` in parallel, selected by the sign of ``Y``, with a 14 bit constant add on ``Z``. Two of them in series make one stage. The saturation flags, the sideband and the per-beat biases travel beside the converters and load only on valid beats.
+A micro-rotation is one 15 bit add or subtract on ``X`` and on ``Y`` in parallel, selected by the sign of ``Y``, with a 14 bit constant add on ``Z``. Each stage holds one of them, because the sign of ``Y`` from a first rotation would have to select the adders of a second one, and two 15 bit carry chains in series do not fit the clock. The saturation flags, the sideband and the per-beat biases travel beside the converters and load only on valid beats.
+
+Stage 1 merges the pre-rotation with micro-rotation 0. With ``s`` the sign of I (+1 for I >= 0) and ``c`` = +1 when ``s*Q >= 0`` (the sign test of ``Y`` after the pre-rotation), micro-rotation 0 gives ``X = 4*s*(I + c*Q)`` and ``Y = 4*s*(Q - c*I)``. Both are one of ``I + Q``, ``I - Q``, ``-I - Q`` and ``Q - I``, which are formed side by side on 12 bits, and ``s`` and ``c`` only select among them. ``Z`` is one of four constants. The values are those of the algorithm chapter, since no sum of 10 bit inputs overflows 12 bits.
 
 Output stage
 ------------
@@ -94,12 +96,30 @@ Phase steps
 Cross-beat state
 ----------------
 
-The last-phase register (one 10 bit value per polarization) is the only state carried between beats. It loads on valid beats at stage 8, is read as zero on the ``first`` beat and is reset. The valid bits and the sideband pipeline are reset, and the converter data registers are not.
+The last-phase register (one 10 bit value per polarization) is the only state carried between beats. It loads on valid beats at stage 13, is read as zero on the ``first`` beat and is reset. The valid bits and the sideband pipeline are reset, and the converter data registers are not.
 
 Timing
 ------
 
-The unit was synthesized alone at 4 lanes for the ASAP7 slow corner (RVT cells) with a 1.667 ns clock. Every lane has the same paths, so the figures hold per lane at 48 lanes. The results are estimates before layout. A build for speed reaches a period of about 0.73 ns. A build balanced for area misses 1.667 ns by about 80 ps, on the stages that hold two micro-rotations.
+The unit was synthesized alone at 4 lanes for the ASAP7 slow corner (RVT cells) with a 1.667 ns clock and input and output budgets of a fifth of the period. Every lane has the same paths, so the figures hold per lane at 48 lanes. The results are estimates before layout, taken from the netlist with wire loads by fan-out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - worst setup slack
+   * - ``sample_i`` to stage 1 (two 12 bit adders and the selection)
+     - +408 ps
+   * - one micro-rotation, stage to stage
+     - +63 ps
+   * - micro-rotation 11 to ``last_x_q``
+     - +684 ps
+   * - ``sb_i.env`` to the outer threshold
+     - +114 ps
+   * - output stage to ``polar_o`` and ``dphi_o``
+     - +305 ps
+
+The micro-rotations are the critical paths. In each, the sign of ``Y`` drives the add or subtract selection of ``X``, ``Y`` and ``Z`` with a fan-out of about 30, which takes some 500 ps before the 15 bit carry chain starts. The earlier pipeline with two micro-rotations per stage missed the clock by up to 71 ps in the same run.
 
 Assertions
 ----------

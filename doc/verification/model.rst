@@ -39,7 +39,7 @@ Whole-block interface
 
 The testbench counts rising edges from time 0 and passes that count with every event. The events of one edge are passed in a fixed order: first ``pcr_model_beat_in`` when ``s_tvalid_i`` is high outside reset, then the APB access that completes at that edge. Events must arrive with edge numbers that never decrease. ``pcr_model_reset`` is called while ``rst_ni`` is low. It returns every register to its reset value, makes the block idle and discards every expected beat not yet popped.
 
-The model decides on its own whether a beat is accepted, from the state of the run at that edge. In the continuous build an accepted beat at edge *t* queues one expected output beat for edge *t* + 30. In the burst build (``pcr_model_new(lanes, 1)``) only delivered beats are queued, each for edge *t* + 38. ``pcr_model_beat_out`` returns them in order with that edge number and with ``tlast``. When the queue is empty the function returns 0 and still writes zeros to its outputs, because the simulator copies output arguments back after every call. ``pcr_model_latency`` returns 30 or 38.
+The model decides on its own whether a beat is accepted, from the state of the run at that edge. In the continuous build an accepted beat at edge *t* queues one expected output beat for edge *t* + 36. In the burst build (``pcr_model_new(lanes, 1)``) only delivered beats are queued, each for edge *t* + 44. ``pcr_model_beat_out`` returns them in order with that edge number and with ``tlast``. When the queue is empty the function returns 0 and still writes zeros to its outputs, because the simulator copies output arguments back after every call. ``pcr_model_latency`` returns 36 or 44.
 
 ``pcr_model_irq(h, edge)`` returns the expected level of ``irq_o`` after that edge, and 0 in the continuous build. It must be called after the APB access of the same edge, because a pop and a push in one clock are ordered pop first.
 
@@ -60,7 +60,7 @@ A read that completes at edge *E* returns the register contents that the block h
    * - ``STATUS``
      - the run state that decides acceptance of a beat at edge *E* - 1
    * - ``W_EST``
-     - ``w`` of the last beat accepted up to edge *E* - 16, or *E* - 24 in the burst build
+     - ``w`` of the last beat accepted up to edge *E* - 21, or *E* - 29 in the burst build
    * - ``BURST_COUNT``
      - gate openings in beats accepted up to edge *E* - 5 and after the last clear
    * - ``STATUS.GATE``
@@ -70,9 +70,9 @@ A read that completes at edge *E* returns the register contents that the block h
    * - every other register
      - the value after the last write
 
-The ``W_EST`` delay corresponds to ``w`` being loaded into a register 14 clocks after the beat is accepted (the second tracker stage) and read by the register block without a further stage. The first choice of the model was one clock later, and the top-level testbench showed that the block as built answers at *E* - 16, so the model was set to that value. In the burst build the delay line adds ``LAT_DELAY`` clocks. The interface chapter should state both. The delays are constants at the top of ``pcr_model.c``.
+The ``W_EST`` delay corresponds to ``w`` being loaded into a register 19 clocks after the beat is accepted (the second tracker stage) and read by the register block without a further stage. The first choice of the model was one clock later, and the top-level testbench showed that the block as built answers at *E* - 21, so the model was set to that value. In the burst build the delay line adds ``LAT_DELAY`` clocks. The interface chapter should state both. The delays are constants at the top of ``pcr_model.c``.
 
-A report is pushed by its end-of-burst beat. When that beat's output edge is *t* (input edge + 38, whether or not the beat is delivered), the report enters the FIFO at edge *t* + 1. It is visible to reads that complete at edge *t* + 2 or later, and ``irq_o`` is high from edge *t* + 1 when ``IRQ_EN`` is set. A write to ``IRQ_EN`` that completes at edge *E* acts on ``irq_o`` from edge *E*. A write to ``REPORT_POP`` that completes at edge *E* removes the oldest report at edge *E*, ahead of a push at the same edge. ``LOST_COUNT`` and ``NOSYNC_COUNT`` count at the push, and a clear at the edge of a push discards that increment. ``BURST_COUNT`` and ``STATUS.GATE`` follow the input counters: a burst-start beat accepted at edge *t* is counted at edge *t* + 3. The burst chapter gives none of these edges, and it should take them over.
+A report is pushed by its end-of-burst beat. When that beat's output edge is *t* (input edge + 44, whether or not the beat is delivered), the report enters the FIFO at edge *t* + 1. It is visible to reads that complete at edge *t* + 2 or later, and ``irq_o`` is high from edge *t* + 1 when ``IRQ_EN`` is set. A write to ``IRQ_EN`` that completes at edge *E* acts on ``irq_o`` from edge *E*. A write to ``REPORT_POP`` that completes at edge *E* removes the oldest report at edge *E*, ahead of a push at the same edge. ``LOST_COUNT`` and ``NOSYNC_COUNT`` count at the push, and a clear at the edge of a push discards that increment. ``BURST_COUNT`` and ``STATUS.GATE`` follow the input counters: a burst-start beat accepted at edge *t* is counted at edge *t* + 3. The burst chapter gives none of these edges, and it should take them over.
 
 Interpretations
 ---------------

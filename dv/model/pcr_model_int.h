@@ -10,10 +10,10 @@
 #define PCR_MAX_ALIGN 47
 /* register stages of each unit, as rtl/pcr_pkg.sv */
 #define PCR_LAT_INGRESS 5
-#define PCR_LAT_CORDIC 8
+#define PCR_LAT_CORDIC 13
 #define PCR_LAT_CFO 3
 #define PCR_LAT_MSDD 10
-#define PCR_LAT_SLICE 3
+#define PCR_LAT_SLICE 4
 #define PCR_LAT_EGRESS 1
 #define PCR_LATENCY_CONT \
   (PCR_LAT_INGRESS + PCR_LAT_CORDIC + PCR_LAT_CFO + PCR_LAT_MSDD + PCR_LAT_SLICE + PCR_LAT_EGRESS)

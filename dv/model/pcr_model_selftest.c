@@ -254,7 +254,7 @@ typedef struct {
 #define SKIP_BEATS_OFFSET 64
 
 /* W_EST of the burst build lags the continuous build by the delay line */
-#define W_EST_DELAY_BURST (16 + PCR_LAT_DELAY)
+#define W_EST_DELAY_BURST (21 + PCR_LAT_DELAY)
 
 /* one phase LSB per symbol */
 #define W_EST_TOLERANCE (1 << 14)
@@ -572,8 +572,8 @@ static void test_registers(void) {
   pcr_model_beat_in(bench.model, bench.edge, tdata);
   first_edge = bench.edge;
   check(pcr_model_beat_out(bench.model, out_data, out_keep, out_user, &tlast, &out_edge) == 1 &&
-            out_edge == first_edge + 30 && get_field(out_user, 6 * LANES, 1) == 1,
-        "first beat at the edge after enabling, marked, 30 clocks");
+            out_edge == first_edge + 36 && get_field(out_user, 6 * LANES, 1) == 1,
+        "first beat at the edge after enabling, marked, 36 clocks");
 
   /* counters: visible five edges after acceptance */
   error = pcr_model_apb_read(bench.model, first_edge + 4, 0x020, &data);
@@ -598,7 +598,7 @@ static void test_registers(void) {
   check(data == 1, "STATUS shows active");
   bench.edge += 3;
 
-  /* deactivation: last beat at the clearing edge, drain of 32 clocks */
+  /* deactivation: last beat at the clearing edge, drain of 38 clocks */
   bench_write(&bench, 0x008, 0x0u, 0xF);
   disable_edge = bench.edge;
   pcr_model_beat_in(bench.model, disable_edge, tdata);
@@ -606,20 +606,20 @@ static void test_registers(void) {
   pcr_model_apb_write(bench.model, disable_edge + 3, 0x008, 0x1u, 0xF);
   pcr_model_apb_read(bench.model, disable_edge + 6, 0x018, &data);
   check(data == 2, "STATUS shows draining");
-  pcr_model_beat_in(bench.model, disable_edge + 32, tdata);
-  pcr_model_beat_in(bench.model, disable_edge + 33, tdata);
-  pcr_model_beat_in(bench.model, disable_edge + 34, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + 38, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + 39, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + 40, tdata);
   index = 0;
   lane = 0;
   while (pcr_model_beat_out(bench.model, out_data, out_keep, out_user, &tlast, &out_edge)) {
-    if (out_edge == disable_edge + 30) index |= 1;
-    if (out_edge == disable_edge + 31 || out_edge == disable_edge + 62) index |= 2;
-    if (out_edge == disable_edge + 63 && get_field(out_user, 6 * LANES, 1) == 1) index |= 4;
-    if (out_edge == disable_edge + 64 && get_field(out_user, 6 * LANES, 1) == 0) index |= 8;
+    if (out_edge == disable_edge + 36) index |= 1;
+    if (out_edge == disable_edge + 37 || out_edge == disable_edge + 74) index |= 2;
+    if (out_edge == disable_edge + 75 && get_field(out_user, 6 * LANES, 1) == 1) index |= 4;
+    if (out_edge == disable_edge + 76 && get_field(out_user, 6 * LANES, 1) == 0) index |= 8;
     lane++;
   }
   check(index == (1 | 4 | 8), "drain drops beats and the next run starts after it");
-  pcr_model_apb_read(bench.model, disable_edge + 36, 0x018, &data);
+  pcr_model_apb_read(bench.model, disable_edge + 42, 0x018, &data);
   check(data == 1, "STATUS active again after the drain");
 
   /* settings are copied at activation */
@@ -1176,7 +1176,7 @@ static void test_burst_registers(void) {
   char name[96];
 
   bench_open_build(&bench, LANES, 1);
-  check(pcr_model_latency(bench.model) == 38, "burst build latency is 38");
+  check(pcr_model_latency(bench.model) == 44, "burst build latency is 44");
   bench_read(&bench, 0x004, &data);
   check(data == ((48u << 8) | 1u), "BUILD of the burst build");
   for (index = 0; index < sizeof zero_at_reset / sizeof zero_at_reset[0]; index++) {
@@ -1201,17 +1201,17 @@ static void test_burst_registers(void) {
   }
   check(pcr_model_irq(bench.model, bench.edge) == 0, "irq low with an empty FIFO");
 
-  /* the drain of the burst build covers edges E + 1 .. E + 40 */
+  /* the drain of the burst build covers edges E + 1 .. E + 46 */
   {
     unsigned draining, idle;
     long long disable_edge;
     bench_write(&bench, 0x008, 1u, 0xF);
     bench_write(&bench, 0x008, 0u, 0xF);
     disable_edge = bench.edge;
-    pcr_model_apb_read(bench.model, disable_edge + 41, 0x018, &draining);
-    pcr_model_apb_read(bench.model, disable_edge + 42, 0x018, &idle);
-    bench.edge = disable_edge + 42;
-    snprintf(name, sizeof name, "burst build drains 40 clocks: STATUS %u then %u", draining, idle);
+    pcr_model_apb_read(bench.model, disable_edge + 47, 0x018, &draining);
+    pcr_model_apb_read(bench.model, disable_edge + 48, 0x018, &idle);
+    bench.edge = disable_edge + 48;
+    snprintf(name, sizeof name, "burst build drains 46 clocks: STATUS %u then %u", draining, idle);
     check(draining == 2 && idle == 0, name);
   }
   pcr_model_free(bench.model);
