@@ -28,7 +28,7 @@ module pcr_pream_detect
   localparam int unsigned WINDOW = 64;
   localparam int unsigned TAIL = WINDOW - 1;
   localparam int unsigned COUNT_W = $clog2(NUM_POL * WINDOW + 1) - 1;
-  localparam int unsigned COUNT_WORDS = 4;
+  localparam int unsigned COUNT_WORDS = 2;
   localparam int unsigned MARGIN_W = 10;
   localparam int unsigned STEP_LIMIT_BIT = 7;
 
@@ -125,7 +125,7 @@ module pcr_pream_detect
     end
   end
 
-  // stage 2: agreements up to each lane, as four words
+  // stage 2: agreements up to each lane, as two words
   logic [LANES-1:0][COUNT_WORDS-1:0][COUNT_W-1:0] partial;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_count

@@ -76,8 +76,8 @@ module pcr_pream_sync
   end
 
   // correlation at every end lane, tap i on symbol k - 63 + i
-  // the tree stops at four words, the last levels run in stage 8
-  localparam int unsigned STAT_WORDS = 4;
+  // the tree stops at six words, the last levels run in stage 8
+  localparam int unsigned STAT_WORDS = 6;
 
   logic [LANES-1:0][STAT_WORDS-1:0][STAT_W-1:0] stat_partial;
 

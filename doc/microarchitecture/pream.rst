@@ -55,7 +55,7 @@ Pipeline
      - usable pairs, ``dphi(k) - dphi(k-1)`` per symbol (10 bits) and the test ``|change| < 128``, agreements of both polarizations per lane and per group of three lanes
      - lane and group counts
    * - 2
-     - agreements of lanes 0 .. j for every lane j from the group and lane counts, compressed to four words
+     - agreements of lanes 0 .. j for every lane j from the group and lane counts, compressed to two words
      - count words
    * - 3
      - sign of count plus tail count less ``PREAMBLE_TH`` for every lane (carry-save levels, one 10 bit adder), first lane at the threshold, final counts and tail counts for the next beat
@@ -70,20 +70,20 @@ Pipeline
      - accumulators (carry-save levels), step estimate less 128 (one 17 bit adder)
      - window sums in carry-save form, step estimate
    * - 7
-     - ``w_seed`` and ``r_seed`` from the window sums (one 17 bit adder each), and the quadrant step of every symbol from an 8 bit compare and a 2 bit difference, correlation popcount of 128 bits at every end lane down to four words, searched lanes from the timeout
-     - seeds, statistics as four words, searched lanes
+     - ``w_seed`` and ``r_seed`` from the window sums (one 17 bit adder each), and the quadrant step of every symbol from an 8 bit compare and a 2 bit difference, correlation popcount of 128 bits at every end lane down to six words, searched lanes from the timeout
+     - seeds, statistics as six words, searched lanes
    * - 8
      - sign of the statistic less ``SYNC_TH`` (carry-save levels, one 10 bit adder), first searched lane at the threshold, timeout
      - ``event_o``
 
-No stage holds a wide tree behind a carry chain longer than a byte, and every tree that cannot finish in one clock stops at four words, which the next stage adds with the operands it has to add anyway. Stage 7 replaces the 10 bit subtraction ahead of the correlation tree by a compare of the low bytes, whose borrow enters a 2 bit difference of the top bits.
+No stage holds a wide tree behind a carry chain longer than a byte, and every tree that cannot finish in one clock stops at a few words, which the next stage adds with the operands it has to add anyway. Stage 7 replaces the 10 bit subtraction ahead of the correlation tree by a compare of the low bytes, whose borrow enters a 2 bit difference of the top bits.
 
 The z terms are never formed. ``wrap10(z(k) - z(k-1))`` equals ``wrap10(dphi(k) - dphi(k-1))`` and ``wrap10(z - zb)`` equals ``wrap10(dphi - dphi(kd))``, so stages 1 and 4 subtract phase steps directly, and ``zb`` is ``dphi(kd)`` with its top bit inverted.
 
 Detection
 ---------
 
-``C(k)`` is split at the beat boundary. Stage 1 counts the agreements of each lane and of each group of three lanes, so that stage 2 counts the agreements of lanes 0 .. j of the current beat from at most 17 operands, as four words. Stage 3 keeps the final counts of the previous beat and, for every ``c`` from 1 to 63, the tail count, which is the number of agreements in the last ``c`` symbols before the beat. The tail count of a beat is formed from the counts of the previous beat, and for ``c`` larger than ``LANES`` from the tail count of the previous beat as well, so the window can span any number of beats. Lane j needs the tail count for ``c = 63 - j``, and it takes it as operands rather than as a sum: the last count of the previous beat, together with the complement of one of its counts or with one of the stored tail counts. These enter one carry-save tree with the four count words and the complement of ``PREAMBLE_TH``, and the sign of the 10 bit result decides. The tail counts are cleared on ``sb.first``.
+``C(k)`` is split at the beat boundary. Stage 1 counts the agreements of each lane and of each group of three lanes, so that stage 2 counts the agreements of lanes 0 .. j of the current beat from at most 17 operands, as two words. Stage 3 keeps the final counts of the previous beat and, for every ``c`` from 1 to 63, the tail count, which is the number of agreements in the last ``c`` symbols before the beat. The tail count of a beat is formed from the counts of the previous beat, and for ``c`` larger than ``LANES`` from the tail count of the previous beat as well, so the window can span any number of beats. Lane j needs the tail count for ``c = 63 - j``, and it takes it as operands rather than as a sum: the last count of the previous beat, together with the complement of one of its counts or with one of the stored tail counts. These enter one carry-save tree with the two count words and the complement of ``PREAMBLE_TH``, and the sign of the 10 bit result decides. The tail counts are cleared on ``sb.first``.
 
 A search flag in stage 3 is set by ``sb.first`` and cleared by the detection, so only the first symbol of a burst at the threshold counts, and nothing is detected after reset until the first burst-start beat.
 
@@ -103,7 +103,7 @@ The seeds of stage 7 are computed from the accumulators in the clock after the b
 Sync search
 -----------
 
-Stage 7 forms ``o(k)`` as the top two bits of ``dphi(k)`` less the step estimate less 128 and keeps two bits per symbol, ``o = 1`` and ``o = 3``. Symbols before ``kd + 65`` give zero on both. A 63 symbol history per polarization, cleared on ``sb.first``, supplies the symbols before the beat. For end lane j, tap i reads the ``o = 3`` bit of symbol ``k - 63 + i`` when bit i of the sync constant is 1 and the ``o = 1`` bit otherwise, so the taps are wires and the 128 bits go straight into a carry-save tree. The tree stops at four words of 8 bits, which saves two levels in stage 7. Every partial sum of the tree is at most 128, so the words never overflow, and stage 8 adds them together with the complement of ``SYNC_TH`` and takes the sign.
+Stage 7 forms ``o(k)`` as the top two bits of ``dphi(k)`` less the step estimate less 128 and keeps two bits per symbol, ``o = 1`` and ``o = 3``. Symbols before ``kd + 65`` give zero on both. A 63 symbol history per polarization, cleared on ``sb.first``, supplies the symbols before the beat. For end lane j, tap i reads the ``o = 3`` bit of symbol ``k - 63 + i`` when bit i of the sync constant is 1 and the ``o = 1`` bit otherwise, so the taps are wires and the 128 bits go straight into a carry-save tree. The tree stops at six words of 8 bits, which saves three levels in stage 7. Every partial sum of the tree is at most 128, so the words never overflow, and stage 8 adds them together with the complement of ``SYNC_TH`` and takes the sign.
 
 A lane is searched when its position lies in ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. Stage 7 forms ``64 + SYNC_TIMEOUT`` less the position of lane 0 once per beat, and each lane compares it with its own index. Stage 8 sets ``sync`` at the first searched lane whose statistic reaches ``SYNC_TH`` and ``nosync`` on the beat whose lane holds ``kd + 64 + SYNC_TIMEOUT`` when no lane found the sync word. A done flag, cleared by ``sb.first``, blocks every event after a sync or no-sync until the next burst.
 
