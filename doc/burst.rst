@@ -58,18 +58,18 @@ Offset seed
     S1 = sum over both polarizations and kd+1 .. kd+32 of wrap10(z - zb)
     S2 = sum over both polarizations and kd+33 .. kd+64 of wrap10(z - zb)
     w_seed = (zb << 14) + ((S1 + S2) << 7)                     (24 bit, wrapping)
-    r_seed = ((S2 - S1) << 12) + ((S2 - S1) << 11)             (28 bit) when CTRL.RATE_SEED, else 0
+    r_seed = ((S2 - S1) << 12) + ((S2 - S1) << 11)             (modulo 2^28) when CTRL.RATE_SEED, else 0
 
   ``w_seed`` is the mean step deviation in ``w`` units, which is unambiguous over ±Rs/2 because ``z`` is a full-circle phase. ``r_seed`` is the difference of the two half means per 32 symbols, scaled to a beat of 48 symbols and to the units of ``R``.
 
 Seed binding
-  The seed window ends in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat the tracker behaves as after a clear whose initial state is the seed: ``REF(n) = (w_seed << 4) + (n - m - 1) r_seed`` for ``m + 1 <= n <= m + 8``, every measurement of a beat before ``m + 1`` that is still in flight is discarded, ``V`` is 0, ``R`` is ``r_seed``, and the acquisition gains restart at beat ``m + 1``. The fold stage therefore never compares a beat on or after the seed with a reference formed before it, and the stale folds that would pull the tracker to an alias Rs/4 away cannot occur. The ramp accumulator is not cleared by a seed.
+  The seed window ends in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat the tracker behaves as after a clear whose initial state is the seed: ``REF(n) = (w_seed << 4) + (n - m - 1) r_seed`` for ``m + 1 <= n <= m + 8``, every measurement of a beat before ``m + 1`` that is still in flight is discarded, ``V`` is 0, ``R`` is ``r_seed``, and the acquisition gains restart at beat ``m + 1``. The fold stage therefore never compares a beat on or after the seed with a reference formed before it, and the stale folds that would pull the tracker to an alias Rs/4 away cannot occur. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
 
 Sync search
-  From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_seed >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
+  From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_seed >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
 
 Timeout
-  If no sync is found within ``SYNC_TIMEOUT`` symbols after ``kd + 64``, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
+  The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on beat ``m`` when ``SYNC_TIMEOUT`` is 0). If no sync is found there, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
 
 The delay line between the converters and the tracker holds ``LAT_DELAY`` = 8 clocks, so the seed, formed within 8 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 8 = 44 clocks from an input beat to its output beat.
 
@@ -111,7 +111,7 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
      - truncated
    * - ``REPORT_FLAGS``
      - 3
-     - tracker out of range: ``|w - w_seed|`` of the end-of-burst beat at least Rs/8 (2^21)
+     - tracker out of range: ``|w - w_seed|`` of the end-of-burst beat at least Rs/8 (2^21), taken without wrap, where ``w_seed`` is the seed from the beat that carries it on and ``INIT_OFFSET`` before it
    * - ``REPORT_FLAGS``
      - 4
      - reports were lost between the previous stored report and this one
