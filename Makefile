@@ -25,7 +25,7 @@ include tools/tools.mk
 OPEN_TOOLS := verilator slang yosys gcc g++ python3 timeout shuf
 
 # test suites: top level, then the unit testbenches
-SUITES := top cfo msdd
+SUITES := top cfo msdd pream
 top_TOP := tb
 top_VL_F := dv/tb/top_verilator.f
 top_LIST := dv/tb/tests.txt
@@ -43,6 +43,12 @@ msdd_VL_F := dv/unit/tb_pcr_msdd.f
 msdd_LIST := dv/unit/tests_msdd.txt
 msdd_MODE := all
 msdd_RANDOM_INIT_MODULE := pcr_msdd
+pream_TOP := tb_pcr_pream
+pream_SIM_F := dv/unit/tb_pcr_pream.f
+pream_VL_F := dv/unit/tb_pcr_pream.f
+pream_LIST := dv/unit/tests_pream.txt
+pream_MODE := all
+pream_RANDOM_INIT_MODULE := pcr_pream
 
 VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
   -CFLAGS -O0 --build-jobs $(JOBS)
@@ -156,7 +162,7 @@ $(BUILD)/test/plan.tsv: Makefile tools/tools.mk $(foreach suite,$(SUITES),$($(su
 plan: $(BUILD)/test/plan.tsv
 
 test: tools $(BUILD)/test/plan.tsv
-	-@$(MAKE) --no-print-directory -k sim-builds
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) sim-builds
 	scripts/run_tests.sh $(BUILD)/test/plan.tsv dv/known_failures.txt $(BUILD)/test/logs
 
 # mutants

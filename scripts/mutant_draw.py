@@ -8,17 +8,18 @@ import subprocess
 import sys
 from pathlib import Path
 
-# control and data-path rows per unit, 15 of each over the seven units
+# control and data-path rows per unit, 15 of each over the eight units
 SHARES = {
-    "ingress": (3, 2),
+    "ingress": (2, 2),
     "cordic": (2, 2),
-    "cfo": (2, 3),
-    "msdd": (3, 2),
+    "cfo": (2, 2),
+    "msdd": (2, 2),
     "slice": (2, 2),
     "regs": (2, 2),
     "egress": (1, 2),
+    "pream": (2, 1),
 }
-UNIT_SUITE = {"cfo": "cfo", "msdd": "msdd"}
+UNIT_SUITE = {"cfo": "cfo", "msdd": "msdd", "pream": "pream"}
 PREFERRED_TEST = {"regs": ["reg_reset"]}
 TOP_TESTS = ["random", "static_offset", "smoke"]
 CONTROL = re.compile(
