@@ -150,7 +150,7 @@ The FIFO, ``LOST_COUNT`` and ``NOSYNC_COUNT`` run one clock ahead of the view fr
      - written at edge *E*
      - acts on ``irq_o`` from edge *E*
 
-A report is therefore visible to every read that completes at edge *t* + 2 or later. A pop completing at edge *E* removes the oldest report for every later access, the earliest of which completes at *E* + 3. A pop completing at edge *E* and a report with output edge *E* - 1 are carried out in the same clock, the pop first, so that report is stored even into a full FIFO. The pop is taken at the end of the first access clock because APB4 holds address, direction and data stable from there until the access completes, and an access phase always completes in the next clock.
+A report is therefore visible to every read that completes at edge *t* + 2 or later. A pop completing at edge *E* removes the oldest report for every later access, the earliest of which completes at *E* + 3. A pop completing at edge *E* and a report with output edge *E* - 1 are carried out in the same clock, the pop first, so that report is stored even into a full FIFO. The pop is taken at the end of the first access clock because an access phase always completes in the next clock. The pop, the two counter clears and the report read are decoded in the setup phase and registered, which keeps the address decoder off the enables of the report memory. APB4 holds address and direction stable from the setup phase until the access completes, so the registered decode still belongs to the access.
 
 A reset empties the FIFO, clears the lost flag and both counters and drops a report in flight.
 
@@ -184,6 +184,8 @@ Assertions
      - a report read from the memory register is returned with ``pready_o`` on a read
    * - ``ClearDiscardsDrop``
      - a clear of ``LOST_COUNT`` leaves it zero, even with a drop in that clock
+   * - ``SetupDecodeHolds``
+     - a FIFO request decoded in the setup phase meets a mapped address in the access phase
    * - ``NoOverflow``, ``NoUnderflow``
      - the FIFO count stays within 0 .. 16, and an empty FIFO without a push stays empty
    * - ``StoreHasRoom``, ``PopHasEntry``
