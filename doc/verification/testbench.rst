@@ -202,7 +202,7 @@ The testbench is built once and the test is chosen at run time with ``+TEST=name
 Results
 -------
 
-Every test of the list was run on Verilator 5.052 and on the simulator against commit bf3b355, and ``smoke`` also ran from a random initial state on both (three Verilator seeds, two start-state seeds on the simulator).
+Every test of the list was run on Verilator 5.052 and on the simulator against commit 39bec72, and ``smoke`` also ran from a random initial state on both (three Verilator seeds, two start-state seeds on the simulator).
 
 .. list-table::
    :header-rows: 1
