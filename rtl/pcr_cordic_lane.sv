@@ -63,13 +63,17 @@ module pcr_cordic_lane
     if (!value.y[XY_W-1]) begin
       result.x = value.x + (value.y >>> step);
       result.y = value.y - (value.x >>> step);
-      result.z = value.z + arctangent(step);
     end else begin
       result.x = value.x - (value.y >>> step);
       result.y = value.y + (value.x >>> step);
-      result.z = value.z - arctangent(step);
     end
+    result.z = value.z;
     return result;
+  endfunction
+
+  function automatic logic [ANGLE_W-1:0] turn(input logic [ANGLE_W-1:0] angle, input logic negative,
+                                              input int unsigned step);
+    return negative ? angle - arctangent(step) : angle + arctangent(step);
   endfunction
 
   // stage 1: pre-rotation and iteration 0 together
@@ -126,9 +130,14 @@ module pcr_cordic_lane
     start.z = (i_negative ? HALF_TURN : '0) + (y_nonnegative ? arctangent(0) : -arctangent(0));
   end
 
-  // stages 2 to 12: iterations 1 to 11, the last one on X and Z only
+  // stages 2 to 12: iterations 1 to 11 on X and Y, the last one on X only
+  //
+  // Z follows one stage behind, turned by a copy of the sign of Y taken a clock later, so
+  // that the sign bit of Y drives only the X and Y adders. Synthesis merges a plain
+  // duplicate of the sign flop. Iteration 11 reaches Z in the phase rounding.
   vector_t stage_q[1:LAST];
   vector_t last;
+  logic [ITERATIONS:2] turn_q;
   logic signed [XY_W-1:0] last_x_q;
   logic [ANGLE_W-1:0] last_z_q;
   logic [ITERATIONS:1] zero_q;
@@ -140,15 +149,23 @@ module pcr_cordic_lane
       stage_q[1] <= start;
       zero_q[1]  <= sample_i == '0;
     end
-    for (int stage = 2; stage <= LAST; stage++) begin
+    if (advance_i[1]) begin
+      stage_q[2] <= rotate(stage_q[1], 1);
+      turn_q[2]  <= stage_q[1].y[XY_W-1];
+      zero_q[2]  <= zero_q[1];
+    end
+    for (int stage = 3; stage <= LAST; stage++) begin
       if (advance_i[stage-1]) begin
-        stage_q[stage] <= rotate(stage_q[stage-1], stage - 1);
-        zero_q[stage]  <= zero_q[stage-1];
+        stage_q[stage]   <= rotate(stage_q[stage-1], stage - 1);
+        stage_q[stage].z <= turn(stage_q[stage-1].z, turn_q[stage-1], stage - 2);
+        turn_q[stage]    <= stage_q[stage-1].y[XY_W-1];
+        zero_q[stage]    <= zero_q[stage-1];
       end
     end
     if (advance_i[LAST]) begin
       last_x_q <= last.x;
-      last_z_q <= last.z;
+      last_z_q <= turn(stage_q[LAST].z, turn_q[LAST], LAST - 1);
+      turn_q[ITERATIONS] <= stage_q[LAST].y[XY_W-1];
       zero_q[ITERATIONS] <= zero_q[LAST];
     end
   end
@@ -169,8 +186,13 @@ module pcr_cordic_lane
   assign inner_margin = (wide_magnitude << 3) + (wide_magnitude << 2) + wide_magnitude + bias_inner_i;
   assign outer_margin = (wide_magnitude << 3) + (wide_magnitude << 2) + wide_magnitude + bias_outer_i;
 
+  // (Z +- 1 + 8) >> 4 rounds up when the low bits reach 7 or 9
+  logic [ROUND_BITS-1:0] round_limit;
+
+  assign round_limit = turn_q[ITERATIONS] ? ROUND_BITS'(9) : ROUND_BITS'(7);
+
   always_comb begin
-    phase_o = last_z_q[ANGLE_W-1:ROUND_BITS] + PHASE_W'(last_z_q[ROUND_BITS-1]);
+    phase_o = last_z_q[ANGLE_W-1:ROUND_BITS] + PHASE_W'(last_z_q[ROUND_BITS-1:0] >= round_limit);
     if (rounded > (SCALED_W - MAG_SHIFT)'(MAG_MAX)) mag_o = MAG_MAX;
     else mag_o = rounded[MAG_W-1:0];
     if (inner_margin < 0) ring_o = RING_INNER;
@@ -184,7 +206,7 @@ module pcr_cordic_lane
   end
 
   logic unused_bits;
-  assign unused_bits = ^{last_z_q[ROUND_BITS-2:0], last.y};
+  assign unused_bits = ^{last.y, last.z};
 
   // assertions
   `PCR_ASSERT(RightHalfPlane, advance_i[1] |-> !stage_q[1].x[XY_W-1])

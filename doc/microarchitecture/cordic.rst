@@ -63,26 +63,28 @@ Pipeline
      - pre-rotation and micro-rotation 0, zero detect, tentative thresholds ``T1`` and ``T2`` from ``sb_i.env``
      - ``X``, ``Y``, ``Z``, zero flag, thresholds
    * - 2
-     - micro-rotation 1, ring biases ``64 - 128*T``
-     - ``X``, ``Y``, ``Z``, biases
+     - micro-rotation 1 on ``X`` and ``Y``, ring biases ``64 - 128*T``
+     - ``X``, ``Y``, ``Z``, direction of micro-rotation 1, biases
    * - 3 to 11
-     - micro-rotations 2 to 10, one per stage
-     - ``X``, ``Y``, ``Z``
+     - micro-rotations 2 to 10 on ``X`` and ``Y``, one per stage, and the ``Z`` step of the micro-rotation before
+     - ``X``, ``Y``, ``Z``, direction
    * - 12
-     - micro-rotation 11
-     - ``X``, ``Z``
+     - micro-rotation 11 on ``X``, ``Z`` step of micro-rotation 10
+     - ``X``, ``Z``, direction of micro-rotation 11
    * - 13
-     - phase rounding, magnitude scaling, ring compares, zero handling, phase steps
+     - phase rounding with the ``Z`` step of micro-rotation 11, magnitude scaling, ring compares, zero handling, phase steps
      - ``polar_o``, ``dphi_o``, ``valid_o``, ``sb_o``, last phase
 
-A micro-rotation is one 15 bit add or subtract on ``X`` and on ``Y`` in parallel, selected by the sign of ``Y``, with a 14 bit constant add on ``Z``. Each stage holds one of them, because the sign of ``Y`` from a first rotation would have to select the adders of a second one, and two 15 bit carry chains in series do not fit the clock. The saturation flags, the sideband and the per-beat biases travel beside the converters and load only on valid beats.
+A micro-rotation is one 15 bit add or subtract on ``X`` and on ``Y`` in parallel, selected by the sign of ``Y``, with a 14 bit constant add on ``Z``. Each stage holds one of them, because two 15 bit carry chains in series, the second selected by the sign from the first, do not fit the clock. The saturation flags, the sideband and the per-beat biases travel beside the converters and load only on valid beats.
+
+The sign of ``Y`` drives the add or subtract selection of every bit of ``X`` and ``Y``, and this fan-out is the largest part of a stage after the carry chain. ``Z`` therefore takes its step one stage later, from a copy of the sign registered beside the next ``X`` and ``Y``, so that the sign bit of ``Y`` drives only the ``X`` and ``Y`` adders. ``Z`` feeds nothing but the phase, so the delay changes no value. A copy of the sign registered in the same stage as ``Y`` would be merged with it by synthesis. The step of micro-rotation 11 (``±1``) is folded into the phase rounding, which adds 9 or 7 instead of 8.
 
 Stage 1 merges the pre-rotation with micro-rotation 0. With ``s`` the sign of I (+1 for I >= 0) and ``c`` = +1 when ``s*Q >= 0`` (the sign test of ``Y`` after the pre-rotation), micro-rotation 0 gives ``X = 4*s*(I + c*Q)`` and ``Y = 4*s*(Q - c*I)``. Both are one of ``I + Q``, ``I - Q``, ``-I - Q`` and ``Q - I``, which are formed side by side on 12 bits, and ``s`` and ``c`` only select among them. ``Z`` is one of four constants. The values are those of the algorithm chapter, since no sum of 10 bit inputs overflows 12 bits.
 
 Output stage
 ------------
 
-The phase is ``Z[13:4] + Z[3]``, which equals ``uwrap10((Z + 8) >> 4)`` for a 14 bit ``Z``. The magnitude is ``(13*X + 64) >> 7`` with ``13*X`` written as three shifted terms, limited to 511. ``X`` stays below 4,800 for every input, so the limit is never reached, and it is kept to match the specification.
+The phase is ``uwrap10((Z ± 1 + 8) >> 4)``, formed as ``Z[13:4]`` plus one when ``Z[3:0]`` is at least 7 (step +1) or 9 (step -1), where ``Z`` is the 14 bit angle before micro-rotation 11. The magnitude is ``(13*X + 64) >> 7`` with ``13*X`` written as three shifted terms, limited to 511. ``X`` stays below 4,800 for every input, so the limit is never reached, and it is kept to match the specification.
 
 The ring compares do not wait for the magnitude. Stage 2 turns each threshold into a bias ``64 - 128*T``, and the class follows from the sign of ``13*X + bias`` computed beside the magnitude adder. ``rho < T1`` is the same as ``13*X + 64 - 128*T1 < 0``. ``rho >= T2`` is the same test against ``T2``, and it is suppressed when ``T2`` exceeds 511 because the limited magnitude can never reach it. A zero-magnitude symbol has ``X`` = 0 and gets the class of ``rho`` = 0. The class is computed for QPSK as well.
 
@@ -101,25 +103,31 @@ The last-phase register (one 10 bit value per polarization) is the only state ca
 Timing
 ------
 
-The unit was synthesized alone at 4 lanes for the ASAP7 slow corner (RVT cells) with a 1.667 ns clock and input and output budgets of a fifth of the period. Every lane has the same paths, so the figures hold per lane at 48 lanes. The results are estimates before layout, taken from the netlist with wire loads by fan-out.
+The unit was synthesized alone for the ASAP7 slow corner (RVT cells) with a 1.667 ns clock and input and output budgets of a fifth of the period. The figures are the netlist slacks with wire loads by fan-out, before layout.
 
 .. list-table::
    :header-rows: 1
 
    * - path
-     - worst setup slack
-   * - ``sample_i`` to stage 1 (two 12 bit adders and the selection)
-     - +408 ps
+     - 48 lanes
+     - 4 lanes
+   * - ``sample_i`` to stage 1 (four 12 bit adders side by side, then the selection)
+     - +328 ps
+     - +406 ps
    * - one micro-rotation, stage to stage
-     - +63 ps
+     - +128 ps
+     - +240 ps
    * - micro-rotation 11 to ``last_x_q``
-     - +684 ps
+     - +654 ps
+     - +702 ps
    * - ``sb_i.env`` to the outer threshold
-     - +114 ps
-   * - output stage to ``polar_o`` and ``dphi_o``
-     - +305 ps
+     - +270 ps
+     - +106 ps
+   * - output stage to ``polar_o``
+     - +214 ps
+     - +284 ps
 
-The micro-rotations are the critical paths. In each, the sign of ``Y`` drives the add or subtract selection of ``X``, ``Y`` and ``Z`` with a fan-out of about 30, which takes some 500 ps before the 15 bit carry chain starts. The earlier pipeline with two micro-rotations per stage missed the clock by up to 71 ps in the same run.
+At 48 lanes the unit has 290,039 cells, 52,306 flip-flops and 40,416 um2. With two micro-rotations per stage the same synthesis misses the clock by up to 185 ps over about 20,000 endpoints.
 
 Assertions
 ----------

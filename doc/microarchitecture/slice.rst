@@ -95,23 +95,28 @@ With ``settings.modulation`` set to QPSK, the offset is 0, ``b3`` and ``b2`` are
 Timing
 ------
 
-The unit was synthesized alone at 4 lanes for the ASAP7 slow corner (RVT cells) with a 1.667 ns clock and input and output budgets of a fifth of the period. The figures are estimates before layout, taken from the netlist with wire loads by fan-out.
+The unit was synthesized alone for the ASAP7 slow corner (RVT cells) with a 1.667 ns clock and input and output budgets of a fifth of the period. The figures are the netlist slacks with wire loads by fan-out, before layout.
 
 .. list-table::
    :header-rows: 1
 
    * - path
-     - worst setup slack
+     - 48 lanes
+     - 4 lanes
    * - ``sb_i.env`` to the carry-save products
+     - +410 ps
      - +252 ps
    * - sum and carry to the tables
+     - +556 ps
      - +605 ps
    * - stage 3, thresholds and ring decision
+     - +158 ps
      - +316 ps
    * - stage 4 to ``rel_o``
+     - +169 ps
      - +365 ps
 
-With the tables computed in stage 1, the same run missed the clock by 189 ps from ``sb_i.env`` to the outer table.
+At 48 lanes the unit has 71,376 cells, 11,576 flip-flops and 9,417 um2. With the tables computed in stage 1 the same synthesis misses the clock by 233 ps, from ``sb_i.env`` to the outer table.
 
 Assertions
 ----------
