@@ -192,4 +192,4 @@ Besides the comparison with the model, some tests require the events that their 
    * - ``pream_random``
      - ten bursts with random thresholds, timeouts, offsets, chirp, noise, zero symbols and bubbles
 
-The tests are listed in ``dv/unit/tests_pream.txt`` and the sources in ``dv/unit/tb_pcr_pream.f``. Against the preamble unit of commit ec2b8e1 (``PREAM_LAT`` = 8) every test passed on the simulator at ``LANES`` = 48 and 4 with seed 1, with seeds 2 (4 lanes) and 3 (48 lanes), and from a random start state (start-state seed 7), and on Verilator at 48 lanes with seed 1 and from a random start state with seed 5.
+The tests are listed in ``dv/unit/tests_pream.txt`` and the sources in ``dv/unit/tb_pcr_pream.f``. Against the preamble unit of commits ec2b8e1, a26bab2 and 39bec72 (``PREAM_LAT`` = 8) every test passed on the simulator at ``LANES`` = 48 and 4 with seed 1, with seeds 2 (4 lanes) and 3 (48 lanes), and from a random start state (start-state seed 7), and on Verilator at 48 lanes with seed 1 and from a random start state with seed 5.
