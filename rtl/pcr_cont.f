@@ -2,6 +2,7 @@
 rtl/pcr_pkg.sv
 rtl/pcr_regs.sv
 rtl/pcr_ingress_compress.sv
+rtl/pcr_ingress_gate.sv
 rtl/pcr_ingress.sv
 rtl/pcr_cordic_lane.sv
 rtl/pcr_cordic.sv

@@ -12,8 +12,11 @@ module pcr_ingress
     input  logic      [LANES*40-1:0]            s_tdata_i,
     input  logic                                enable_i,
     input  settings_t                           settings_i,
+    input  gate_t                               gate_i,
     output logic                                active_o,
     output logic                                draining_o,
+    output logic                                gate_o,
+    output logic                                burst_start_o,
     output logic                                count_valid_o,
     output logic      [         7:0]            sat_count_o,
     output logic      [         7:0]            zero_count_o,
@@ -27,28 +30,27 @@ module pcr_ingress
   localparam int unsigned DELAY_MAX = (MAX_ALIGN < LANES - 1) ? MAX_ALIGN : LANES - 1;
   localparam int unsigned DELAY_W = 6;
   localparam int unsigned SELECT_W = DELAY_MAX + 1;
-  localparam int unsigned DRAIN_W = $clog2(DRAIN_CLOCKS);
+  localparam int unsigned DRAIN_TOTAL = BURST ? LATENCY_BURST + 2 : DRAIN_CLOCKS;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_TOTAL);
   localparam int unsigned COUNT_W = $clog2(SYMBOLS + 1);
   localparam int unsigned ABS_W = IQ_W + 1;
   localparam int unsigned EST_W = 10;
   localparam int unsigned PRODUCT_W = 16;
+  localparam int unsigned COMPARE_W = 15;
   localparam int unsigned ENV_SCALE = 57 * 48 / LANES;
   localparam int unsigned SCALE_BITS = $clog2(ENV_SCALE + 1) + 1;
   localparam int unsigned AVERAGE_W = ENV_W + 7;
   localparam int unsigned SCALED_W = AVERAGE_W + 7;
+  localparam int unsigned X_ROWS = 3;
   localparam int unsigned FAST_BEATS = 5;
   localparam int unsigned BEAT_W = 3;
+  localparam int unsigned BURST_SAT_W = 16;
 
   localparam logic signed [IQ_W-1:0] IQ_MIN = -(2 ** (IQ_W - 1));
   localparam logic signed [IQ_W-1:0] IQ_MAX = 2 ** (IQ_W - 1) - 1;
 
   if (LANES < 2 || 48 % LANES != 0) begin : g_bad_lanes
     $error("pcr_ingress supports lane counts that divide 48");
-  end
-
-  // burst gate and preamble timing arrive with the burst build
-  if (BURST) begin : g_burst
-    $error("pcr_ingress has no burst build yet");
   end
 
   // the envelope scale in non-adjacent form, digits -1, 0 or 1
@@ -115,11 +117,6 @@ module pcr_ingress
     RUN_DRAINING = 2'd2
   } run_e;
 
-  typedef enum logic [1:0] {
-    AVERAGE_START = 2'd0,
-    AVERAGE_FAST  = 2'd1,
-    AVERAGE_SLOW  = 2'd2
-  } average_e;
 
   // run control
   run_e run_q;
@@ -150,7 +147,7 @@ module pcr_ingress
       RUN_ACTIVE: begin
         if (!enable_i) begin
           run_d = RUN_DRAINING;
-          drain_d = DRAIN_W'(DRAIN_CLOCKS - 2);
+          drain_d = DRAIN_W'(DRAIN_TOTAL - 2);
           waiting_d = 1'b0;
         end else if (s_tvalid_i) begin
           waiting_d = 1'b0;
@@ -180,10 +177,9 @@ module pcr_ingress
   assign active_o   = run_q == RUN_ACTIVE;
   assign draining_o = run_q == RUN_DRAINING || (run_q == RUN_ACTIVE && !enable_i);
 
-  // active copy of the settings
+  // active copy of the settings and the rotator select
   settings_t active_q;
-  logic [NUM_POL-1:0][LANES-1:0] head_mask_q;
-  logic [NUM_POL-1:0][SELECT_W-1:0] delay_select;
+  logic [NUM_POL-1:0][SELECT_W-1:0] delay_select_q;
   logic [NUM_POL-1:0][DELAY_W-1:0] delay_clamped;
 
   always_comb begin
@@ -194,28 +190,14 @@ module pcr_ingress
     end
   end
 
-  // the head mask marks input lanes that stay in their own beat after alignment
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
-      head_mask_q <= '1;
+      delay_select_q <= {NUM_POL{SELECT_W'(1)}};
     end else if (activate) begin
       active_q <= settings_i;
       for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          head_mask_q[pol][lane] <= lane + int'(delay_clamped[pol]) < LANES;
-        end
-      end
-    end
-  end
-
-  // decode the rotator select from the mask, since a select register of its own let
-  // synthesis rebuild the mask from it in front of the lane sums
-  always_comb begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      delay_select[pol][0] = head_mask_q[pol][LANES-1];
-      for (int delay = 1; delay <= DELAY_MAX; delay++) begin
-        delay_select[pol][delay] = head_mask_q[pol][LANES-1-delay] && !head_mask_q[pol][LANES-delay];
+        delay_select_q[pol] <= SELECT_W'(1) << delay_clamped[pol];
       end
     end
   end
@@ -239,7 +221,7 @@ module pcr_ingress
     if (accept) input_q <= s_tdata_i;
   end
 
-  // stage 2: lane alignment, magnitudes and raw flags
+  // stage 2: lane alignment, then magnitudes of the aligned symbols
   sample_t [NUM_POL-1:0][LANES-1:LANES-DELAY_MAX] history_q;
   sample_t [NUM_POL-1:0][LANES-1:LANES-DELAY_MAX] history;
   sample_t [NUM_POL-1:0][2*LANES-1:LANES-DELAY_MAX] window;
@@ -274,7 +256,7 @@ module pcr_ingress
       always_comb begin
         aligned_d[pol][lane] = '0;
         for (int delay = 0; delay <= DELAY_MAX; delay++) begin
-          if (delay_select[pol][delay]) begin
+          if (delay_select_q[pol][delay]) begin
             aligned_d[pol][lane] |= window[pol][LANES+lane-delay];
           end
         end
@@ -287,8 +269,8 @@ module pcr_ingress
       for (int lane = 0; lane < LANES; lane++) begin
         logic [ABS_W-1:0] abs_i;
         logic [ABS_W-1:0] abs_q;
-        abs_i = magnitude(input_q[pol][lane].i);
-        abs_q = magnitude(input_q[pol][lane].q);
+        abs_i = magnitude(aligned_d[pol][lane].i);
+        abs_q = magnitude(aligned_d[pol][lane].q);
         larger_d[pol][lane] = (abs_i >= abs_q) ? abs_i : abs_q;
         smaller_d[pol][lane] = (abs_i >= abs_q) ? abs_q : abs_i;
         raw_sat_d[pol*LANES+lane] = is_full_scale(input_q[pol][lane].i) ||
@@ -309,17 +291,13 @@ module pcr_ingress
   end
 
   // stage 3: magnitude estimate, saturation flags, beat counts
-  logic [NUM_POL-1:0][LANES-1:0][EST_W-1:0] head_estimate_d;
-  logic [NUM_POL-1:0][LANES-1:0][EST_W-1:0] tail_estimate_d;
-  logic [NUM_POL-1:0][LANES-1:0][EST_W-1:0] head_estimate_q;
-  logic [NUM_POL-1:0][LANES-1:0][EST_W-1:0] tail_estimate_q;
+  logic [NUM_POL-1:0][LANES-1:0][EST_W-1:0] estimate_d;
+  logic [NUM_POL-1:0][LANES-1:0][EST_W-1:0] estimate_q;
   logic [NUM_POL-1:0][LANES-1:0] sat_d;
   logic [NUM_POL-1:0][LANES-1:0] stage3_sat_q;
   sample_t [NUM_POL-1:0][LANES-1:0] stage3_sample_q;
-  logic [COUNT_W-1:0] sat_count_sum;
-  logic [COUNT_W-1:0] sat_count_carry;
-  logic [COUNT_W-1:0] zero_count_sum;
-  logic [COUNT_W-1:0] zero_count_carry;
+  logic [1:0][COUNT_W-1:0] sat_count_rows;
+  logic [1:0][COUNT_W-1:0] zero_count_rows;
   logic [SYMBOLS-1:0][COUNT_W-1:0] sat_ones;
   logic [SYMBOLS-1:0][COUNT_W-1:0] zero_ones;
 
@@ -338,8 +316,7 @@ module pcr_ingress
       .rst_ni   (rst_ni),
       .valid_i  (valid_q[2]),
       .operand_i(sat_ones),
-      .sum_o    (sat_count_sum),
-      .carry_o  (sat_count_carry)
+      .row_o    (sat_count_rows)
   );
 
   pcr_ingress_compress #(
@@ -350,9 +327,27 @@ module pcr_ingress
       .rst_ni   (rst_ni),
       .valid_i  (valid_q[2]),
       .operand_i(zero_ones),
-      .sum_o    (zero_count_sum),
-      .carry_o  (zero_count_carry)
+      .row_o    (zero_count_rows)
   );
+
+  // sign of left + right + carry, with a prefix carry into the top bit, since synthesis
+  // left the compares of the estimate as ripple chains on the critical path of stage 3
+  function automatic logic sum_negative(input logic [COMPARE_W-1:0] left,
+                                        input logic [COMPARE_W-1:0] right, input logic carry);
+    logic [COMPARE_W-2:0] carry_generate;
+    logic [COMPARE_W-2:0] carry_propagate;
+    carry_generate = left[COMPARE_W-2:0] & right[COMPARE_W-2:0];
+    carry_propagate = left[COMPARE_W-2:0] | right[COMPARE_W-2:0];
+    carry_generate[0] = carry_generate[0] || (carry_propagate[0] && carry);
+    for (int span = 1; span < COMPARE_W - 1; span *= 2) begin
+      for (int position = COMPARE_W - 2; position >= span; position--) begin
+        carry_generate[position] = carry_generate[position] ||
+            (carry_propagate[position] && carry_generate[position-span]);
+        carry_propagate[position] = carry_propagate[position] && carry_propagate[position-span];
+      end
+    end
+    return left[COMPARE_W-1] ^ right[COMPARE_W-1] ^ carry_generate[COMPARE_W-2];
+  endfunction
 
   // the larger of 30*mx + 12*mn and 25*mx + 20*mn wins once 8*mn >= 5*mx,
   // and either beats 32*mx once 6*mn >= mx, so the estimate is one mux deep
@@ -363,20 +358,46 @@ module pcr_ingress
         logic [PRODUCT_W-1:0] smaller;
         logic [PRODUCT_W-1:0] edge_sum;
         logic [PRODUCT_W-1:0] diagonal_sum;
-        logic [EST_W-1:0] estimate;
+        logic [2:0][COMPARE_W-1:0] edge_rows;
+        logic [2:0][COMPARE_W-1:0] diagonal_rows;
+        logic larger_wins;
+        logic diagonal_wins;
         larger = PRODUCT_W'(larger_q[pol][lane]);
         smaller = PRODUCT_W'(smaller_q[pol][lane]);
         edge_sum = (larger << 5) - (larger << 1) + (smaller << 3) + (smaller << 2);
         diagonal_sum = (larger << 4) + (larger << 3) + larger + (smaller << 4) + (smaller << 2);
-        if ((smaller << 2) + (smaller << 1) < larger) begin
-          estimate = EST_W'(larger);
-        end else if ((smaller << 3) >= (larger << 2) + larger) begin
-          estimate = EST_W'(diagonal_sum >> 5);
-        end else begin
-          estimate = EST_W'(edge_sum >> 5);
-        end
-        head_estimate_d[pol][lane] = head_mask_q[pol][lane] ? estimate : '0;
-        tail_estimate_d[pol][lane] = head_mask_q[pol][lane] ? '0 : estimate;
+
+        // mx - 6*mn - 1 and 8*mn - 5*mx, one 3:2 level and a sign each
+        edge_rows[0] = COMPARE_W'(larger);
+        edge_rows[1] = ~COMPARE_W'(smaller << 2);
+        edge_rows[2] = ~COMPARE_W'(smaller << 1);
+        diagonal_rows[0] = COMPARE_W'(smaller << 3) | COMPARE_W'(2);
+        diagonal_rows[1] = ~COMPARE_W'(larger << 2);
+        diagonal_rows[2] = ~COMPARE_W'(larger);
+        larger_wins = !sum_negative(
+          edge_rows[0] ^ edge_rows[1] ^ edge_rows[2],
+          {
+            (edge_rows[0][COMPARE_W-2:0] & edge_rows[1][COMPARE_W-2:0]) |
+             (edge_rows[0][COMPARE_W-2:0] & edge_rows[2][COMPARE_W-2:0]) |
+             (edge_rows[1][COMPARE_W-2:0] & edge_rows[2][COMPARE_W-2:0]),
+            1'b0
+          },
+          1'b1
+        );
+        diagonal_wins = !sum_negative(
+          diagonal_rows[0] ^ diagonal_rows[1] ^ diagonal_rows[2],
+          {
+            (diagonal_rows[0][COMPARE_W-2:0] & diagonal_rows[1][COMPARE_W-2:0]) |
+             (diagonal_rows[0][COMPARE_W-2:0] & diagonal_rows[2][COMPARE_W-2:0]) |
+             (diagonal_rows[1][COMPARE_W-2:0] & diagonal_rows[2][COMPARE_W-2:0]),
+            1'b0
+          },
+          1'b0
+        );
+
+        if (larger_wins) estimate_d[pol][lane] = EST_W'(larger);
+        else if (diagonal_wins) estimate_d[pol][lane] = EST_W'(diagonal_sum >> 5);
+        else estimate_d[pol][lane] = EST_W'(edge_sum >> 5);
         sat_d[pol][lane] = is_full_scale(aligned_q[pol][lane].i) ||
             is_full_scale(aligned_q[pol][lane].q);
       end
@@ -385,8 +406,7 @@ module pcr_ingress
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      head_estimate_q <= head_estimate_d;
-      tail_estimate_q <= tail_estimate_d;
+      estimate_q <= estimate_d;
       stage3_sat_q <= sat_d;
       stage3_sample_q <= aligned_q;
     end
@@ -399,66 +419,35 @@ module pcr_ingress
       zero_count_o  <= '0;
     end else begin
       count_valid_o <= valid_q[2];
-      sat_count_o   <= valid_q[2] ? 8'(sat_count_sum + sat_count_carry) : '0;
-      zero_count_o  <= valid_q[2] ? 8'(zero_count_sum + zero_count_carry) : '0;
+      sat_count_o   <= valid_q[2] ? 8'(sat_count_rows[0] + sat_count_rows[1]) : '0;
+      zero_count_o  <= valid_q[2] ? 8'(zero_count_rows[0] + zero_count_rows[1]) : '0;
     end
   end
 
-  // stage 4: aligned lane sum times the envelope scale, in carry-save form
-  logic [NUM_POL-1:0][SCALED_W-1:0] scaled_sum_q;
-  logic [NUM_POL-1:0][SCALED_W-1:0] scaled_carry_q;
-  logic [NUM_POL-1:0][SCALED_W-1:0] tail_sum_q;
-  logic [NUM_POL-1:0][SCALED_W-1:0] tail_carry_q;
-  logic [NUM_POL-1:0][SCALED_W-1:0] tail_sum_d;
-  logic [NUM_POL-1:0][SCALED_W-1:0] tail_carry_d;
-  logic [NUM_POL-1:0][SCALED_W-1:0] scaled_sum_d;
-  logic [NUM_POL-1:0][SCALED_W-1:0] scaled_carry_d;
+  // stage 4: lane sum times the envelope scale, left as three rows
+  logic [NUM_POL-1:0][X_ROWS-1:0][SCALED_W-1:0] scaled_d;
+  logic [NUM_POL-1:0][X_ROWS-1:0][SCALED_W-1:0] scaled_q;
   logic [NUM_POL-1:0][LANES-1:0] stage4_sat_q;
-  logic tail_clear;
-  logic [BEAT_W-1:0] beat_q;
-  average_e average_mode_d;
-  average_e average_mode_q;
   sample_t [NUM_POL-1:0][LANES-1:0] stage4_sample_q;
 
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_lane_sum
-    logic [LANES+1:0][SCALED_W-1:0] head_terms;
-    logic [LANES-1:0][SCALED_W-1:0] tail_terms;
+    logic [LANES-1:0][SCALED_W-1:0] lane_terms;
+    logic [1:0][SCALED_W-1:0] lane_rows;
     logic [2*SCALE_TERMS-1:0][SCALED_W-1:0] scaled_terms;
-    logic [SCALED_W-1:0] lane_sum;
-    logic [SCALED_W-1:0] lane_carry;
 
-    // the tail of the previous beat opens this aligned beat
     always_comb begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        head_terms[lane] = SCALED_W'(head_estimate_q[pol][lane]);
-        tail_terms[lane] = SCALED_W'(tail_estimate_q[pol][lane]);
-      end
-      head_terms[LANES]   = tail_sum_q[pol];
-      head_terms[LANES+1] = tail_carry_q[pol];
+      for (int lane = 0; lane < LANES; lane++) lane_terms[lane] = SCALED_W'(estimate_q[pol][lane]);
     end
-
-    pcr_ingress_compress #(
-        .OPERANDS(LANES + 2),
-        .WIDTH   (SCALED_W)
-    ) u_head (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .valid_i  (valid_q[3]),
-        .operand_i(head_terms),
-        .sum_o    (lane_sum),
-        .carry_o  (lane_carry)
-    );
 
     pcr_ingress_compress #(
         .OPERANDS(LANES),
         .WIDTH   (SCALED_W)
-    ) u_tail (
+    ) u_lanes (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .valid_i  (valid_q[3]),
-        .operand_i(tail_terms),
-        .sum_o    (tail_sum_d[pol]),
-        .carry_o  (tail_carry_d[pol])
+        .operand_i(lane_terms),
+        .row_o    (lane_rows)
     );
 
     // subtracted terms are inverted, and their +1 corrections ride in the
@@ -467,136 +456,228 @@ module pcr_ingress
       if (scale_digit(position) > 0) begin : g_add
         localparam int unsigned TERM = terms_below(position);
         localparam logic [SCALED_W-1:0] BIAS = (position == SCALE_TOP) ? SCALED_W'(SCALE_BIAS) : '0;
-        assign scaled_terms[2*TERM]   = (lane_sum << position) | BIAS;
-        assign scaled_terms[2*TERM+1] = lane_carry << position;
+        assign scaled_terms[2*TERM]   = (lane_rows[0] << position) | BIAS;
+        assign scaled_terms[2*TERM+1] = lane_rows[1] << position;
       end else if (scale_digit(position) < 0) begin : g_subtract
         localparam int unsigned TERM = terms_below(position);
-        assign scaled_terms[2*TERM]   = ~(lane_sum << position);
-        assign scaled_terms[2*TERM+1] = ~(lane_carry << position);
+        assign scaled_terms[2*TERM]   = ~(lane_rows[0] << position);
+        assign scaled_terms[2*TERM+1] = ~(lane_rows[1] << position);
       end
     end
 
+    // the last reduction to two rows happens in stage 5, beside the envelope state
     pcr_ingress_compress #(
         .OPERANDS(2 * SCALE_TERMS),
-        .WIDTH   (SCALED_W)
+        .WIDTH   (SCALED_W),
+        .ROWS    (X_ROWS)
     ) u_scale (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .valid_i  (valid_q[3]),
         .operand_i(scaled_terms),
-        .sum_o    (scaled_sum_d[pol]),
-        .carry_o  (scaled_carry_d[pol])
+        .row_o    (scaled_d[pol])
     );
-  end
-
-  // clear the tail as the first beat enters stage 3, to keep the clear out of the sum
-  assign tail_clear = valid_q[2] && first_q[2];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_sum_q   <= '0;
-      tail_carry_q <= '0;
-    end else if (tail_clear) begin
-      tail_sum_q   <= '0;
-      tail_carry_q <= '0;
-    end else if (valid_q[3]) begin
-      tail_sum_q   <= tail_sum_d;
-      tail_carry_q <= tail_carry_d;
-    end
-  end
-
-  // envelope gain of the beat, decided a stage ahead
-  always_comb begin
-    if (first_q[3]) average_mode_d = AVERAGE_START;
-    else if (beat_q <= BEAT_W'(FAST_BEATS)) average_mode_d = AVERAGE_FAST;
-    else average_mode_d = AVERAGE_SLOW;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q <= '0;
-      average_mode_q <= AVERAGE_START;
-    end else if (valid_q[3]) begin
-      average_mode_q <= average_mode_d;
-      if (first_q[3]) beat_q <= BEAT_W'(1);
-      else if (beat_q <= BEAT_W'(FAST_BEATS)) beat_q <= beat_q + 1'b1;
-    end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
-      scaled_sum_q <= scaled_sum_d;
-      scaled_carry_q <= scaled_carry_d;
+      scaled_q <= scaled_d;
       stage4_sample_q <= stage3_sample_q;
       stage4_sat_q <= stage3_sat_q;
     end
   end
 
-  // stage 5: envelope average, E + ((U - E) >>> g) with U = (X >> 6) << 4
-  // and X = scaled_sum + scaled_carry, split so that one adder closes the loop
+  // envelope gain of the beat
+  typedef struct packed {
+    logic start;
+    logic fast;
+    logic slow;
+  } gain_t;
+
+  localparam gain_t GAIN_START = '{start: 1'b1, fast: 1'b0, slow: 1'b0};
+
+  logic [BEAT_W-1:0] beat_q;
+  logic [BEAT_W-1:0] beat_d;
+  logic [BEAT_W-1:0] beat_counted;
+  logic [BEAT_W-1:0] beat_before;
+  logic twice_q;
+  logic twice_d;
+  logic twice_before;
+  gain_t gain_d;
+  gain_t [NUM_POL-1:0] gain_q;
+  logic burst_open;
+
+  // beats of the run or burst that have left stage 5, saturating, and whether the start
+  // was a burst start, whose next beat loads the envelope again
+  assign beat_counted = beat_q != '1 ? beat_q + 1'b1 : beat_q;
+  assign beat_d = first_q[4] || burst_open ? BEAT_W'(1) : beat_counted;
+  assign twice_d = burst_open || (twice_q && !first_q[4]);
+  assign beat_before = valid_q[4] ? beat_d : beat_q;
+  assign twice_before = valid_q[4] ? twice_d : twice_q;
+
+  always_comb begin
+    gain_d.start = first_q[3] || (twice_before && beat_before == BEAT_W'(1));
+    gain_d.slow = !gain_d.start &&
+        beat_before > BEAT_W'(twice_before ? FAST_BEATS + 1 : FAST_BEATS);
+    gain_d.fast = !gain_d.start && !gain_d.slow;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q  <= '0;
+      twice_q <= 1'b0;
+      gain_q  <= {NUM_POL{GAIN_START}};
+    end else begin
+      if (valid_q[4]) begin
+        beat_q  <= beat_d;
+        twice_q <= twice_d;
+      end
+      if (valid_q[3]) gain_q <= {NUM_POL{gain_d}};
+    end
+  end
+
+  // carry out of a six bit sum, as a prefix of generate and propagate bits
+  function automatic logic carry_out(input logic [5:0] left, input logic [5:0] right);
+    logic [5:0] carry_generate;
+    logic [5:0] carry_propagate;
+    carry_generate  = left & right;
+    carry_propagate = left | right;
+    for (int span = 1; span < 6; span *= 2) begin
+      for (int position = 5; position >= span; position--) begin
+        carry_generate[position] = carry_generate[position] ||
+            (carry_propagate[position] && carry_generate[position-span]);
+        carry_propagate[position] = carry_propagate[position] && carry_propagate[position-span];
+      end
+    end
+    return carry_generate[5];
+  endfunction
+
+  // the adder that closes the envelope loop, written as a parallel prefix because synthesis
+  // built a ripple chain there
+  function automatic logic [AVERAGE_W-1:0] prefix_sum(
+      input logic [AVERAGE_W-1:0] left, input logic [AVERAGE_W-1:0] right, input logic carry);
+    logic [AVERAGE_W-1:0] half_sum;
+    logic [AVERAGE_W-1:0] carry_generate;
+    logic [AVERAGE_W-1:0] carry_propagate;
+    half_sum = left ^ right;
+    carry_generate = left & right;
+    carry_propagate = half_sum;
+    carry_generate[0] = carry_generate[0] || (carry_propagate[0] && carry);
+    for (int span = 1; span < AVERAGE_W; span *= 2) begin
+      for (int position = AVERAGE_W - 1; position >= span; position--) begin
+        carry_generate[position] = carry_generate[position] ||
+            (carry_propagate[position] && carry_generate[position-span]);
+        carry_propagate[position] = carry_propagate[position] && carry_propagate[position-span];
+      end
+    end
+    return half_sum ^ {carry_generate[AVERAGE_W-2:0], carry};
+  endfunction
+
+  // stage 5: envelope average, E + ((U - E) >>> g) with U = (X >> 6) << 4 and X the sum of
+  // the three scaled rows, split so that one adder closes the loop
   logic [NUM_POL-1:0][AVERAGE_W-1:0] average_q;
   logic [NUM_POL-1:0][AVERAGE_W-1:0] average_d;
 
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_average
-    logic [SCALED_W-1:0] sum;
-    logic [SCALED_W-1:0] carry;
+    logic [X_ROWS-1:0][SCALED_W-1:0] rows;
     logic [AVERAGE_W-1:0] average;
-    logic low_carry;
-    logic [1:0] low_top;
-    logic [4:0][AVERAGE_W-1:0] terms;
-    logic carry_in;
-    logic [AVERAGE_W-1:0] total_sum;
-    logic [AVERAGE_W-1:0] total_carry;
+    logic [6:0] low_sum;
+    logic [6:0] low_majority;
+    logic into_bit6;
+    logic out_of_bit6;
+    logic [1:0] carry6;
+    logic [1:0] carry7;
+    logic bit6;
+    logic [X_ROWS:0][AVERAGE_W-1:0] load_terms;
+    logic [X_ROWS+2:0][AVERAGE_W-1:0] fast_terms;
+    logic [X_ROWS+2:0][AVERAGE_W-1:0] slow_terms;
+    logic [1:0][AVERAGE_W-1:0] load_total;
+    logic [1:0][AVERAGE_W-1:0] fast_total;
+    logic [1:0][AVERAGE_W-1:0] slow_total;
+    logic fast_carry;
+    logic slow_carry;
+    logic [AVERAGE_W-1:0] average_load;
+    logic [AVERAGE_W-1:0] average_fast;
+    logic [AVERAGE_W-1:0] average_slow;
 
-    assign sum = scaled_sum_q[pol];
-    assign carry = scaled_carry_q[pol];
+    assign rows = scaled_q[pol];
     assign average = average_q[pol];
-    assign low_carry = 7'(sum[5:0]) + 7'(carry[5:0]) >= 7'd64;
-    assign low_top = 2'((8'(sum[6:0]) + 8'(carry[6:0])) >> 6);
 
-    // floor((s + c) / 2^k) is (s >> k) + (c >> k) plus the carry out of the low k bits
+    // floor((x0 + x1 + x2) / 2^k) is the sum of each row shifted by k plus the carry out
+    // of the low k bits, 0 to 2, taken from one 3:2 level and a short carry prefix
+    assign low_sum = rows[0][6:0] ^ rows[1][6:0] ^ rows[2][6:0];
+    assign low_majority = (rows[0][6:0] & rows[1][6:0]) | (rows[0][6:0] & rows[2][6:0]) |
+        (rows[1][6:0] & rows[2][6:0]);
+    assign into_bit6 = carry_out(low_sum[5:0], {low_majority[4:0], 1'b0});
+    assign out_of_bit6 = (low_sum[6] && low_majority[5]) ||
+        ((low_sum[6] || low_majority[5]) && into_bit6);
+    assign bit6 = low_sum[6] ^ low_majority[5] ^ into_bit6;
+    assign carry6 = {low_majority[5] && into_bit6, low_majority[5] ^ into_bit6};
+    assign carry7 = {low_majority[6] && out_of_bit6, low_majority[6] ^ out_of_bit6};
+
+    // each gain has its own reduction and adder, and the gain selects among the results,
+    // so no select sits in front of the loop
     always_comb begin
-      unique case (average_mode_q)
-        AVERAGE_START: begin
-          terms[0] = '0;
-          terms[1] = '0;
-          terms[2] = AVERAGE_W'((sum >> 6) << 4);
-          terms[3] = AVERAGE_W'((carry >> 6) << 4);
-          terms[4] = AVERAGE_W'(low_carry) << 4;
-          carry_in = 1'b0;
-        end
-        AVERAGE_FAST: begin
-          terms[0] = average;
-          terms[1] = ~(average >> 2);
-          terms[2] = AVERAGE_W'((sum >> 6) << 2);
-          terms[3] = AVERAGE_W'((carry >> 6) << 2);
-          terms[4] = AVERAGE_W'(low_carry) << 2;
-          carry_in = average[1:0] == '0;
-        end
-        default: begin
-          terms[0] = average;
-          terms[1] = ~(average >> 5);
-          terms[2] = AVERAGE_W'(sum >> 7);
-          terms[3] = AVERAGE_W'(carry >> 7);
-          terms[4] = AVERAGE_W'(low_top[1]);
-          carry_in = low_top[0] ? (average[4:0] <= 5'd16) : (average[4:0] == '0);
-        end
-      endcase
+      for (int row = 0; row < X_ROWS; row++) begin
+        load_terms[row]   = AVERAGE_W'((rows[row] >> 6) << 4);
+        fast_terms[2+row] = AVERAGE_W'((rows[row] >> 6) << 2);
+        slow_terms[2+row] = AVERAGE_W'(rows[row] >> 7);
+      end
+      load_terms[X_ROWS] = AVERAGE_W'(carry6) << 4;
+      fast_terms[0] = average;
+      fast_terms[1] = ~(average >> 2);
+      fast_terms[X_ROWS+2] = AVERAGE_W'(carry6) << 2;
+      slow_terms[0] = average;
+      slow_terms[1] = ~(average >> 5);
+      slow_terms[X_ROWS+2] = AVERAGE_W'(carry7);
     end
 
+    assign fast_carry = average[1:0] == '0;
+    assign slow_carry = bit6 ? average[4:0] <= 5'd16 : average[4:0] == '0;
+
     pcr_ingress_compress #(
-        .OPERANDS(5),
+        .OPERANDS(X_ROWS + 1),
         .WIDTH   (AVERAGE_W)
-    ) u_average (
+    ) u_load (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .valid_i  (valid_q[4]),
-        .operand_i(terms),
-        .sum_o    (total_sum),
-        .carry_o  (total_carry)
+        .operand_i(load_terms),
+        .row_o    (load_total)
     );
 
-    assign average_d[pol] = total_sum + total_carry + AVERAGE_W'(carry_in);
+    pcr_ingress_compress #(
+        .OPERANDS(X_ROWS + 3),
+        .WIDTH   (AVERAGE_W)
+    ) u_fast (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (valid_q[4]),
+        .operand_i(fast_terms),
+        .row_o    (fast_total)
+    );
+
+    pcr_ingress_compress #(
+        .OPERANDS(X_ROWS + 3),
+        .WIDTH   (AVERAGE_W)
+    ) u_slow (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (valid_q[4]),
+        .operand_i(slow_terms),
+        .row_o    (slow_total)
+    );
+
+    assign average_load = prefix_sum(load_total[0], load_total[1], 1'b0);
+    assign average_fast = prefix_sum(fast_total[0], fast_total[1], fast_carry);
+    assign average_slow = prefix_sum(slow_total[0], slow_total[1], slow_carry);
+
+    // a burst start found in this stage loads the envelope like beat 0 of a run
+    always_comb begin
+      if (gain_q[pol].start || burst_open) average_d[pol] = average_load;
+      else if (gain_q[pol].slow) average_d[pol] = average_slow;
+      else average_d[pol] = average_fast;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -614,22 +695,149 @@ module pcr_ingress
     end
   end
 
+  // burst gate, burst settings and the saturation count of the burst
+  logic burst_first_q;
+  logic gate_close;
+  logic [5:0] gate_close_lane;
+  logic [BURST_SAT_W-1:0] burst_sat_q;
+  settings_t burst_settings_q;
+
+  if (BURST) begin : g_burst
+    settings_t [4:1] beat_settings_q;
+    gate_t [3:1] beat_gate_q;
+    logic [7:0] beat_sat_q;
+    logic [BURST_SAT_W:0] sat_total;
+
+    // settings and gate controls as they were when the beat was accepted
+    always_ff @(posedge clk_i) begin
+      if (accept) begin
+        beat_settings_q[1] <= settings_i;
+        beat_gate_q[1] <= gate_i;
+      end
+      for (int stage = 2; stage <= 4; stage++) begin
+        if (valid_q[stage-1]) beat_settings_q[stage] <= beat_settings_q[stage-1];
+      end
+      for (int stage = 2; stage <= 3; stage++) begin
+        if (valid_q[stage-1]) beat_gate_q[stage] <= beat_gate_q[stage-1];
+      end
+      if (valid_q[3]) beat_sat_q <= sat_count_o;
+    end
+
+    pcr_ingress_gate #(
+        .LANES(LANES),
+        .EST_W(EST_W)
+    ) u_gate (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .valid_i     (valid_q[3]),
+        .restart_i   (first_q[3]),
+        .estimate_i  (estimate_q),
+        .gate_i      (beat_gate_q[3]),
+        .open_o      (burst_open),
+        .close_o     (gate_close),
+        .close_lane_o(gate_close_lane),
+        .gate_open_o (gate_o)
+    );
+
+    assign sat_total = (BURST_SAT_W + 1)'(burst_sat_q) + (BURST_SAT_W + 1)'(beat_sat_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        burst_first_q <= 1'b0;
+        burst_sat_q <= '0;
+        burst_settings_q <= '0;
+      end else begin
+        burst_first_q <= burst_open;
+        if (valid_q[4]) begin
+          if (burst_open) begin
+            burst_sat_q <= BURST_SAT_W'(beat_sat_q);
+            burst_settings_q <= beat_settings_q[4];
+          end else begin
+            burst_sat_q <= sat_total[BURST_SAT_W] ? '1 : sat_total[BURST_SAT_W-1:0];
+          end
+        end
+      end
+    end
+  end else begin : g_continuous
+    assign burst_open = 1'b0;
+    assign gate_close = 1'b0;
+    assign gate_close_lane = '0;
+    assign gate_o = 1'b0;
+    assign burst_first_q = 1'b0;
+    assign burst_sat_q = '0;
+    assign burst_settings_q = '0;
+
+    logic unused_gate;
+    assign unused_gate = ^gate_i;
+  end
+
+  assign burst_start_o = burst_first_q;
   assign valid_o = valid_q[5];
+
+  // the burst build takes ALIGN from the run and the rest from the burst
   always_comb begin
     sb_o = '0;
-    sb_o.first = first_q[5];
-    sb_o.settings = active_q;
     for (int pol = 0; pol < NUM_POL; pol++) sb_o.env[pol] = average_q[pol][AVERAGE_W-1-:ENV_W];
+    if (BURST) begin
+      sb_o.first = burst_first_q;
+      sb_o.settings = burst_settings_q;
+      sb_o.settings.delay0 = active_q.delay0;
+      sb_o.settings.delay1 = active_q.delay1;
+      sb_o.burst.gate_close = gate_close;
+      sb_o.burst.gate_close_lane = gate_close_lane;
+      sb_o.burst.sat_count = burst_sat_q;
+    end else begin
+      sb_o.first = first_q[5];
+      sb_o.settings = active_q;
+    end
   end
 
   // assertions
+`ifndef SYNTHESIS
+  // the magnitude estimate as the algorithm chapter writes it
+  logic [NUM_POL-1:0][LANES-1:0][EST_W-1:0] estimate_plain;
+
+  always_comb begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int larger;
+        int smaller;
+        int best;
+        larger = int'(larger_q[pol][lane]);
+        smaller = int'(smaller_q[pol][lane]);
+        best = larger;
+        if ((30 * larger + 12 * smaller) >> 5 > best) best = (30 * larger + 12 * smaller) >> 5;
+        if ((25 * larger + 20 * smaller) >> 5 > best) best = (25 * larger + 20 * smaller) >> 5;
+        estimate_plain[pol][lane] = EST_W'(best);
+      end
+    end
+  end
+
+  // the envelope update as the algorithm chapter writes it
+  logic [NUM_POL-1:0][AVERAGE_W-1:0] average_plain;
+
+  always_comb begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      logic [SCALED_W-1:0] scaled;
+      logic signed [AVERAGE_W+1:0] target;
+      logic signed [AVERAGE_W+1:0] state;
+      scaled = scaled_q[pol][0] + scaled_q[pol][1] + scaled_q[pol][2];
+      target = (AVERAGE_W + 2)'((scaled >> 6) << 4);
+      state  = (AVERAGE_W + 2)'(average_q[pol]);
+      if (gain_q[pol].start || burst_open) average_plain[pol] = AVERAGE_W'(target);
+      else if (gain_q[pol].slow) average_plain[pol] = AVERAGE_W'(state + ((target - state) >>> 5));
+      else average_plain[pol] = AVERAGE_W'(state + ((target - state) >>> 2));
+    end
+  end
+`endif
+
   `PCR_ASSERT_KNOWN(ValidKnown, valid_o)
-  `PCR_ASSERT_KNOWN(RunKnown, {run_q, drain_q, waiting_q, count_valid_o})
+  `PCR_ASSERT_KNOWN(RunKnown, {run_q, drain_q, waiting_q, count_valid_o, gate_o, burst_start_o})
   `PCR_ASSERT(RunLegal, run_q inside {RUN_IDLE, RUN_ACTIVE, RUN_DRAINING})
   `PCR_ASSERT(IdleNeverDrains, run_q == RUN_IDLE |=> run_q != RUN_DRAINING)
   `PCR_ASSERT(DrainNeverActivates, run_q == RUN_DRAINING |=> run_q != RUN_ACTIVE)
   `PCR_ASSERT(ActiveNeverIdles, run_q == RUN_ACTIVE |=> run_q != RUN_IDLE)
-  `PCR_ASSERT(DrainLoad, $rose(run_q == RUN_DRAINING) |-> drain_q == DRAIN_W'(DRAIN_CLOCKS - 2))
+  `PCR_ASSERT(DrainLoad, $rose(run_q == RUN_DRAINING) |-> drain_q == DRAIN_W'(DRAIN_TOTAL - 2))
   `PCR_ASSERT(DrainCount,
               run_q == RUN_DRAINING && drain_q != '0 |=> run_q == RUN_DRAINING && drain_q == $past
               (drain_q) - 1'b1)
@@ -641,15 +849,23 @@ module pcr_ingress
   `PCR_ASSERT(CountsInRange,
               count_valid_o |-> sat_count_o <= 8'(SYMBOLS) && zero_count_o <= 8'(SYMBOLS))
   `PCR_ASSERT(CountsOnlyForBeats, !count_valid_o |-> sat_count_o == '0 && zero_count_o == '0)
-  `PCR_ASSERT(SettingsHeldInRun, (|valid_q) |=> $stable(active_q) && $stable(head_mask_q))
-  `PCR_ASSERT(OneDelaySelected, $onehot(delay_select[0]) && $onehot(delay_select[1]))
+  `PCR_ASSERT(SettingsHeldInRun, (|valid_q) |=> $stable(active_q) && $stable(delay_select_q))
+  `PCR_ASSERT(OneDelaySelected, $onehot(delay_select_q[0]) && $onehot(delay_select_q[1]))
   `PCR_ASSERT(HistoryOnValid, !valid_q[1] |=> $stable(history_q))
-  `PCR_ASSERT(TailOnValid, !valid_q[3] && !tail_clear |=> $stable(tail_sum_q) && $stable
-                           (tail_carry_q))
-  `PCR_ASSERT(TailClearedForFirst,
-              valid_q[3] && first_q[3] |-> tail_sum_q == '0 && tail_carry_q == '0)
   `PCR_ASSERT(AverageOnValid, !valid_q[4] |=> $stable(average_q))
-  `PCR_ASSERT(BeatIndexOnValid, !valid_q[3] |=> $stable(beat_q) && $stable(average_mode_q))
-  `PCR_ASSERT(BeatIndexCounted, valid_q[3] && !first_q[3] |-> beat_q != '0)
+  `PCR_ASSERT(EstimateExact, valid_q[2] |-> estimate_d == estimate_plain)
+  `PCR_ASSERT(AverageExact, valid_q[4] |-> average_d == average_plain)
+  `PCR_ASSERT(BeatIndexOnValid, !valid_q[4] |=> $stable(beat_q) && $stable(twice_q))
+  `PCR_ASSERT(GainOnValid, !valid_q[3] |=> $stable(gain_q))
+  `PCR_ASSERT(GainCopiesAgree, gain_q == {NUM_POL{gain_q[0]}})
+  `PCR_ASSERT(GainOneHot, $onehot(gain_q[0]))
+  `PCR_ASSERT(BurstStartIsValid, burst_first_q |-> valid_o)
+  `PCR_ASSERT(CloseIsValid, gate_close |-> valid_o)
+  `PCR_ASSERT(BurstSettingsOnStart, !(valid_q[4] && burst_open) |=> $stable(burst_settings_q))
+  `PCR_ASSERT(BurstSatOnValid, !valid_q[4] |=> $stable(burst_sat_q))
+
+  if (!BURST) begin : g_continuous_checks
+    `PCR_ASSERT(ContinuousNoBurst, sb_o.burst == '0)
+  end
 
 endmodule

@@ -2,14 +2,14 @@
 
 module pcr_ingress_compress #(
     parameter int unsigned OPERANDS = 3,
-    parameter int unsigned WIDTH    = 8
+    parameter int unsigned WIDTH    = 8,
+    parameter int unsigned ROWS     = 2
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           valid_i,
     input  logic [OPERANDS-1:0][WIDTH-1:0] operand_i,
-    output logic [   WIDTH-1:0]            sum_o,
-    output logic [   WIDTH-1:0]            carry_o
+    output logic [    ROWS-1:0][WIDTH-1:0] row_o
 );
 
   // rows left after each level of 3:2 counters
@@ -23,7 +23,7 @@ module pcr_ingress_compress #(
   function automatic int unsigned level_count();
     int unsigned levels;
     levels = 0;
-    while (row_count(levels) > 2) levels++;
+    while (row_count(levels) > ROWS) levels++;
     return levels;
   endfunction
 
@@ -36,10 +36,10 @@ module pcr_ingress_compress #(
 
   localparam int unsigned LEVELS = level_count();
   localparam int unsigned LAST = row_base(LEVELS);
-  localparam int unsigned NODES = LAST + 2;
+  localparam int unsigned NODES = LAST + ROWS;
 
-  if (OPERANDS < 2 || WIDTH < 2) begin : g_bad_size
-    $error("pcr_ingress_compress needs at least two operands of two bits");
+  if (OPERANDS < ROWS || ROWS < 2 || WIDTH < 2) begin : g_bad_size
+    $error("pcr_ingress_compress needs at least ROWS operands of two bits");
   end
 
   logic [NODES-1:0][WIDTH-1:0] node;
@@ -47,8 +47,8 @@ module pcr_ingress_compress #(
   assign node[OPERANDS-1:0] = operand_i;
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int unsigned ROWS = row_count(level);
-    localparam int unsigned GROUPS = ROWS / 3;
+    localparam int unsigned LEVEL_ROWS = row_count(level);
+    localparam int unsigned GROUPS = LEVEL_ROWS / 3;
     localparam int unsigned BASE = row_base(level);
     localparam int unsigned NEXT = row_base(level + 1);
 
@@ -63,22 +63,24 @@ module pcr_ingress_compress #(
       };
     end
 
-    for (genvar row = 3 * GROUPS; row < ROWS; row++) begin : g_pass
+    for (genvar row = 3 * GROUPS; row < LEVEL_ROWS; row++) begin : g_pass
       assign node[NEXT+2*GROUPS+row-3*GROUPS] = node[BASE+row];
     end
   end
 
-  assign sum_o   = node[LAST];
-  assign carry_o = node[LAST+1];
+  assign row_o = node[LAST+:ROWS];
 
   // assertions, valid_i marks operands that come from a valid beat
   logic [WIDTH-1:0] operand_total;
+  logic [WIDTH-1:0] row_total;
 
   always_comb begin
     operand_total = '0;
+    row_total = '0;
     for (int row = 0; row < OPERANDS; row++) operand_total += operand_i[row];
+    for (int row = 0; row < ROWS; row++) row_total += row_o[row];
   end
 
-  `PCR_ASSERT(TotalKept, valid_i |-> sum_o + carry_o == operand_total)
+  `PCR_ASSERT(TotalKept, valid_i |-> row_total == operand_total)
 
 endmodule

@@ -37,6 +37,9 @@ module pcr_top
   logic                                               count_valid;
   logic        [        7:0]                          sat_count;
   logic        [        7:0]                          zero_count;
+  gate_t                                              gate_controls;
+  logic                                               gate_open;
+  logic                                               burst_start;
 
   // ingress to converter
   logic                                               ingress_valid;
@@ -44,11 +47,15 @@ module pcr_top
   logic        [NUM_POL-1:0][LANES-1:0]               ingress_sat;
   sideband_t                                          ingress_sb;
 
-  // converter to tracker
+  // converter to tracker, through the delay line in the burst build
   logic                                               cordic_valid;
   polar_t      [NUM_POL-1:0][LANES-1:0]               cordic_polar;
   logic        [NUM_POL-1:0][LANES-1:0][ PHASE_W-1:0] cordic_dphi;
   sideband_t                                          cordic_sb;
+  logic                                               track_valid;
+  polar_t      [NUM_POL-1:0][LANES-1:0]               track_polar;
+  logic        [NUM_POL-1:0][LANES-1:0][ PHASE_W-1:0] track_dphi;
+  sideband_t                                          track_sb;
 
   // tracker to detectors
   logic                                               cfo_valid;
@@ -93,6 +100,12 @@ module pcr_top
       .irq_o        (irq_o)
   );
 
+  // the register block has no gate controls yet
+  assign gate_controls = '0;
+
+  logic unused_gate;
+  assign unused_gate = gate_open ^ burst_start;
+
   pcr_ingress #(
       .LANES(LANES),
       .BURST(BURST)
@@ -103,8 +116,11 @@ module pcr_top
       .s_tdata_i    (s_tdata_i),
       .enable_i     (enable),
       .settings_i   (settings),
+      .gate_i       (gate_controls),
       .active_o     (active),
       .draining_o   (draining),
+      .gate_o       (gate_open),
+      .burst_start_o(burst_start),
       .count_valid_o(count_valid),
       .sat_count_o  (sat_count),
       .zero_count_o (zero_count),
@@ -129,15 +145,52 @@ module pcr_top
       .sb_o    (cordic_sb)
   );
 
+  if (BURST) begin : g_preamble
+    burst_sb_t preamble_event;
+
+    pcr_pream #(
+        .LANES(LANES)
+    ) u_pream (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(cordic_valid),
+        .polar_i(cordic_polar),
+        .dphi_i (cordic_dphi),
+        .sb_i   (cordic_sb),
+        .event_o(preamble_event)
+    );
+
+    pcr_delay #(
+        .LANES(LANES)
+    ) u_delay (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(cordic_valid),
+        .polar_i(cordic_polar),
+        .dphi_i (cordic_dphi),
+        .sb_i   (cordic_sb),
+        .event_i(preamble_event),
+        .valid_o(track_valid),
+        .polar_o(track_polar),
+        .dphi_o (track_dphi),
+        .sb_o   (track_sb)
+    );
+  end else begin : g_direct
+    assign track_valid = cordic_valid;
+    assign track_polar = cordic_polar;
+    assign track_dphi  = cordic_dphi;
+    assign track_sb    = cordic_sb;
+  end
+
   pcr_cfo #(
       .LANES(LANES)
   ) u_cfo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(cordic_valid),
-      .polar_i(cordic_polar),
-      .dphi_i (cordic_dphi),
-      .sb_i   (cordic_sb),
+      .valid_i(track_valid),
+      .polar_i(track_polar),
+      .dphi_i (track_dphi),
+      .sb_i   (track_sb),
       .valid_o(cfo_valid),
       .polar_o(cfo_polar),
       .sb_o   (cfo_sb),
@@ -193,17 +246,24 @@ module pcr_top
 
 `ifndef SYNTHESIS
   // shadow of the accepted beats for the latency check only
-  logic                    accepted;
-  logic [LATENCY_CONT-1:0] accepted_q;
+  localparam int unsigned LATENCY = BURST ? LATENCY_BURST : LATENCY_CONT;
+
+  logic               accepted;
+  logic [LATENCY-1:0] accepted_q;
 
   assign accepted = s_tvalid_i && enable && !draining;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) accepted_q <= '0;
-    else accepted_q <= {accepted_q[LATENCY_CONT-2:0], accepted};
+    else accepted_q <= {accepted_q[LATENCY-2:0], accepted};
   end
 
-  `PCR_ASSERT(FixedLatency, m_tvalid_o == accepted_q[LATENCY_CONT-1])
+  // the burst build delivers a subset of the beats, each at the same distance
+  if (BURST) begin : g_burst_latency
+    `PCR_ASSERT(DeliveredLatency, m_tvalid_o |-> accepted_q[LATENCY-1])
+  end else begin : g_continuous_latency
+    `PCR_ASSERT(FixedLatency, m_tvalid_o == accepted_q[LATENCY-1])
+  end
 
   logic                  access_waiting;
   logic [  APB_ADDR_W:0] apb_control;
@@ -230,7 +290,9 @@ module pcr_top
   // output stream
   `PCR_ASSERT_KNOWN(OutputValidKnown, m_tvalid_o)
   `PCR_ASSERT_KNOWN(OutputBeatKnown, m_tvalid_o ? {m_tdata_o, m_tkeep_o, m_tuser_o, m_tlast_o} : '0)
-  `PCR_ASSERT(ContinuousKeep, !BURST && m_tvalid_o |-> &m_tkeep_o && !m_tlast_o)
+  if (!BURST) begin : g_continuous_output
+    `PCR_ASSERT(ContinuousKeep, m_tvalid_o |-> &m_tkeep_o && !m_tlast_o)
+  end
   `PCR_ASSERT_KNOWN(InputValidKnown, s_tvalid_i)
   `PCR_ASSERT_KNOWN(IrqKnown, irq_o)
 
