@@ -246,7 +246,7 @@ package pcr_pkg;
     logic [21:0] e;
     logic [21:0] p;
     e = 22'(env);
-    if (outer) p = (e << 6) + (e << 4) + (e << 2) + e;  // 85
+    if (outer) p = (e << 6) + (e << 4) + (e << 1) + e;  // 83
     else p = (e << 5) + (e << 4) + e;  // 49
     return 13'(p >> 9);
   endfunction

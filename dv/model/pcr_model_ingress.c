@@ -93,7 +93,7 @@ int pcr_magnitude_estimate(int i, int q) {
 
 int pcr_tentative_class(int rho, int env) {
   int inner = (env * 49) >> 9;
-  int outer = (env * 85) >> 9;
+  int outer = (env * 83) >> 9;
   if (rho < inner) return PCR_RING_INNER;
   if (rho >= outer) return PCR_RING_OUTER;
   return PCR_RING_MIDDLE;
