@@ -149,7 +149,7 @@ Changes after the reviews
    * - C-1
      - Test ``dr10`` (16-QAM, L = 8, 18 dB, no offset) gave a symbol error rate of 1.7e-2 against 6.4e-4 for Cartesian decisions with the carrier known. Middle-ring symbols taken for outer ones by the magnitude thresholds entered the pass-1 reference 26.6° off, pass 1 had too few diagonal taps in a window of L symbols, and pass 2 inherited the wrong sub-points.
      - serious
-     - The pass-1 window is 16 symbols whatever L, and the tentative outer threshold lies at 3.98 d, next to the outer ring.
+     - The pass-1 window is 16 symbols whatever L, and the tentative outer threshold lies at 3.88 d, closer to the outer ring than midway.
      - ``dr10``, ``make lookahead``
    * - C-2
      - A lane delay above LANES - 1 cannot be formed from two beats at four lanes.
