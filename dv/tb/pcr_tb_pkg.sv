@@ -224,6 +224,13 @@ package pcr_tb_pkg;
     int run_beat;
     int run_delay[2];
     int armed_delay[2];
+
+    // 16-QAM decodes from the first diagonal symbol plus L + 1 on
+    bit armed_qpsk;
+    int armed_length = 8;
+    bit run_qpsk;
+    int run_length;
+    int first_diagonal[2];
     int rx_sent[2][$];
     int rx_cartesian[2][$];
     bit rx_zero[2][$];
@@ -405,6 +412,9 @@ package pcr_tb_pkg;
       if (beat.tuser[USER_BITS-1]) begin
         run_beat  = 0;
         run_delay = armed_delay;
+        run_qpsk = armed_qpsk;
+        run_length = armed_length;
+        first_diagonal = '{-1, -1};
         for (int pol = 0; pol < 2; pol++) begin
           rx_sent[pol].delete();
           rx_cartesian[pol].delete();
@@ -420,6 +430,10 @@ package pcr_tb_pkg;
       for (int pol = 0; pol < 2; pol++) begin
         for (int lane = 0; lane < TB_LANES; lane++) begin
           rx_sent[pol].push_back(in_beat.info != null ? in_beat.info.sent[pol][lane] : NIBBLE_NONE);
+          if (first_diagonal[pol] < 0 && in_beat.info != null && !in_beat.zero[pol][lane] &&
+              in_beat.info.sent[pol][lane][3] == in_beat.info.sent[pol][lane][2]) begin
+            first_diagonal[pol] = rx_sent[pol].size() - 1;
+          end
           rx_cartesian[pol].push_back(
               in_beat.info != null ? in_beat.info.cartesian[pol][lane] : NIBBLE_NONE);
           rx_zero[pol].push_back(in_beat.zero[pol][lane]);
@@ -435,7 +449,9 @@ package pcr_tb_pkg;
           bit zero_before = (symbol == 0 || source < 1) ? 1'b1 : rx_zero[pol][source-1];
           beat.rel_zero[pol][lane] = zero_here || zero_before;
           beat.source[pol][lane]   = source;
-          if (source >= 1 && run_beat >= decode_from_beat) begin
+          if (source >= 1 && run_beat >= decode_from_beat &&
+              (run_qpsk || (first_diagonal[pol] >= 0 &&
+                            source > first_diagonal[pol] + run_length))) begin
             beat.sent[pol][lane] = rx_sent[pol][source];
             beat.cartesian[pol][lane] = rx_cartesian[pol][source];
           end else begin
@@ -896,6 +912,8 @@ package pcr_tb_pkg;
     function void arm();
       scoreboard.armed_delay[0] = effective_delay(int'(align[5:0]));
       scoreboard.armed_delay[1] = effective_delay(int'(align[13:8]));
+      scoreboard.armed_qpsk = ctrl[1];
+      scoreboard.armed_length = 1 << ctrl[3:2];
     endfunction
 
     task start_run();
