@@ -37,6 +37,7 @@ module pcr_ingress
   localparam int unsigned EST_W = 10;
   localparam int unsigned PRODUCT_W = 16;
   localparam int unsigned COMPARE_W = 15;
+  localparam int unsigned PAIR_W = EST_W + 1;
   localparam int unsigned ENV_SCALE = 57 * 48 / LANES;
   localparam int unsigned SCALE_BITS = $clog2(ENV_SCALE + 1) + 1;
   localparam int unsigned AVERAGE_W = ENV_W + 7;
@@ -347,6 +348,23 @@ module pcr_ingress
       end
     end
     return left[COMPARE_W-1] ^ right[COMPARE_W-1] ^ carry_generate[COMPARE_W-2];
+  endfunction
+
+  // sum of two estimates with a prefix carry, to stay inside stage 3
+  function automatic logic [PAIR_W-1:0] pair_sum(input logic [EST_W-1:0] left,
+                                                 input logic [EST_W-1:0] right);
+    logic [EST_W-1:0] carry_generate;
+    logic [EST_W-1:0] carry_propagate;
+    carry_generate  = left & right;
+    carry_propagate = left ^ right;
+    for (int span = 1; span < EST_W; span *= 2) begin
+      for (int position = EST_W - 1; position >= span; position--) begin
+        carry_generate[position] = carry_generate[position] ||
+            (carry_propagate[position] && carry_generate[position-span]);
+        carry_propagate[position] = carry_propagate[position] && carry_propagate[position-span];
+      end
+    end
+    return {carry_generate[EST_W-1], (left ^ right) ^ {carry_generate[EST_W-2:0], 1'b0}};
   endfunction
 
   // the larger of 30*mx + 12*mn and 25*mx + 20*mn wins once 8*mn >= 5*mx,
@@ -705,6 +723,8 @@ module pcr_ingress
   if (BURST) begin : g_burst
     settings_t [4:1] beat_settings_q;
     gate_t [3:1] beat_gate_q;
+    logic [LANES-1:0][PAIR_W-1:0] pair_d;
+    logic [LANES-1:0][PAIR_W-1:0] pair_q;
     logic [7:0] beat_sat_q;
     logic [BURST_SAT_W:0] sat_total;
 
@@ -723,15 +743,28 @@ module pcr_ingress
       if (valid_q[3]) beat_sat_q <= sat_count_o;
     end
 
+    // the gate sums the estimates of both polarizations per symbol, added in stage 3 so the
+    // energy trees have half the rows and load registers of their own
+    always_comb begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        pair_d[lane] = pair_sum(estimate_d[0][lane], estimate_d[1][lane]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[2]) pair_q <= pair_d;
+    end
+
     pcr_ingress_gate #(
-        .LANES(LANES),
-        .EST_W(EST_W)
+        .LANES (LANES),
+        .PAIR_W(PAIR_W)
     ) u_gate (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .valid_i     (valid_q[3]),
+        .clear_i     (activate),
         .restart_i   (first_q[3]),
-        .estimate_i  (estimate_q),
+        .pair_i      (pair_q),
         .gate_i      (beat_gate_q[3]),
         .open_o      (burst_open),
         .close_o     (gate_close),

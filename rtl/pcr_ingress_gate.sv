@@ -3,24 +3,25 @@
 module pcr_ingress_gate
   import pcr_pkg::*;
 #(
-    parameter int unsigned LANES = 48,
-    parameter int unsigned EST_W = 10
+    parameter int unsigned LANES  = 48,
+    parameter int unsigned PAIR_W = 11
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      valid_i,
-    input  logic                                      restart_i,
-    input  logic  [NUM_POL-1:0][LANES-1:0][EST_W-1:0] estimate_i,
-    input  gate_t                                     gate_i,
-    output logic                                      open_o,
-    output logic                                      close_o,
-    output logic  [        5:0]                       close_lane_o,
-    output logic                                      gate_open_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          valid_i,
+    input  logic                          clear_i,
+    input  logic                          restart_i,
+    input  logic  [LANES-1:0][PAIR_W-1:0] pair_i,
+    input  gate_t                         gate_i,
+    output logic                          open_o,
+    output logic                          close_o,
+    output logic  [      5:0]             close_lane_o,
+    output logic                          gate_open_o
 );
 
   localparam int unsigned SPAN = 32;
   localparam int unsigned HISTORY = SPAN - 1;
-  localparam int unsigned ROWS = NUM_POL * SPAN;
+  localparam int unsigned ROWS = SPAN;
   localparam int unsigned ENERGY_W = 18;
   localparam int unsigned COUNT_W = 17;
   localparam int unsigned LANE_W = 6;
@@ -66,9 +67,28 @@ module pcr_ingress_gate
     return index;
   endfunction
 
+  // top bit of left + right + carry, with a prefix carry into it, since synthesis built
+  // the threshold compares as ripple chains
+  function automatic logic top_bit(input logic [ENERGY_W-1:0] left,
+                                   input logic [ENERGY_W-1:0] right, input logic carry);
+    logic [ENERGY_W-2:0] carry_generate;
+    logic [ENERGY_W-2:0] carry_propagate;
+    carry_generate = left[ENERGY_W-2:0] & right[ENERGY_W-2:0];
+    carry_propagate = left[ENERGY_W-2:0] | right[ENERGY_W-2:0];
+    carry_generate[0] = carry_generate[0] || (carry_propagate[0] && carry);
+    for (int span = 1; span < ENERGY_W - 1; span *= 2) begin
+      for (int position = ENERGY_W - 2; position >= span; position--) begin
+        carry_generate[position] = carry_generate[position] ||
+            (carry_propagate[position] && carry_generate[position-span]);
+        carry_propagate[position] = carry_propagate[position] && carry_propagate[position-span];
+      end
+    end
+    return left[ENERGY_W-1] ^ right[ENERGY_W-1] ^ carry_generate[ENERGY_W-2];
+  endfunction
+
   // stage 4: energy of every aligned symbol against both thresholds
-  logic [NUM_POL-1:0][HISTORY-1:0][EST_W-1:0] history_q;
-  logic [NUM_POL-1:0][HISTORY+LANES-1:0][EST_W-1:0] window;
+  logic [HISTORY-1:0][PAIR_W-1:0] history_q;
+  logic [HISTORY+LANES-1:0][PAIR_W-1:0] window;
   logic [LANES-1:0] loud_d;
   logic [LANES-1:0] quiet_d;
   logic [LANES-1:0] loud_q;
@@ -80,24 +100,21 @@ module pcr_ingress_gate
   logic valid_q;
   logic restart_q;
 
-  // a run starts from an empty window
+  // the history is cleared at activation rather than masked on the first beat, which
+  // would put a mux in front of the energy trees
   always_comb begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int position = 0; position < HISTORY; position++) begin
-        window[pol][position] = restart_i ? '0 : history_q[pol][position];
-      end
-      for (int lane = 0; lane < LANES; lane++) window[pol][HISTORY+lane] = estimate_i[pol][lane];
-    end
+    for (int position = 0; position < HISTORY; position++) window[position] = history_q[position];
+    for (int lane = 0; lane < LANES; lane++) window[HISTORY+lane] = pair_i[lane];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
+    end else if (clear_i) begin
+      history_q <= '0;
     end else if (valid_i) begin
-      for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int position = 0; position < HISTORY; position++) begin
-          history_q[pol][position] <= window[pol][LANES+position];
-        end
+      for (int position = 0; position < HISTORY; position++) begin
+        history_q[position] <= window[LANES+position];
       end
     end
   end
@@ -108,14 +125,10 @@ module pcr_ingress_gate
     logic [1:0][ENERGY_W-1:0] energy;
     logic [1:0][ENERGY_W-1:0] open_rows;
     logic [1:0][ENERGY_W-1:0] close_rows;
-    logic [ENERGY_W-1:0] open_margin;
-    logic [ENERGY_W-1:0] close_margin;
 
     always_comb begin
-      for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int position = 0; position < SPAN; position++) begin
-          terms[pol*SPAN+position] = ENERGY_W'(window[pol][lane+position]);
-        end
+      for (int position = 0; position < SPAN; position++) begin
+        terms[position] = ENERGY_W'(window[lane+position]);
       end
     end
 
@@ -152,10 +165,8 @@ module pcr_ingress_gate
         .row_o    (close_rows)
     );
 
-    assign open_margin   = open_rows[0] + open_rows[1] + 1'b1;
-    assign close_margin  = close_rows[0] + close_rows[1] + 1'b1;
-    assign loud_d[lane]  = open_margin[ENERGY_W-1];
-    assign quiet_d[lane] = !close_margin[ENERGY_W-1];
+    assign loud_d[lane]  = top_bit(open_rows[0], open_rows[1], 1'b1);
+    assign quiet_d[lane] = !top_bit(close_rows[0], close_rows[1], 1'b1);
   end
 
   // symbols needed below GATE_CLOSE, and a mask of the lanes short of that
@@ -310,11 +321,7 @@ module pcr_ingress_gate
     for (int lane = 0; lane < LANES; lane++) begin
       int unsigned energy;
       energy = 0;
-      for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int position = 0; position < SPAN; position++) begin
-          energy += int'(window[pol][lane+position]);
-        end
-      end
+      for (int position = 0; position < SPAN; position++) energy += int'(window[lane+position]);
       loud_plain[lane]  = energy >= int'(gate_i.open_th);
       quiet_plain[lane] = energy < int'(gate_i.close_th);
     end
@@ -363,7 +370,9 @@ module pcr_ingress_gate
   `PCR_ASSERT(OneEventPerBeat, !(open_now && close_now))
   `PCR_ASSERT(CloseLaneInRange, close_o |-> close_lane_o < LANE_W'(LANES))
   `PCR_ASSERT(GateOnValid, !valid_q |=> $stable(mode_q) && $stable(count_q))
-  `PCR_ASSERT(HistoryOnValid, !valid_i |=> $stable(history_q))
+  `PCR_ASSERT(HistoryOnValid, !valid_i && !clear_i |=> $stable(history_q))
+  `PCR_ASSERT(RunStartsEmpty, valid_i && restart_i |-> history_q == '0)
+  `PCR_ASSERT(ClearWithoutBeat, clear_i |-> !valid_i)
   `PCR_ASSERT(OpensOnlyClosed, open_now |-> mode != GATE_OPEN)
   `PCR_ASSERT(ClosesOnlyOpen, close_now |-> mode == GATE_OPEN)
   `PCR_ASSERT(

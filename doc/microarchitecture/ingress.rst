@@ -155,7 +155,7 @@ Burst gate
 The gate exists only in the burst build. It works on the estimates ``a`` of the aligned symbols and follows the burst chapter, with every count and threshold taken per symbol in lane order.
 
 Energy
-  A history register holds the estimates of the last 31 aligned symbols of each polarization and is loaded on every valid beat in stage 4. It reads as zero on beat 0 of a run, so the window holds zeros at a run start. For every lane a tree of 64 estimates gives the energy as a carry-save pair in ten levels, and one more counter adds the threshold on 17 bits inverted. Bit 17 of the final sum plus one is set exactly when the energy is at least the threshold. Stage 4 registers a loud flag (energy at least ``GATE_OPEN``) and a quiet flag (energy below ``GATE_CLOSE``) per lane, and ``GATE_HOLD`` + 1 with a mask of the lanes below it.
+  Stage 3 adds the estimates of the two polarizations of every symbol (11 bit, with a carry prefix) into registers of the gate's own, so the energy trees have half the rows and do not load the estimate registers of the lane sums. A history register holds these sums for the last 31 aligned symbols and is loaded on every valid beat in stage 4. It is cleared at activation, so the window holds zeros at a run start. For every lane a tree of 32 sums gives the energy as a carry-save pair in eight levels, and one more counter adds the threshold on 17 bits inverted. Bit 17 of the final sum plus one, taken from a carry prefix, is set exactly when the energy is at least the threshold. Stage 4 registers a loud flag (energy at least ``GATE_OPEN``) and a quiet flag (energy below ``GATE_CLOSE``) per lane, and ``GATE_HOLD`` + 1 with a mask of the lanes below it.
 
 State
   The state register holds the mode (waiting for quiet, armed, open) and the count of consecutive quiet symbols, saturating at 2^17 - 1. Reset and beat 0 of a run start the wait with a count of zero. A lane reaches the hold when the count carried into the beat plus the quiet lanes from lane 0 reach ``GATE_HOLD`` + 1, or when the ``GATE_HOLD`` + 1 lanes up to it are all quiet. A waiting gate becomes armed at the first lane that reaches the hold, and opens at the first loud lane after that lane. An armed gate opens at its first loud lane. An open gate closes at the first lane that reaches the hold. After an opening or a closing the count restarts from the next lane.
@@ -199,9 +199,9 @@ Cross-beat state
    * - envelope state
      - valid beats in stage 5
      - overwritten by a run's first beat and by a burst start, reset
-   * - gate history (last 31 estimates of each polarization)
+   * - gate history (last 31 sums of both polarizations)
      - valid beats in stage 4
-     - read as zero on a run's first beat, reset
+     - activation, reset
    * - gate mode and quiet count
      - valid beats in stage 5
      - restart on a run's first beat, reset
@@ -241,17 +241,14 @@ The unit was then synthesized alone at 48 lanes with a clock on ``clk_i`` and 20
      - more than +78 ps
    * - burst
      - stage 4, gate energy to the loud and quiet flags
-     - -292 ps
-   * - burst
-     - stage 4 lane sum, slowed by the load of the gate trees on the estimates
-     - -207 ps
+     - -192 ps
    * - burst
      - stage 5 gate state
-     - -133 ps
+     - -142 ps
 
-The continuous build meets the clock. The burst build does not: the energy of a lane needs ten levels of counters for its 64 estimates and a 17 bit compare after them, and the gate state machine needs the flags at the start of stage 5, which together take one stage more than ``LAT_INGRESS`` = 5 leaves after the estimate. The area of the unit is 17 340 um2 in the continuous build (17 131 um2 before the change) and 24 588 um2 in the burst build.
+The continuous build meets the clock. The burst build does not: the energy of a lane needs eight levels of counters and a 17 bit compare after the pair sums, and the gate state machine needs the flags at the start of stage 5, which together take about one stage more than ``LAT_INGRESS`` = 5 leaves after the estimate. Repeated runs of the burst build differ by up to 50 ps on these paths. The area of the unit is 17 340 um2 in the continuous build (17 131 um2 before the change) and 22 021 um2 in the burst build.
 
 Assertions
 ----------
 
-The unit checks that the run state is legal and follows the allowed transitions, that the drain lasts exactly as above, that no beat enters while ``enable_i`` is low or the unit drains, that first flags come only with a valid beat, that the active copy and rotator select do not change while a beat is in the unit, that the select is one-hot, that the counts are at most ``2*LANES`` and zero between beats, that the history, gain, beat index and envelope state change only on valid beats, and that every envelope update equals ``E + ((U - E) >>> g)`` computed plainly from the three rows. Every carry-save tree checks on valid beats that its rows add up to the plain sum of its operands. In the burst build the gate checks its loud and quiet flags against plain energy sums, checks the mode, the count and the events of every beat against a lane-by-lane walk of the rules whenever ``GATE_HOLD`` is at least ``LANES`` - 1, and checks that the burst settings change only on a burst start and that events come only with valid beats.
+The unit checks that the run state is legal and follows the allowed transitions, that the drain lasts exactly as above, that no beat enters while ``enable_i`` is low or the unit drains, that first flags come only with a valid beat, that the active copy and rotator select do not change while a beat is in the unit, that the select is one-hot, that the counts are at most ``2*LANES`` and zero between beats, that the history, gain, beat index and envelope state change only on valid beats, that every estimate equals the maximum of the three terms computed plainly, and that every envelope update equals ``E + ((U - E) >>> g)`` computed plainly from the three rows. Every carry-save tree checks on valid beats that its rows add up to the plain sum of its operands. In the burst build the gate checks that its history is empty on a run's first beat, its loud and quiet flags against plain energy sums, checks the mode, the count and the events of every beat against a lane-by-lane walk of the rules whenever ``GATE_HOLD`` is at least ``LANES`` - 1, and checks that the burst settings change only on a burst start and that events come only with valid beats.
