@@ -183,7 +183,8 @@ module pcr_top
   end
 
   pcr_cfo #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .BURST(BURST)
   ) u_cfo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
