@@ -164,6 +164,9 @@ def candidates(path):
     constant_function = False
     macro_depth = 0
     for number, line in enumerate(path.read_text().splitlines(), 1):
+        # the checks close each module, and a fault there is no fault of the design
+        if re.match(r"\s*//\s*(assertions|checks)\b", line):
+            break
         code = line.split("//")[0].rstrip()
         stripped = code.strip()
         if stripped.startswith("`ifndef SYNTHESIS") or (skipping and stripped.startswith("`if")):
@@ -233,8 +236,11 @@ def main():
     random_source = table.parent / ".random_source"
     random_source.write_bytes(b"".join(
         hashlib.sha256(b"pictor-cr mutants %d" % index).digest() for index in range(8192)))
+    # units without a testbench of their own are drawn from the continuous build only
+    built = set(Path("rtl/pcr_cont.f").read_text().split())
     for unit, (control, data) in SHARES.items():
-        files = sorted(name for name in tracked if re.fullmatch(rf"rtl/pcr_{unit}(_\w+)?\.sv", name))
+        files = sorted(name for name in tracked if re.fullmatch(rf"rtl/pcr_{unit}(_\w+)?\.sv", name)
+                       and (unit in UNIT_SUITE or name in built))
         if unit in done or not files:
             continue
         test = pick_test(unit, plan)
