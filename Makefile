@@ -124,7 +124,7 @@ $(foreach suite,$(SUITES),$(eval $(call verilator_build,$(suite))))
 
 VL_BINARIES := $(foreach suite,$(SUITES),$(BUILD)/vl/$(suite)/V$($(suite)_TOP))
 
-sim-builds: $(BUILD)/model/selftest $(VL_BINARIES)
+sim-builds: $(BUILD)/model/selftest $(VL_BINARIES) $(BUILD)/perf/pcr_perf
 
 # one plan line per run: name, tests it must report (- for a closing count), command
 # test lists hold "name seed" per line, and the first entry also runs from a random start state
@@ -157,6 +157,7 @@ $(BUILD)/test/plan.tsv: Makefile tools/tools.mk $(foreach suite,$(SUITES),$($(su
 	@mkdir -p $(@D)
 	@rm -f $@
 	@$(call plan_line,model.selftest,-,$(BUILD)/model/selftest)
+	@$(foreach target,$(PERF_TESTS),$(call plan_line,perf.$(target),$(target),python3 -B dv/perf/pcr_targets.py $(target) --driver $(BUILD)/perf/pcr_perf))
 	@$(foreach suite,$(SUITES),$(call $($(suite)_MODE)_runs,$(suite)))
 
 plan: $(BUILD)/test/plan.tsv
@@ -213,6 +214,8 @@ synth: tools $(RTL_F) $(SYN_SDC)
 PERF_DIR := $(BUILD)/perf
 PERF_DRIVER := $(PERF_DIR)/pcr_perf
 PERF_TARGETS := theory penalty capture chirp lookahead review
+# targets with a stated limit also run in make test
+PERF_TESTS := theory penalty capture chirp review
 
 .PHONY: perf $(PERF_TARGETS)
 

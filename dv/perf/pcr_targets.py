@@ -311,6 +311,7 @@ def main():
         misses = TARGETS[args.target](os.path.abspath(args.driver))
     except RuntimeError as error:
         print(f"error: {args.target}: {error}", file=sys.stderr)
+        print(f"TEST {args.target} FAILED")
         return 2
     elapsed = time.time() - started
     if misses is None:
@@ -319,6 +320,7 @@ def main():
     for miss in misses:
         print(f"MISS: {miss}")
     print(f"{args.target}: {'target missed' if misses else 'target met'}, {elapsed:.0f} s")
+    print(f"TEST {args.target} {'FAILED' if misses else 'PASSED'}")
     return 1 if misses else 0
 
 
