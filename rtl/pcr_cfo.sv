@@ -20,6 +20,35 @@ module pcr_cfo
 
   localparam int unsigned ROT_SHIFT = RAMP_W - PHASE_W;
   localparam logic [RAMP_W-1:0] ROT_ROUND = RAMP_W'(1) << (ROT_SHIFT - 1);
+  localparam logic [RAMP_W-1:0] ROT_UNIT = RAMP_W'(1) << ROT_SHIFT;
+  localparam int unsigned LOW_W = (RAMP_W + 2) / 3;
+  localparam int unsigned MID_W = (RAMP_W - LOW_W + 1) / 2;
+  localparam int unsigned HIGH_W = RAMP_W - LOW_W - MID_W;
+  localparam int unsigned UPPER = LOW_W + MID_W;
+
+  // wide sums are cut in three, with both results formed for the upper parts. Synthesis
+  // builds ripple adders wherever its layout estimate allows, and a full chain misses
+  // the clock in the netlist timing.
+  function automatic logic [RAMP_W-1:0] add_split(input logic [RAMP_W-1:0] a,
+                                                  input logic [RAMP_W-1:0] b);
+    logic [   LOW_W:0] low;
+    logic [   MID_W:0] mid;
+    logic [   MID_W:0] mid_plus;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_plus;
+    logic              mid_carry;
+    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
+    mid = {1'b0, a[UPPER-1:LOW_W]} + {1'b0, b[UPPER-1:LOW_W]};
+    mid_plus = (MID_W + 1)'(({1'b0, a[UPPER-1:LOW_W], 1'b1} + {1'b0, b[UPPER-1:LOW_W], 1'b1}) >> 1);
+    high = a[RAMP_W-1:UPPER] + b[RAMP_W-1:UPPER];
+    high_plus = HIGH_W'(({a[RAMP_W-1:UPPER], 1'b1} + {b[RAMP_W-1:UPPER], 1'b1}) >> 1);
+    mid_carry = low[LOW_W] ? mid_plus[MID_W] : mid[MID_W];
+    return {
+      mid_carry ? high_plus : high,
+      low[LOW_W] ? mid_plus[MID_W-1:0] : mid[MID_W-1:0],
+      low[LOW_W-1:0]
+    };
+  endfunction
 
   function automatic int unsigned count_ones(input int unsigned value);
     int unsigned ones;
@@ -58,6 +87,7 @@ module pcr_cfo
 
   // tracker
   logic [W_W-1:0] w_now;
+  logic [W_W-1:0] w_kept;
 
   pcr_cfo_tracker #(
       .LANES(LANES)
@@ -75,23 +105,31 @@ module pcr_cfo
       .r_seed_i     (sb_i.burst.r_seed),
       .polar_i      (polar_i),
       .dphi_i       (dphi_i),
-      .w_o          (w_now)
+      .w_o          (w_now),
+      .w_kept_o     (w_kept)
   );
 
-  // ramp B(n+1) = B(n) + LANES*w(n)
+  // ramp B(n+1) = B(n) + LANES*w(n), formed for both values of sb.first so the flag only selects
   localparam int unsigned LANE_TERMS = count_ones(LANES);
 
   logic [  RAMP_W-1:0]             ramp_q;
   logic [  RAMP_W-1:0]             ramp_now;
+  logic [     W_W-1:0]             w_start;
   logic [LANE_TERMS:0][RAMP_W-1:0] ramp_operand;
+  logic [LANE_TERMS:0][RAMP_W-1:0] start_operand;
   logic [  RAMP_W-1:0]             ramp_sum;
   logic [  RAMP_W-1:0]             ramp_carry;
+  logic [  RAMP_W-1:0]             start_sum;
+  logic [  RAMP_W-1:0]             start_carry;
 
   assign ramp_now = sb_i.first ? '0 : ramp_q;
-  assign ramp_operand[0] = ramp_now;
+  assign w_start = sb_i.settings.bypass ? '0 : sb_i.settings.init_offset;
+  assign ramp_operand[0] = ramp_q;
+  assign start_operand[0] = '0;
 
   for (genvar term = 0; term < LANE_TERMS; term++) begin : g_ramp_term
-    assign ramp_operand[term+1] = RAMP_W'(w_now) << bit_position(LANES, term);
+    assign ramp_operand[term+1]  = RAMP_W'(w_kept) << bit_position(LANES, term);
+    assign start_operand[term+1] = RAMP_W'(w_start) << bit_position(LANES, term);
   end
 
   pcr_cfo_csa #(
@@ -103,11 +141,20 @@ module pcr_cfo
       .carry_o  (ramp_carry)
   );
 
+  pcr_cfo_csa #(
+      .OPERANDS(LANE_TERMS + 1),
+      .WIDTH   (RAMP_W)
+  ) u_start_tree (
+      .operand_i(start_operand),
+      .sum_o    (start_sum),
+      .carry_o  (start_carry)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ramp_q <= '0;
     end else if (valid_i) begin
-      ramp_q <= ramp_sum + ramp_carry;
+      ramp_q <= sb_i.first ? add_split(start_sum, start_carry) : add_split(ramp_sum, ramp_carry);
     end
   end
 
@@ -171,25 +218,31 @@ module pcr_cfo
     end
   end
 
-  // c2 theta per lane, rounded to the rotation
+  // c2 theta per lane, rounded to the rotation, with the upper bits left in carry-save form
   logic                                 valid2_q;
   polar_t    [NUM_POL-1:0][  LANES-1:0] polar2_q;
   sideband_t                            sb2_q;
-  logic      [  LANES-1:0][PHASE_W-1:0] rot2_q;
-  logic      [  LANES-1:0][PHASE_W-1:0] rot;
+  logic      [  LANES-1:0][PHASE_W-1:0] rot_sum;
+  logic      [  LANES-1:0][PHASE_W-1:0] rot_carry;
+  logic      [  LANES-1:0]              rot_low_carry;
+  logic      [  LANES-1:0][PHASE_W-1:0] rot_sum2_q;
+  logic      [  LANES-1:0][PHASE_W-1:0] rot_carry2_q;
+  logic      [  LANES-1:0]              rot_low_carry2_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_theta
     localparam int unsigned PLUS = naf_plus(lane);
     localparam int unsigned MINUS = naf_minus(lane);
     localparam int unsigned TERMS = count_ones(PLUS | MINUS);
 
-    logic [ TERMS+1:0][RAMP_W-1:0] operand;
-    logic [RAMP_W-1:0]             theta_sum;
-    logic [RAMP_W-1:0]             theta_carry;
+    logic [  TERMS+1:0][RAMP_W-1:0] operand;
+    logic [ RAMP_W-1:0]             theta_sum;
+    logic [ RAMP_W-1:0]             theta_carry;
+    logic [ROT_SHIFT:0]             theta_low;
 
     // every complemented term needs a +1, added with the rounding constant
+    // one rotation unit is taken off here and given back by the complements in c3
     assign operand[0] = ramp1_q;
-    assign operand[1] = ROT_ROUND + RAMP_W'(count_ones(MINUS));
+    assign operand[1] = ROT_ROUND - ROT_UNIT + RAMP_W'(count_ones(MINUS));
 
     for (genvar term = 0; term < TERMS; term++) begin : g_term
       localparam int unsigned POSITION = bit_position(PLUS | MINUS, term);
@@ -209,25 +262,43 @@ module pcr_cfo
         .carry_o  (theta_carry)
     );
 
-    assign rot[lane] = PHASE_W'((theta_sum + theta_carry) >> ROT_SHIFT);
+    assign theta_low = (ROT_SHIFT + 1)'(theta_sum[ROT_SHIFT-1:0])
+        + (ROT_SHIFT + 1)'(theta_carry[ROT_SHIFT-1:0]);
+    assign rot_sum[lane] = theta_sum[RAMP_W-1:ROT_SHIFT];
+    assign rot_carry[lane] = theta_carry[RAMP_W-1:ROT_SHIFT];
+    assign rot_low_carry[lane] = theta_low[ROT_SHIFT];
   end
 
   always_ff @(posedge clk_i) begin
     if (valid1_q) begin
-      polar2_q <= polar1_q;
-      sb2_q    <= sb_result;
-      rot2_q   <= rot;
+      polar2_q         <= polar1_q;
+      sb2_q            <= sb_result;
+      rot_sum2_q       <= rot_sum;
+      rot_carry2_q     <= rot_carry;
+      rot_low_carry2_q <= rot_low_carry;
     end
   end
 
-  // c3 derotate
+  // c3 derotate, psi = phase + ~sum + ~carry + !low_carry, which is phase - rot
   polar_t [NUM_POL-1:0][LANES-1:0] derotated;
 
-  always_comb begin
-    derotated = polar2_q;
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        derotated[pol][lane].phase = polar2_q[pol][lane].phase - rot2_q[lane];
+  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      logic [PHASE_W-1:0] psi_sum;
+      logic [PHASE_W-1:0] psi_carry;
+
+      pcr_cfo_csa #(
+          .OPERANDS(3),
+          .WIDTH   (PHASE_W)
+      ) u_psi_tree (
+          .operand_i({~rot_carry2_q[lane], ~rot_sum2_q[lane], polar2_q[pol][lane].phase}),
+          .sum_o    (psi_sum),
+          .carry_o  (psi_carry)
+      );
+
+      always_comb begin
+        derotated[pol][lane] = polar2_q[pol][lane];
+        derotated[pol][lane].phase = psi_sum + (psi_carry | PHASE_W'(!rot_low_carry2_q[lane]));
       end
     end
   end
@@ -305,6 +376,7 @@ module pcr_cfo
 
   `PCR_ASSERT(first_kept_a, valid_i |-> ##(LAT_CFO) without_results(sb_o) == $past
                             (without_results(sb_i), LAT_CFO))
+  `PCR_ASSERT(start_w_a, valid_i |-> w_now == (sb_i.first ? w_start : w_kept))
   `PCR_ASSERT(result_w_a, valid_i |-> ##(LAT_CFO) !BURST || sb_o.burst.w == $past(w_now, LAT_CFO))
 `endif
 

@@ -23,16 +23,49 @@ module pcr_cfo_detector
     output logic        [ FREQ_W-1:0]                         ndref_o,
     output logic        [ FREQ_W-1:0]                         ref_next_o,
     output logic        [        3:0]                         kw_o,
-    output logic        [        3:0]                         kr_o
+    output logic        [        3:0]                         kr_o,
+    output logic        [ FREQ_W-1:0]                         ndref_next_o,
+    output logic        [       15:0]                         kw_select_o,
+    output logic        [       15:0]                         kr_select_o,
+    output logic signed [ FREQ_W-1:0]                         eps_w_next_o
 );
 
   localparam int unsigned PAIRS = NUM_POL * LANES;
   localparam int unsigned SUM_W = FOLD_W + $clog2(PAIRS);
   localparam int unsigned COUNT_W = $clog2(PAIRS + 1);
-  localparam int unsigned PROD_W = SUM_W + 4;
   localparam int unsigned GEAR_W = $bits(gains_i.gear_len);
   localparam int unsigned DPHI_SHIFT = 6;
   localparam int unsigned REF_SHIFT = 12;
+  localparam int unsigned SHIFT_MIN = 2;
+  localparam int unsigned SHIFT_MAX = 8;
+  localparam int unsigned LOW_W = (FREQ_W + 2) / 3;
+  localparam int unsigned MID_W = (FREQ_W - LOW_W + 1) / 2;
+  localparam int unsigned HIGH_W = FREQ_W - LOW_W - MID_W;
+  localparam int unsigned UPPER = LOW_W + MID_W;
+
+  // wide sums are cut in three, with both results formed for the upper parts. Synthesis
+  // builds ripple adders wherever its layout estimate allows, and a full chain misses
+  // the clock in the netlist timing.
+  function automatic logic [FREQ_W-1:0] add_split(input logic [FREQ_W-1:0] a,
+                                                  input logic [FREQ_W-1:0] b, input logic carry);
+    logic [   LOW_W:0] low;
+    logic [   MID_W:0] mid;
+    logic [   MID_W:0] mid_plus;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_plus;
+    logic              mid_carry;
+    low = (LOW_W + 1)'(({1'b0, a[LOW_W-1:0], 1'b1} + {1'b0, b[LOW_W-1:0], carry}) >> 1);
+    mid = {1'b0, a[UPPER-1:LOW_W]} + {1'b0, b[UPPER-1:LOW_W]};
+    mid_plus = (MID_W + 1)'(({1'b0, a[UPPER-1:LOW_W], 1'b1} + {1'b0, b[UPPER-1:LOW_W], 1'b1}) >> 1);
+    high = a[FREQ_W-1:UPPER] + b[FREQ_W-1:UPPER];
+    high_plus = HIGH_W'(({a[FREQ_W-1:UPPER], 1'b1} + {b[FREQ_W-1:UPPER], 1'b1}) >> 1);
+    mid_carry = low[LOW_W] ? mid_plus[MID_W] : mid[MID_W];
+    return {
+      mid_carry ? high_plus : high,
+      low[LOW_W] ? mid_plus[MID_W-1:0] : mid[MID_W-1:0],
+      low[LOW_W-1:0]
+    };
+  endfunction
 
   // symbol classes and pair mask
   logic [NUM_POL-1:0][LANES-1:0] diagonal;
@@ -100,57 +133,86 @@ module pcr_cfo_detector
     end
   end
 
-  logic                                      fold_live_q;
-  logic [NUM_POL-1:0][LANES-1:0][FOLD_W-1:0] fold_q;
-  logic [NUM_POL-1:0][LANES-1:0]             fold_mask_q;
-  logic [ FREQ_W-1:0]                        fold_ref_q;
-  logic [        3:0]                        fold_kw_q;
-  logic [        3:0]                        fold_kr_q;
-  logic                                      fold_acquire_q;
+  // first levels of the sum and count trees, six pairs per group
+  localparam int unsigned GROUP = 6;
+  localparam int unsigned GROUPS = (PAIRS + GROUP - 1) / GROUP;
 
-  always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      fold_q      <= fold;
-      fold_mask_q <= pair_mask;
-      fold_ref_q  <= ref_i;
-      fold_kw_q   <= acquire ? gains_i.acq_kw : gains_i.trk_kw;
-      fold_kr_q   <= acquire ? gains_i.acq_kr : gains_i.trk_kr;
-    end
-  end
-
-  // compress the sum and the count
-  logic [NUM_POL-1:0][LANES-1:0][  SUM_W-1:0] sum_operand;
-  logic [NUM_POL-1:0][LANES-1:0][COUNT_W-1:0] count_operand;
-  logic [  SUM_W-1:0]                         sum_partial;
-  logic [  SUM_W-1:0]                         sum_carry;
-  logic [COUNT_W-1:0]                         count_partial;
-  logic [COUNT_W-1:0]                         count_carry;
+  logic [GROUPS*GROUP-1:0][SUM_W-1:0] sum_operand;
+  logic [GROUPS*GROUP-1:0][COUNT_W-1:0] count_operand;
+  logic [GROUPS-1:0][1:0][SUM_W-1:0] group_sum;
+  logic [GROUPS-1:0][1:0][COUNT_W-1:0] group_count;
 
   always_comb begin
+    sum_operand   = '0;
+    count_operand = '0;
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        sum_operand[pol][lane] = {
-          {(SUM_W - FOLD_W) {fold_q[pol][lane][FOLD_W-1]}}, fold_q[pol][lane]
+        sum_operand[pol*LANES+lane] = {
+          {(SUM_W - FOLD_W) {fold[pol][lane][FOLD_W-1]}}, fold[pol][lane]
         };
-        count_operand[pol][lane] = COUNT_W'(fold_mask_q[pol][lane]);
+        count_operand[pol*LANES+lane] = COUNT_W'(pair_mask[pol][lane]);
       end
     end
   end
 
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    pcr_cfo_csa #(
+        .OPERANDS(GROUP),
+        .WIDTH   (SUM_W)
+    ) u_sum_group (
+        .operand_i(sum_operand[group*GROUP+:GROUP]),
+        .sum_o    (group_sum[group][0]),
+        .carry_o  (group_sum[group][1])
+    );
+
+    pcr_cfo_csa #(
+        .OPERANDS(GROUP),
+        .WIDTH   (COUNT_W)
+    ) u_count_group (
+        .operand_i(count_operand[group*GROUP+:GROUP]),
+        .sum_o    (group_count[group][0]),
+        .carry_o  (group_count[group][1])
+    );
+  end
+
+  logic                                fold_live_q;
+  logic [GROUPS-1:0][1:0][  SUM_W-1:0] fold_sum_q;
+  logic [GROUPS-1:0][1:0][COUNT_W-1:0] fold_count_q;
+  logic [FREQ_W-1:0]                   fold_ref_q;
+  logic [       3:0]                   fold_kw_q;
+  logic [       3:0]                   fold_kr_q;
+  logic                                fold_acquire_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      fold_sum_q   <= group_sum;
+      fold_count_q <= group_count;
+      fold_ref_q   <= ref_i;
+      fold_kw_q    <= acquire ? gains_i.acq_kw : gains_i.trk_kw;
+      fold_kr_q    <= acquire ? gains_i.acq_kr : gains_i.trk_kr;
+    end
+  end
+
+  // rest of the trees
+  logic [  SUM_W-1:0] sum_partial;
+  logic [  SUM_W-1:0] sum_carry;
+  logic [COUNT_W-1:0] count_partial;
+  logic [COUNT_W-1:0] count_carry;
+
   pcr_cfo_csa #(
-      .OPERANDS(PAIRS),
+      .OPERANDS(2 * GROUPS),
       .WIDTH   (SUM_W)
   ) u_sum_tree (
-      .operand_i(sum_operand),
+      .operand_i(fold_sum_q),
       .sum_o    (sum_partial),
       .carry_o  (sum_carry)
   );
 
   pcr_cfo_csa #(
-      .OPERANDS(PAIRS),
+      .OPERANDS(2 * GROUPS),
       .WIDTH   (COUNT_W)
   ) u_count_tree (
-      .operand_i(count_operand),
+      .operand_i(fold_count_q),
       .sum_o    (count_partial),
       .carry_o  (count_carry)
   );
@@ -160,19 +222,19 @@ module pcr_cfo_detector
   logic [  SUM_W-1:0] tree_carry_q;
   logic [COUNT_W-1:0] tree_count_sum_q;
   logic [COUNT_W-1:0] tree_count_carry_q;
-  logic [ FREQ_W-1:0] tree_ndref_q;
+  logic [ FREQ_W-1:0] tree_ref_q;
   logic [ FREQ_W-1:0] tree_ref_next_q;
   logic [        3:0] tree_kw_q;
   logic [        3:0] tree_kr_q;
 
-  // the next beat is the one that holds REF(n+1), so ndref is formed here
+  // the next beat is the one that holds REF(n+1)
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       tree_sum_q         <= sum_partial;
       tree_carry_q       <= sum_carry;
       tree_count_sum_q   <= count_partial;
       tree_count_carry_q <= count_carry;
-      tree_ndref_q       <= fold_ref_q - ref_i;
+      tree_ref_q         <= fold_ref_q;
       tree_ref_next_q    <= ref_i;
       tree_kw_q          <= fold_kw_q;
       tree_kr_q          <= fold_kr_q;
@@ -188,96 +250,137 @@ module pcr_cfo_detector
   assign count = tree_count_sum_q + tree_count_carry_q;
   assign reciprocal = recip(7'(count));
 
-  logic              total_live_q;
-  logic [ SUM_W-1:0] total_q;
-  logic [       4:0] total_m_q;
-  logic [       3:0] total_shift_q;
-  logic              total_nonzero_q;
-  logic [FREQ_W-1:0] total_ndref_q;
-  logic [FREQ_W-1:0] total_ref_next_q;
-  logic [       3:0] total_kw_q;
-  logic [       3:0] total_kr_q;
+  // e times m as three shifted terms, at most one of them negated
+  typedef struct packed {
+    logic high_4;
+    logic mid_1;
+    logic mid_2;
+    logic mid_negated;
+    logic low;
+    logic low_negated;
+  } terms_t;
+
+  terms_t terms;
+
+  always_comb begin
+    terms = '0;
+    unique case (reciprocal.m)
+      5'd8:    ;
+      5'd9:    terms.low = 1'b1;
+      5'd10:   terms.mid_1 = 1'b1;
+      5'd11: begin
+        terms.mid_1 = 1'b1;
+        terms.low   = 1'b1;
+      end
+      5'd12:   terms.mid_2 = 1'b1;
+      5'd13: begin
+        terms.mid_2 = 1'b1;
+        terms.low   = 1'b1;
+      end
+      5'd14: begin
+        terms.high_4      = 1'b1;
+        terms.mid_1       = 1'b1;
+        terms.mid_negated = 1'b1;
+      end
+      5'd15: begin
+        terms.high_4      = 1'b1;
+        terms.low         = 1'b1;
+        terms.low_negated = 1'b1;
+      end
+      default: terms.high_4 = 1'b1;
+    endcase
+  end
+
+  // terms are sign-extended to the eps width, so their sum is e*m without wrap
+  logic [FREQ_W-1:0] total_wide;
+  logic [FREQ_W-1:0] term_high;
+  logic [FREQ_W-1:0] term_mid;
+  logic [FREQ_W-1:0] term_low;
+
+  assign total_wide = {{(FREQ_W - SUM_W) {total[SUM_W-1]}}, total};
+  assign term_high = terms.high_4 ? total_wide << 4 : total_wide << 3;
+  assign term_mid = ((terms.mid_1 ? total_wide << 1 : '0) | (terms.mid_2 ? total_wide << 2 : '0))
+      ^ {FREQ_W{terms.mid_negated}};
+  assign term_low = (terms.low ? total_wide : '0) ^ {FREQ_W{terms.low_negated}};
+
+  logic [SHIFT_MAX:SHIFT_MIN] shift_select;
+
+  always_comb begin
+    for (int shift = SHIFT_MIN; shift <= SHIFT_MAX; shift++) begin
+      shift_select[shift] = 4'd12 - reciprocal.s == 4'(shift);
+    end
+  end
+
+  logic                       total_live_q;
+  logic [         FREQ_W-1:0] total_high_q;
+  logic [         FREQ_W-1:0] total_mid_q;
+  logic [         FREQ_W-1:0] total_low_q;
+  logic                       total_negated_q;
+  logic [SHIFT_MAX:SHIFT_MIN] total_shift_q;
+  logic                       total_nonzero_q;
+  logic [         FREQ_W-1:0] total_ndref_q;
+  logic [         FREQ_W-1:0] total_ref_next_q;
+  logic [                3:0] total_kw_q;
+  logic [                3:0] total_kr_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      total_q          <= total;
-      total_m_q        <= reciprocal.m;
-      total_shift_q    <= 4'd12 - reciprocal.s;
+      total_high_q     <= term_high;
+      total_mid_q      <= term_mid;
+      total_low_q      <= term_low;
+      total_negated_q  <= terms.mid_negated || terms.low_negated;
+      total_shift_q    <= shift_select;
       total_nonzero_q  <= count != '0;
-      total_ndref_q    <= tree_ndref_q;
+      total_ndref_q    <= add_split(tree_ref_q, ~tree_ref_next_q, 1'b1);
       total_ref_next_q <= tree_ref_next_q;
       total_kw_q       <= tree_kw_q;
       total_kr_q       <= tree_kr_q;
     end
   end
 
-  // e times m as three shifted terms, at most one of them negated
-  logic [PROD_W-1:0] total_wide;
-  logic [PROD_W-1:0] term_high;
-  logic [PROD_W-1:0] term_mid;
-  logic [PROD_W-1:0] term_low;
-  logic              term_negated;
-
-  assign total_wide = {{(PROD_W - SUM_W) {total_q[SUM_W-1]}}, total_q};
-
-  always_comb begin
-    term_high    = total_wide << 3;
-    term_mid     = '0;
-    term_low     = '0;
-    term_negated = 1'b0;
-    unique case (total_m_q)
-      5'd8:    ;
-      5'd9:    term_low = total_wide;
-      5'd10:   term_mid = total_wide << 1;
-      5'd11: begin
-        term_mid = total_wide << 1;
-        term_low = total_wide;
-      end
-      5'd12:   term_mid = total_wide << 2;
-      5'd13: begin
-        term_mid = total_wide << 2;
-        term_low = total_wide;
-      end
-      5'd14: begin
-        term_high    = total_wide << 4;
-        term_mid     = ~(total_wide << 1);
-        term_negated = 1'b1;
-      end
-      5'd15: begin
-        term_high    = total_wide << 4;
-        term_low     = ~total_wide;
-        term_negated = 1'b1;
-      end
-      default: term_high = total_wide << 4;
-    endcase
-  end
-
-  logic [PROD_W-1:0] product_sum;
-  logic [PROD_W-1:0] product_carry;
+  // eps = (e*m) << (12 - s), with sum and carry shifted before the one adder
+  logic [FREQ_W-1:0] product_sum;
+  logic [FREQ_W-1:0] product_carry;
+  logic [FREQ_W-1:0] eps;
 
   pcr_cfo_csa #(
       .OPERANDS(3),
-      .WIDTH   (PROD_W)
+      .WIDTH   (FREQ_W)
   ) u_product_tree (
-      .operand_i({term_low, term_mid, term_high}),
+      .operand_i({total_low_q, total_mid_q, total_high_q}),
       .sum_o    (product_sum),
       .carry_o  (product_carry)
   );
 
-  logic              scale_live_q;
-  logic [PROD_W-1:0] scale_product_q;
-  logic [       3:0] scale_shift_q;
-  logic              scale_nonzero_q;
-  logic [FREQ_W-1:0] scale_ndref_q;
-  logic [FREQ_W-1:0] scale_ref_next_q;
-  logic [       3:0] scale_kw_q;
-  logic [       3:0] scale_kr_q;
+  // the shift is one-hot over the range of a nonzero count
+  // the +1 of the negated term takes the low carry bit, which a 3:2 level leaves zero
+  logic [FREQ_W-1:0] shifted_sum;
+  logic [FREQ_W-1:0] shifted_carry;
 
-  // the carry vector leaves its low bit zero, which takes the +1 of the negation
+  always_comb begin
+    shifted_sum   = '0;
+    shifted_carry = '0;
+    for (int shift = SHIFT_MIN; shift <= SHIFT_MAX; shift++) begin
+      if (total_shift_q[shift]) begin
+        shifted_sum |= product_sum << shift;
+        shifted_carry |= (product_carry | FREQ_W'(total_negated_q)) << shift;
+      end
+    end
+  end
+
+  assign eps = add_split(shifted_sum, shifted_carry, 1'b0);
+
+  logic                     scale_live_q;
+  logic signed [FREQ_W-1:0] scale_eps_q;
+  logic                     scale_nonzero_q;
+  logic        [FREQ_W-1:0] scale_ndref_q;
+  logic        [FREQ_W-1:0] scale_ref_next_q;
+  logic        [       3:0] scale_kw_q;
+  logic        [       3:0] scale_kr_q;
+
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      scale_product_q  <= product_sum + (product_carry | PROD_W'(term_negated));
-      scale_shift_q    <= total_shift_q;
+      scale_eps_q      <= eps;
       scale_nonzero_q  <= total_nonzero_q;
       scale_ndref_q    <= total_ndref_q;
       scale_ref_next_q <= total_ref_next_q;
@@ -286,14 +389,46 @@ module pcr_cfo_detector
     end
   end
 
-  // eps and its gain shifts
-  logic signed [FREQ_W-1:0] eps;
+  // the loop reads eps >>> kw of this stage a beat ahead, so its shift takes a one-hot
+  // select of its own, already gated by the measurement of the beat.
+  localparam int unsigned GAINS = 16;
+
+  logic             select_live;
+  logic [GAINS-1:0] kw_select;
+  logic [GAINS-1:0] kr_select;
+  logic [GAINS-1:0] scale_kw_select_q;
+  logic [GAINS-1:0] scale_kr_select_q;
+
+  assign select_live = total_nonzero_q && total_live_q && !restart_i;
+  assign kw_select   = select_live ? GAINS'(1) << total_kw_q : '0;
+  assign kr_select   = select_live ? GAINS'(1) << total_kr_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_kw_select_q <= '0;
+      scale_kr_select_q <= '0;
+    end else if (valid_i) begin
+      scale_kw_select_q <= kw_select;
+      scale_kr_select_q <= kr_select;
+    end
+  end
+
+  // gain shifts of eps
   logic signed [FREQ_W-1:0] eps_w;
   logic signed [FREQ_W-1:0] eps_r;
+  logic signed [FREQ_W-1:0] eps_w_next;
 
-  assign eps = {{(FREQ_W - PROD_W) {scale_product_q[PROD_W-1]}}, scale_product_q} << scale_shift_q;
-  assign eps_w = eps >>> scale_kw_q;
-  assign eps_r = eps >>> scale_kr_q;
+  assign eps_w = scale_eps_q >>> scale_kw_q;
+  assign eps_r = scale_eps_q >>> scale_kr_q;
+
+  always_comb begin
+    logic signed [FREQ_W-1:0] shifted;
+    eps_w_next = '0;
+    for (int gain = 0; gain < GAINS; gain++) begin
+      shifted = scale_eps_q >>> gain;
+      if (scale_kw_select_q[gain]) eps_w_next |= shifted;
+    end
+  end
 
   logic                     shift_live_q;
   logic                     shift_measure_q;
@@ -304,10 +439,15 @@ module pcr_cfo_detector
   logic        [       3:0] shift_kw_q;
   logic        [       3:0] shift_kr_q;
 
+  // eps is zero for a beat that does not reach the loop live, so the loop sums need no gate
+  logic                     measure_next;
+
+  assign measure_next = scale_nonzero_q && scale_live_q;
+
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      shift_eps_w_q    <= scale_nonzero_q ? eps_w : '0;
-      shift_eps_r_q    <= scale_nonzero_q ? eps_r : '0;
+      shift_eps_w_q    <= restart_i ? '0 : eps_w_next;
+      shift_eps_r_q    <= measure_next && !restart_i ? eps_r : '0;
       shift_ndref_q    <= scale_ndref_q;
       shift_ref_next_q <= scale_ref_next_q;
       shift_kw_q       <= scale_kw_q;
@@ -336,17 +476,27 @@ module pcr_cfo_detector
     end
   end
 
-  assign live_o     = shift_live_q;
-  assign measure_o  = shift_measure_q;
-  assign eps_w_o    = shift_eps_w_q;
-  assign eps_r_o    = shift_eps_r_q;
-  assign ndref_o    = shift_ndref_q;
-  assign ref_next_o = shift_ref_next_q;
-  assign kw_o       = shift_kw_q;
-  assign kr_o       = shift_kr_q;
+  assign live_o       = shift_live_q;
+  assign measure_o    = shift_measure_q;
+  assign eps_w_o      = shift_eps_w_q;
+  assign eps_r_o      = shift_eps_r_q;
+  assign ndref_o      = shift_ndref_q;
+  assign ref_next_o   = shift_ref_next_q;
+  assign kw_o         = shift_kw_q;
+  assign kr_o         = shift_kr_q;
+
+  // the beat that reaches the loop next
+  assign ndref_next_o = scale_ndref_q;
+  assign kw_select_o  = scale_kw_select_q;
+  assign kr_select_o  = scale_kr_select_q;
+  assign eps_w_next_o = eps_w_next;
 
   // checks
   `PCR_ASSERT(carry_free_a, !product_carry[0])
+  `PCR_ASSERT(select_kw_a, eps_w_next == (measure_next ? eps_w : '0))
+  `PCR_ASSERT(
+      select_hot_a,
+      scale_kw_select_q == (measure_next ? GAINS'(1) << scale_kw_q : '0) && scale_kr_select_q == (measure_next ? GAINS'(1) << scale_kr_q : '0))
   `PCR_ASSERT_KNOWN(live_known_a, {fold_live_q, tree_live_q, total_live_q, scale_live_q,
                                    shift_live_q})
   `PCR_ASSERT(count_range_a, valid_i && tree_live_q |-> count <= COUNT_W'(PAIRS))

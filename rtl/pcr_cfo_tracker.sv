@@ -18,10 +18,39 @@ module pcr_cfo_tracker
     input  logic signed [ FREQ_W-1:0]                         r_seed_i,
     input  polar_t      [NUM_POL-1:0][LANES-1:0]              polar_i,
     input  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
-    output logic        [    W_W-1:0]                         w_o
+    output logic        [    W_W-1:0]                         w_o,
+    output logic        [    W_W-1:0]                         w_kept_o
 );
 
   localparam int unsigned W0_SHIFT = FREQ_W - W_W;
+  localparam int unsigned LOW_W = (FREQ_W + 2) / 3;
+  localparam int unsigned MID_W = (FREQ_W - LOW_W + 1) / 2;
+  localparam int unsigned HIGH_W = FREQ_W - LOW_W - MID_W;
+  localparam int unsigned UPPER = LOW_W + MID_W;
+
+  // wide sums are cut in three, with both results formed for the upper parts. Synthesis
+  // builds ripple adders wherever its layout estimate allows, and a full chain misses
+  // the clock in the netlist timing.
+  function automatic logic [FREQ_W-1:0] add_split(input logic [FREQ_W-1:0] a,
+                                                  input logic [FREQ_W-1:0] b, input logic carry);
+    logic [   LOW_W:0] low;
+    logic [   MID_W:0] mid;
+    logic [   MID_W:0] mid_plus;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_plus;
+    logic              mid_carry;
+    low = (LOW_W + 1)'(({1'b0, a[LOW_W-1:0], 1'b1} + {1'b0, b[LOW_W-1:0], carry}) >> 1);
+    mid = {1'b0, a[UPPER-1:LOW_W]} + {1'b0, b[UPPER-1:LOW_W]};
+    mid_plus = (MID_W + 1)'(({1'b0, a[UPPER-1:LOW_W], 1'b1} + {1'b0, b[UPPER-1:LOW_W], 1'b1}) >> 1);
+    high = a[FREQ_W-1:UPPER] + b[FREQ_W-1:UPPER];
+    high_plus = HIGH_W'(({a[FREQ_W-1:UPPER], 1'b1} + {b[FREQ_W-1:UPPER], 1'b1}) >> 1);
+    mid_carry = low[LOW_W] ? mid_plus[MID_W] : mid[MID_W];
+    return {
+      mid_carry ? high_plus : high,
+      low[LOW_W] ? mid_plus[MID_W-1:0] : mid[MID_W-1:0],
+      low[LOW_W-1:0]
+    };
+  endfunction
 
   // a seed restarts the tracker at the valid beat after the one that carried it
   logic              seed_pending_q;
@@ -44,7 +73,7 @@ module pcr_cfo_tracker
       seed_pending_q <= seed_i && !bypass_i;
       if (seed_i) begin
         seed_ref_q  <= {w_seed_i, W0_SHIFT'(0)};
-        seed_next_q <= {w_seed_i, W0_SHIFT'(0)} + r_seed_i;
+        seed_next_q <= add_split({w_seed_i, W0_SHIFT'(0)}, r_seed_i, 1'b0);
         seed_rate_q <= r_seed_i;
       end
     end
@@ -54,13 +83,16 @@ module pcr_cfo_tracker
   logic [FREQ_W-1:0] ref_q;
   logic [FREQ_W-1:0] initial_ref;
   logic [FREQ_W-1:0] ref_now;
+  logic [FREQ_W-1:0] ref_kept;
   logic [FREQ_W-1:0] hold_rate_q;
   logic [FREQ_W-1:0] rate_now;
 
   assign initial_ref = bypass_i ? '0 : {init_offset_i, W0_SHIFT'(0)};
-  assign ref_now = (first_i || bypass_i) ? initial_ref : seeded ? seed_ref_q : ref_q;
+  assign ref_kept = bypass_i ? '0 : seed_pending_q ? seed_ref_q : ref_q;
+  assign ref_now = first_i ? initial_ref : ref_kept;
   assign rate_now = (first_i || bypass_i) ? '0 : seeded ? seed_rate_q : hold_rate_q;
   assign w_o = ref_now[FREQ_W-1:W0_SHIFT];
+  assign w_kept_o = ref_kept[FREQ_W-1:W0_SHIFT];
 
   // detector
   logic                     detector_live;
@@ -71,6 +103,10 @@ module pcr_cfo_tracker
   logic        [FREQ_W-1:0] detector_ref_next;
   logic        [       3:0] detector_kw;
   logic        [       3:0] detector_kr;
+  logic        [FREQ_W-1:0] detector_ndref_next;
+  logic        [      15:0] detector_kw_select;
+  logic        [      15:0] detector_kr_select;
+  logic signed [FREQ_W-1:0] detector_eps_w_next;
 
   pcr_cfo_detector #(
       .LANES(LANES)
@@ -93,34 +129,33 @@ module pcr_cfo_tracker
       .ndref_o     (detector_ndref),
       .ref_next_o  (detector_ref_next),
       .kw_o        (detector_kw),
-      .kr_o        (detector_kr)
+      .kr_o        (detector_kr),
+      .ndref_next_o(detector_ndref_next),
+      .kw_select_o (detector_kw_select),
+      .kr_select_o (detector_kr_select),
+      .eps_w_next_o(detector_eps_w_next)
   );
 
   // loop update, one beat per iteration
   logic signed [FREQ_W-1:0] v_q;
   logic signed [FREQ_W-1:0] r_q;
-  logic signed [FREQ_W-1:0] v_shift_w;
-  logic signed [FREQ_W-1:0] v_shift_r;
-  logic        [FREQ_W-1:0] v_gain_w;
-  logic        [FREQ_W-1:0] v_gain_r;
+  logic        [FREQ_W-1:0] v_step_q;
+  logic signed [FREQ_W-1:0] v_shift_w_q;
+  logic signed [FREQ_W-1:0] v_shift_r_q;
 
-  assign v_shift_w = v_q >>> detector_kw;
-  assign v_shift_r = v_q >>> detector_kr;
-  assign v_gain_w  = detector_measure ? v_shift_w : '0;
-  assign v_gain_r  = detector_measure ? v_shift_r : '0;
+  logic        [FREQ_W-1:0] v_sum;
+  logic        [FREQ_W-1:0] v_carry;
+  logic        [FREQ_W-1:0] r_sum;
+  logic        [FREQ_W-1:0] r_carry;
+  logic        [FREQ_W-1:0] step_sum;
+  logic        [FREQ_W-1:0] step_carry;
 
-  logic [FREQ_W-1:0] v_sum;
-  logic [FREQ_W-1:0] v_carry;
-  logic [FREQ_W-1:0] r_sum;
-  logic [FREQ_W-1:0] r_carry;
-  logic [FREQ_W-1:0] v_next;
-  logic [FREQ_W-1:0] r_next;
-
+  // v_step_q holds R(n-1) - dref(n) + (eps(n) >>> kw), so V takes three operands
   pcr_cfo_csa #(
-      .OPERANDS(5),
+      .OPERANDS(3),
       .WIDTH   (FREQ_W)
   ) u_v_tree (
-      .operand_i({v_q, detector_ndref, r_q, detector_eps_w, ~v_gain_w}),
+      .operand_i({~v_shift_w_q, v_step_q, v_q}),
       .sum_o    (v_sum),
       .carry_o  (v_carry)
   );
@@ -129,14 +164,64 @@ module pcr_cfo_tracker
       .OPERANDS(3),
       .WIDTH   (FREQ_W)
   ) u_r_tree (
-      .operand_i({r_q, detector_eps_r, ~v_gain_r}),
+      .operand_i({~v_shift_r_q, detector_eps_r, r_q}),
       .sum_o    (r_sum),
       .carry_o  (r_carry)
   );
 
-  // the +1 of each complement goes into the low bit of the carry vector, which a 3:2 level leaves zero
-  assign v_next = v_sum + (v_carry | FREQ_W'(1));
-  assign r_next = r_sum + (r_carry | FREQ_W'(1));
+  // step of the next beat, whose dref and eps wait in the scale stage
+  pcr_cfo_csa #(
+      .OPERANDS(5),
+      .WIDTH   (FREQ_W)
+  ) u_step_tree (
+      .operand_i({detector_eps_w_next, ~v_shift_r_q, detector_eps_r, detector_ndref_next, r_q}),
+      .sum_o    (step_sum),
+      .carry_o  (step_carry)
+  );
+
+  // the +1 of each complement enters as the carry of the final adder
+  logic [FREQ_W-1:0] v_next;
+  logic [FREQ_W-1:0] r_next;
+  logic [FREQ_W-1:0] step_next;
+  logic [FREQ_W-1:0] step_restart;
+
+  assign v_next = add_split(v_sum, v_carry, 1'b1);
+  assign r_next = add_split(r_sum, r_carry, 1'b1);
+  assign step_next = add_split(step_sum, step_carry, 1'b1);
+  assign step_restart = (first_i || bypass_i) ? detector_ndref_next : add_split(
+      seed_rate_q, detector_ndref_next, 1'b0
+  );
+
+  // the copies for the next beat are shifted by one-hot selects that already carry its
+  // measurement, and the held V is shifted apart so that the live bit selects last
+  function automatic logic [FREQ_W-1:0] shift_select(input logic signed [FREQ_W-1:0] value,
+                                                     input logic [15:0] select);
+    logic        [FREQ_W-1:0] shifted;
+    logic signed [FREQ_W-1:0] moved;
+    shifted = '0;
+    for (int gain = 0; gain < 16; gain++) begin
+      moved = value >>> gain;
+      if (select[gain]) shifted |= moved;
+    end
+    return shifted;
+  endfunction
+
+  logic [FREQ_W-1:0] v_next_w;
+  logic [FREQ_W-1:0] v_next_r;
+  logic [FREQ_W-1:0] v_held_w;
+  logic [FREQ_W-1:0] v_held_r;
+
+  assign v_next_w = shift_select(v_next, detector_kw_select);
+  assign v_next_r = shift_select(v_next, detector_kr_select);
+  assign v_held_w = shift_select(v_q, detector_kw_select);
+  assign v_held_r = shift_select(v_q, detector_kr_select);
+
+  // shifted alone, since an unsigned operand beside the shift would make it logical
+  logic signed [FREQ_W-1:0] v_now_w;
+  logic signed [FREQ_W-1:0] v_now_r;
+
+  assign v_now_w = v_q >>> detector_kw;
+  assign v_now_r = v_q >>> detector_kr;
 
   logic              loop_live_q;
   logic [FREQ_W-1:0] loop_ref_next_q;
@@ -145,14 +230,25 @@ module pcr_cfo_tracker
     if (!rst_ni) begin
       v_q         <= '0;
       r_q         <= '0;
+      v_step_q    <= '0;
+      v_shift_w_q <= '0;
+      v_shift_r_q <= '0;
       loop_live_q <= 1'b0;
     end else if (valid_i) begin
       if (restart) begin
-        v_q <= '0;
-        r_q <= rate_now;
-      end else if (detector_live) begin
-        v_q <= v_next;
-        r_q <= r_next;
+        v_q         <= '0;
+        r_q         <= rate_now;
+        v_step_q    <= step_restart;
+        v_shift_w_q <= '0;
+        v_shift_r_q <= '0;
+      end else begin
+        if (detector_live) begin
+          v_q <= v_next;
+          r_q <= r_next;
+        end
+        v_step_q    <= step_next;
+        v_shift_w_q <= detector_live ? v_next_w : v_held_w;
+        v_shift_r_q <= detector_live ? v_next_r : v_held_r;
       end
       loop_live_q <= detector_live && !restart;
     end
@@ -177,15 +273,17 @@ module pcr_cfo_tracker
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      w_q  <= loop_ref_next_q + v_q;
-      r7_q <= (r_q << 3) - r_q;
+      w_q  <= add_split(loop_ref_next_q, v_q, 1'b0);
+      r7_q <= add_split(r_q << 3, ~r_q, 1'b1);
     end
   end
 
   // REF(n+8), which follows the clear or seed ramp until the first live W arrives
   logic [FREQ_W-1:0] ref_ramp;
+  logic [FREQ_W-1:0] ref_loop;
 
-  assign ref_ramp = ref_q + hold_rate_q;
+  assign ref_ramp = add_split(ref_q, hold_rate_q, 1'b0);
+  assign ref_loop = add_split(w_q, r7_q, 1'b0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,7 +293,7 @@ module pcr_cfo_tracker
       hold_rate_q <= rate_now;
       if (first_i || bypass_i) ref_q <= initial_ref;
       else if (seeded) ref_q <= seed_next_q;
-      else if (w_live_q) ref_q <= w_q + r7_q;
+      else if (w_live_q) ref_q <= ref_loop;
       else ref_q <= ref_ramp;
     end
   end
@@ -203,14 +301,17 @@ module pcr_cfo_tracker
   // checks
   `PCR_ASSERT_KNOWN(live_known_a, {loop_live_q, w_live_q})
   `PCR_ASSERT_KNOWN(state_known_a, {ref_q, v_q, r_q, seed_pending_q, hold_rate_q})
-  `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({ref_q, v_q, r_q, loop_live_q, w_live_q,
+  `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({ref_q, v_q, r_q, v_step_q, v_shift_w_q,
+                                                  v_shift_r_q, loop_live_q, w_live_q,
                                                   seed_pending_q, hold_rate_q}))
   `PCR_ASSERT(seed_state_a, valid_i && seeded |=> v_q == '0 && r_q == $past(seed_rate_q)
                             && !loop_live_q && !w_live_q && ref_q == $past(seed_next_q))
   `PCR_ASSERT(seed_ramp_a, valid_i && !restart && !w_live_q && !bypass_i |=> ref_q == $past
                            (ref_ramp))
   `PCR_ASSERT(bypass_zero_a, valid_i && bypass_i |-> ref_now == '0)
-  `PCR_ASSERT(carry_free_a, !v_carry[0] && !r_carry[0])
+  `PCR_ASSERT(step_copy_a, detector_live |-> v_step_q == r_q + detector_ndref + detector_eps_w)
+  `PCR_ASSERT(shift_w_copy_a, detector_live |-> v_shift_w_q == (detector_measure ? v_now_w : '0))
+  `PCR_ASSERT(shift_r_copy_a, detector_live |-> v_shift_r_q == (detector_measure ? v_now_r : '0))
   `PCR_ASSERT(clear_state_a,
               valid_i && first_i |=> v_q == '0 && r_q == '0 && !loop_live_q && !w_live_q)
 

@@ -69,15 +69,17 @@ Main path
      - selects ``REF(n)`` (``W0`` on a clear), takes ``w(n) = REF(n) >>> 4`` and ``B(n)``, and advances the ramp by ``LANES*w(n)``
      - ``w``, ``B``, symbols, sideband
    * - c2
-     - forms ``B + j*w + 8192`` per lane with a carry-save tree and one 24 bit adder
-     - rotation ``rot`` (10 bits per lane, shared by both polarizations), symbols, sideband
+     - forms ``B + j*w + 8192`` per lane with a carry-save tree and adds the 14 low bits of sum and carry
+     - upper 10 bits of sum and carry and the low carry per lane (shared by both polarizations), symbols, sideband
    * - c3
-     - ``psi = phase - rot``
+     - ``psi = phase - rot`` with one 3:2 level and a 10 bit adder
      - output
 
-The ramp register holds ``B(n)`` while beat ``n`` is at the input, and the clear selects 0 instead. ``LANES*w`` is the sum of ``w`` shifted to each set bit of ``LANES`` (32 and 16 for 48 lanes), compressed together with ``B`` into one 24 bit adder.
+The ramp register holds ``B(n)`` while beat ``n`` is at the input, and the clear selects 0 instead. ``LANES*w`` is the sum of ``w`` shifted to each set bit of ``LANES`` (32 and 16 for 48 lanes), compressed together with ``B`` into one 24 bit adder. The next ramp value is formed twice, once from the ramp register and the ``w`` of a beat that continues the run, and once from 0 and the ``w`` of a clear (``INIT_OFFSET``, or 0 with the bypass set). ``sb.first`` only selects between the two sums, so it is off the adders.
 
-In c2 each lane index ``j`` is written in non-adjacent form, so ``j*w`` has at most four shifted terms for ``j`` below 48 and most lanes need two or three. Negative terms enter the tree complemented. Their +1 corrections and the rounding constant 8192 of the rotation form one constant operand, so the rounding costs no extra adder and only the ten upper bits of the sum are registered. The rotation depends on the lane alone, so the two polarizations share it.
+In c2 each lane index ``j`` is written in non-adjacent form, so ``j*w`` has at most four shifted terms for ``j`` below 48 and most lanes need two or three. Negative terms enter the tree complemented. Their +1 corrections and the rounding constant 8192 of the rotation form one constant operand, so the rounding costs no extra adder. The tree and a full 24 bit adder do not fit in one clock, so c2 adds only the 14 low bits of the tree's sum and carry and registers their carry out with the upper 10 bits of both vectors. The rotation depends on the lane alone, so the two polarizations share these registers.
+
+The constant operand also holds -2^14, which makes the registered upper bits add up to ``rot - 1``. Then ``phase - rot`` equals ``phase + ~sum + ~carry`` plus the inverted low carry, and c3 forms it with one 3:2 level, whose free low carry bit takes the inverted low carry, and one 10 bit adder per symbol.
 
 Magnitude, ring, zero and saturation flags and the sideband are copied from stage to stage untouched. An assertion compares them at the output with the input three clocks earlier.
 
@@ -96,19 +98,19 @@ The tracker has eight register stages, each enabled by ``valid_i``. A stage hold
      - logic
    * - fold
      - ``n``
-     - pair mask and ``f = fold14((dphi << 6) - (REF(n) >>> 12))`` for the ``2*LANES`` pairs, gear selection from the beat counter
+     - pair mask and ``f = fold14((dphi << 6) - (REF(n) >>> 12))`` for the ``2*LANES`` pairs, the first three 3:2 levels of the ``f`` and mask-bit trees in groups of six pairs, gear selection from the beat counter
    * - tree
      - ``n+1``
-     - carry-save trees of the ``f`` values and of the mask bits, ``REF(n) - REF(n+1)`` from the fold register and the reference of beat ``n+1``
+     - the rest of both carry-save trees, capture of ``REF(n+1)`` beside ``REF(n)``
    * - total
      - ``n+2``
-     - final adders of ``e(n)`` and ``N(n)``, ``recip(N)``, left shift ``12 - s``
+     - final adders of ``e(n)`` and ``N(n)``, ``recip(N)``, the three shifted terms of ``e*m`` selected by ``m``, the shift ``12 - s`` as a one-hot select, ``dref(n)`` negated
    * - scale
      - ``n+3``
-     - ``e*m`` as three shifted terms, a 3:2 level and one adder
+     - a 3:2 level of the three terms, sum and carry shifted left by ``12 - s``, one adder, which gives ``eps``
    * - shift
      - ``n+4``
-     - ``eps`` shifted left by ``12 - s``, then ``eps >>> kw`` and ``eps >>> kr``, zero when ``N = 0``
+     - ``eps >>> kw`` and ``eps >>> kr``, zero when ``N = 0`` or the beat is not live
    * - loop
      - ``n+5``
      - ``V(n)`` and ``R(n)`` from ``V(n-1)`` and ``R(n-1)``
@@ -119,9 +121,16 @@ The tracker has eight register stages, each enabled by ``valid_i``. A stage hold
      - ``n+7``
      - ``REF(n+8) = W(n) + 7*R(n)``
 
-The fold stage keeps ``REF(n)`` for the tree stage. From the tree stage on, every stage carries ``REF(n+1)``, the negated ``dref(n)``, the gain pair and a live bit beside the measurement. The beat counter saturates at 65535, which gives the same gear for every ``GEAR_LEN`` because the field is 16 bits wide.
+The fold and tree stages keep ``REF(n)``, and the total stage subtracts the ``REF(n+1)`` captured beside it. From the total stage on, every stage carries ``REF(n+1)``, the negated ``dref(n)``, the gain pair and a live bit beside the measurement. The terms of ``e*m`` are sign-extended to 28 bits, so their sum is ``e*m`` without wrap and shifting sum and carry before the adder gives the same ``eps`` as shifting the product. The shift is one-hot over 2 .. 8, the range of a nonzero count, and the measurement of a zero count is discarded anyway. The beat counter saturates at 65535, which gives the same gear for every ``GEAR_LEN`` because the field is 16 bits wide.
 
-The loop stage holds the only one-beat feedback of the unit. ``V(n-1) >>> kw`` and ``V(n-1) >>> kr`` are shifted from the loop register by registered gain values, gated to zero when the beat has no measurement, and complemented. The five operands of ``V`` (``V``, ``-dref``, ``R``, ``eps >>> kw`` and ``-(V >>> kw)``) pass three 3:2 levels into one 28 bit adder, and the three operands of ``R`` pass one level into another. The +1 of each complement goes into the low bit of the carry vector, which a 3:2 level always leaves zero. Only ``V``, ``eps`` and ``R`` are ever shifted. They are small, and a wrapped difference of two large references is never shifted, which is the reason the state is held as ``V`` and not as ``W``.
+The loop stage holds the only one-beat feedback of the unit. Beside ``V`` and ``R`` its registers hold three values formed for the beat that reaches the loop next: the step ``R - dref + (eps >>> kw)``, ``V >>> kw`` and ``V >>> kr``. That beat sits in the scale stage at this point, so its gains, ``dref`` and ``eps >>> kw`` are known. The scale stage registers both gains a second time as one-hot selects of 16 bits, cleared when the beat has no live measurement. The ``kw`` select forms the ``eps >>> kw`` that the step reads. Both selects shift the copies of ``V`` after the adder, so the copies are already zero for a beat without a measurement, and the loop holds neither a binary shifter nor a gate. The copies are shifted from the adder output and from the held ``V`` separately, and the live bit picks one of them last.
+
+``V`` then takes three operands (``V``, the step and ``-(V >>> kw)``) and ``R`` three (``R``, ``eps >>> kr`` and ``-(V >>> kr)``), each through one 3:2 level into a 28 bit adder. The step for the next beat comes from a tree of five operands, the three of ``R`` with ``-dref`` and ``eps >>> kw`` of the next beat, so it never waits for the new ``R``. On a clear or a seed it is formed from the restart rate with its own adder. The +1 of each complement enters as the carry of the final adder. Only ``V``, ``eps`` and ``R`` are ever shifted. They are small, and a wrapped difference of two large references is never shifted, which is the reason the state is held as ``V`` and not as ``W``.
+
+Wide adders
+-----------
+
+Synthesis builds plain ripple adders where its own estimate of the layout shows slack, and the report of the netlist, which times wires by fan-out, then finds the longer chains short of the clock. The adders of the loop, of the reference and ``dref``, of ``eps`` and of the ramp are therefore written in three parts, with both sums formed for the middle and upper parts and selected by the carry of the part below.
 
 Lag
 ---
@@ -263,6 +272,12 @@ Checks
    * - ``state_hold_a``
      - ``pcr_cfo_tracker``
      - REF, V, R and the live bits change only on valid beats
+   * - ``step_copy_a``, ``shift_w_copy_a``, ``shift_r_copy_a``
+     - ``pcr_cfo_tracker``
+     - while a live beat waits at the loop, the step and the shifted copies match ``V``, ``R`` and that beat's gains, measurement and ``dref``
+   * - ``start_w_a``
+     - ``pcr_cfo``
+     - the ``w`` of the beat at the input is the one the ramp sums were formed with
    * - ``clear_state_a``
      - ``pcr_cfo_tracker``
      - after a clear ``V`` and ``R`` are zero and no loop result is live
@@ -276,8 +291,11 @@ Checks
      - ``pcr_cfo_tracker``
      - the reference of a bypassed beat is zero
    * - ``carry_free_a``
-     - ``pcr_cfo_tracker``, ``pcr_cfo_detector``
+     - ``pcr_cfo_detector``
      - the low carry bit that takes a +1 correction is zero
+   * - ``select_kw_a``, ``select_hot_a``
+     - ``pcr_cfo_detector``
+     - the one-hot selects match the gains of the scale stage, or are zero without a live measurement, and the ``eps >>> kw`` they form equals the plain shift
    * - ``count_range_a``
      - ``pcr_cfo_detector``
      - ``N <= 2*LANES``
