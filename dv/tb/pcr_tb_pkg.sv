@@ -1954,6 +1954,62 @@ package pcr_tb_pkg;
     endtask
   endclass
 
+  // status reads from the clock after a disable write until the drain ends
+  class test_drain_status extends pcr_test;
+    int draining_reads;
+
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats = 100;
+    endfunction
+
+    task read_drain(int reads);
+      bit [31:0] data;
+      bit err;
+      repeat (reads) begin
+        env.apb.access(0, ADDR_STATUS, 0, 0, data, err, 1);
+        env.require(!err, "STATUS read answered with pslverr");
+        if (env.scoreboard.model_rdata[1]) draining_reads++;
+      end
+    endtask
+
+    virtual task body();
+      env.new_channel(seed, 0);
+      pcr_channel_set_phase(env.channel, 10.0, -60.0, 0.0);
+      pcr_channel_set_frequency(env.channel, 0.05, 0.0);
+      env.configure(0, 1, 0, 0, 0, GAIN_RESET, 0.05);
+      env.scoreboard.decode_mode = 0;
+
+      // disable while beats arrive
+      env.start_run();
+      fork
+        env.stream.send(env.channel, 150, 10);
+        begin
+          env.clocks(60);
+          env.write_ok(ADDR_CTRL, env.ctrl & ~32'h1);
+          read_drain(DRAIN_CLOCKS / 2 + 4);
+        end
+      join
+      env.wait_quiet();
+
+      // disable after the stream stops, enable again in the drain
+      env.new_channel(seed + 1, 1);
+      env.configure(1, 0, 0, 0, 0, GAIN_RESET, 0.0);
+      env.start_run();
+      env.stream.send(env.channel, 60, 0);
+      env.write_ok(ADDR_CTRL, env.ctrl & ~32'h1);
+      read_drain(4);
+      env.arm();
+      env.write_ok(ADDR_CTRL, env.ctrl | 32'h1);
+      read_drain(DRAIN_CLOCKS / 2);
+      env.stop_run();
+      read_drain(2);
+      $display("status reads in a drain: %0d", draining_reads);
+      env.require(draining_reads >= DRAIN_CLOCKS / 2, $sformatf(
+                  "only %0d status reads fell into a drain", draining_reads));
+    endtask
+  endclass
+
   function automatic pcr_test make_test(string name, pcr_env env, int seed);
     test_reg_reset reg_reset;
     test_static_offset static_offset;
@@ -1974,6 +2030,7 @@ package pcr_tb_pkg;
     test_dr13 dr13;
     test_dr14 dr14;
     test_dr15 dr15;
+    test_drain_status drain_status;
     case (name)
       "reg_reset": begin
         reg_reset = new(env, seed);
@@ -2050,6 +2107,10 @@ package pcr_tb_pkg;
       "dr15": begin
         dr15 = new(env, seed);
         return dr15;
+      end
+      "drain_status": begin
+        drain_status = new(env, seed);
+        return drain_status;
       end
       default: return null;
     endcase
