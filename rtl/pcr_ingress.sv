@@ -43,6 +43,7 @@ module pcr_ingress
   localparam int unsigned AVERAGE_W = ENV_W + 7;
   localparam int unsigned SCALED_W = AVERAGE_W + 7;
   localparam int unsigned X_ROWS = 3;
+  localparam int unsigned UPPER_W = AVERAGE_W - 2;
   localparam int unsigned FAST_BEATS = 5;
   localparam int unsigned BEAT_W = 3;
   localparam int unsigned BURST_SAT_W = 16;
@@ -603,17 +604,18 @@ module pcr_ingress
     logic [6:0] low_majority;
     logic into_bit6;
     logic out_of_bit6;
-    logic [1:0] carry6;
-    logic [1:0] carry7;
     logic bit6;
-    logic [X_ROWS:0][AVERAGE_W-1:0] load_terms;
-    logic [X_ROWS+2:0][AVERAGE_W-1:0] fast_terms;
+    logic [X_ROWS:0][UPPER_W-1:0] load_terms;
+    logic [X_ROWS+2:0][UPPER_W-1:0] fast_terms;
     logic [X_ROWS+2:0][AVERAGE_W-1:0] slow_terms;
-    logic [1:0][AVERAGE_W-1:0] load_total;
-    logic [1:0][AVERAGE_W-1:0] fast_total;
+    logic [1:0][UPPER_W-1:0] load_total;
+    logic [1:0][UPPER_W-1:0] fast_total;
     logic [1:0][AVERAGE_W-1:0] slow_total;
     logic fast_carry;
     logic slow_carry;
+    logic [2:0] fast_low;
+    logic [UPPER_W-1:0] load_upper;
+    logic [UPPER_W-1:0] fast_upper;
     logic [AVERAGE_W-1:0] average_load;
     logic [AVERAGE_W-1:0] average_fast;
     logic [AVERAGE_W-1:0] average_slow;
@@ -621,8 +623,9 @@ module pcr_ingress
     assign rows = scaled_q[pol];
     assign average = average_q[pol];
 
-    // floor((x0 + x1 + x2) / 2^k) is the sum of each row shifted by k plus the carry out
-    // of the low k bits, 0 to 2, taken from one 3:2 level and a short carry prefix
+    // floor((x0 + x1 + x2) / 2^k) is the sum of each row shifted by k plus the carry out of
+    // the low k bits, 0 to 2, which one 3:2 level splits into an early bit (the majority at
+    // bit k - 1) and a late one (the carry of a short prefix)
     assign low_sum = rows[0][6:0] ^ rows[1][6:0] ^ rows[2][6:0];
     assign low_majority = (rows[0][6:0] & rows[1][6:0]) | (rows[0][6:0] & rows[2][6:0]) |
         (rows[1][6:0] & rows[2][6:0]);
@@ -630,32 +633,33 @@ module pcr_ingress
     assign out_of_bit6 = (low_sum[6] && low_majority[5]) ||
         ((low_sum[6] || low_majority[5]) && into_bit6);
     assign bit6 = low_sum[6] ^ low_majority[5] ^ into_bit6;
-    assign carry6 = {low_majority[5] && into_bit6, low_majority[5] ^ into_bit6};
-    assign carry7 = {low_majority[6] && out_of_bit6, low_majority[6] ^ out_of_bit6};
 
-    // each gain has its own reduction and adder, and the gain selects among the results,
-    // so no select sits in front of the loop
+    // each gain has its own reduction and adder, and the gain selects among the results, so
+    // no select sits in front of the loop; the late carry bits enter only the final adders,
+    // in the empty low bit of the carry row and as carry-in
     always_comb begin
       for (int row = 0; row < X_ROWS; row++) begin
-        load_terms[row]   = AVERAGE_W'((rows[row] >> 6) << 4);
-        fast_terms[2+row] = AVERAGE_W'((rows[row] >> 6) << 2);
+        load_terms[row]   = UPPER_W'(rows[row] >> 6);
+        fast_terms[2+row] = UPPER_W'(rows[row] >> 6);
         slow_terms[2+row] = AVERAGE_W'(rows[row] >> 7);
       end
-      load_terms[X_ROWS] = AVERAGE_W'(carry6) << 4;
-      fast_terms[0] = average;
-      fast_terms[1] = ~(average >> 2);
-      fast_terms[X_ROWS+2] = AVERAGE_W'(carry6) << 2;
+      load_terms[X_ROWS] = UPPER_W'(low_majority[5]);
+      fast_terms[0] = UPPER_W'(average >> 2);
+      fast_terms[1] = UPPER_W'(~(average >> 2) >> 2);
+      fast_terms[X_ROWS+2] = UPPER_W'(low_majority[5]);
       slow_terms[0] = average;
       slow_terms[1] = ~(average >> 5);
-      slow_terms[X_ROWS+2] = AVERAGE_W'(carry7);
+      slow_terms[X_ROWS+2] = AVERAGE_W'(low_majority[6]);
     end
 
+    // the fast gain leaves bits 1:0 to the envelope state alone
     assign fast_carry = average[1:0] == '0;
+    assign fast_low   = 3'(average[1:0]) + {1'b0, ~average[3:2]} + 3'(fast_carry);
     assign slow_carry = bit6 ? average[4:0] <= 5'd16 : average[4:0] == '0;
 
     pcr_ingress_compress #(
         .OPERANDS(X_ROWS + 1),
-        .WIDTH   (AVERAGE_W)
+        .WIDTH   (UPPER_W)
     ) u_load (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -666,7 +670,7 @@ module pcr_ingress
 
     pcr_ingress_compress #(
         .OPERANDS(X_ROWS + 3),
-        .WIDTH   (AVERAGE_W)
+        .WIDTH   (UPPER_W)
     ) u_fast (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -686,9 +690,17 @@ module pcr_ingress
         .row_o    (slow_total)
     );
 
-    assign average_load = prefix_sum(load_total[0], load_total[1], 1'b0);
-    assign average_fast = prefix_sum(fast_total[0], fast_total[1], fast_carry);
-    assign average_slow = prefix_sum(slow_total[0], slow_total[1], slow_carry);
+    assign load_upper = UPPER_W'(prefix_sum(
+        AVERAGE_W'(load_total[0]), AVERAGE_W'(load_total[1] | UPPER_W'(into_bit6)), 1'b0
+    ));
+    assign fast_upper = UPPER_W'(prefix_sum(
+        AVERAGE_W'(fast_total[0]), AVERAGE_W'(fast_total[1] | UPPER_W'(fast_low[2])), into_bit6
+    ));
+    assign average_load = AVERAGE_W'({load_upper, 4'b0000});
+    assign average_fast = {fast_upper[AVERAGE_W-3:0], fast_low[1:0]};
+    assign average_slow = prefix_sum(
+        slow_total[0], slow_total[1] | AVERAGE_W'(out_of_bit6), slow_carry
+    );
 
     // a burst start found in this stage loads the envelope like beat 0 of a run
     always_comb begin

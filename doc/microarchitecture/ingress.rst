@@ -145,7 +145,7 @@ Envelope
 
 Stage 4 reduces the ``LANES`` estimates of a polarization to a carry-save pair (nine levels of 3:2 counters at 48 lanes) and multiplies the pair by the constant 57*48/LANES (57 at 48 lanes, 684 at 4 lanes) in a second tree. The constant is written in non-adjacent form (57 = 64 - 8 + 1), subtracted terms enter inverted, and their +1 corrections are placed in the empty low bits of the highest term. The second tree stops at three rows, two levels at 48 lanes, so stage 4 has eleven levels of counters. The scaled sum ``X`` is below 2^21 but the rows are held on 26 bits, because the inverted rows make their sum wrap. Stage 5 uses the rows shifted right by at most 7 bits and truncated to 19 bits, where a wrap at bit 26 drops out.
 
-Stage 5 closes the envelope loop with one carry-save reduction and one 19 bit adder for each of the three cases: the load of ``U``, the fast gain and the slow gain. The gain of the beat, registered one-hot as the beat enters stage 5, selects among the three results, so no select sits in front of the loop. With ``X = x0 + x1 + x2``, ``X >> k`` equals the sum of the three rows shifted by ``k`` plus the carry out of their low ``k`` bits, which is 0 to 2 and comes from one level of 3:2 counters and a six bit carry prefix. For gain shift ``g`` and ``U = (X >> 6) << 4``, the update ``E + ((U - E) >>> g)`` is rewritten as ``E - (E >> g) + (U >> g) - b``, where the borrow ``b`` is 1 when the low ``g`` bits of ``U`` are smaller than those of ``E``. The six terms ``E``, ``~(E >> g)``, the three shifted rows and the low carry enter the reduction, and ``1 - b`` is the carry-in of the adder. The adders are written as parallel-prefix adders, because synthesis built ripple chains in the loop. Beat 0 of a run loads ``U``, beats 1 to 5 use ``g`` = 2 and later beats ``g`` = 5. A burst start loads ``U`` on the burst-start beat and again on the beat after it, and ``g`` = 2 follows for five beats. ``sb_o.env`` is bits 18 to 7 of the envelope state, which stage 5 loads together with the beat.
+Stage 5 closes the envelope loop with one carry-save reduction and one 19 bit adder for each of the three cases: the load of ``U``, the fast gain and the slow gain. The gain of the beat, registered one-hot as the beat enters stage 5, selects among the three results, so no select sits in front of the loop. With ``X = x0 + x1 + x2``, ``X >> k`` equals the sum of the three rows shifted by ``k`` plus the carry out of their low ``k`` bits, which is 0 to 2. One level of 3:2 counters on the low bits splits it into an early bit (the majority at bit ``k`` - 1), which enters the reduction, and a late bit (the carry of a six or seven bit prefix), which enters the final adder in the empty low bit of the carry row. For gain shift ``g`` and ``U = (X >> 6) << 4``, the update ``E + ((U - E) >>> g)`` is rewritten as ``E - (E >> g) + (U >> g) - b``, where the borrow ``b`` is 1 when the low ``g`` bits of ``U`` are smaller than those of ``E``. The six terms ``E``, ``~(E >> g)``, the three shifted rows and the early carry bit enter the reduction, and ``1 - b`` is the carry-in of the adder. With ``g`` = 2 the low two bits of the result depend on ``E`` alone, so they are added apart, their carry takes the empty low bit of the carry row and the late bit becomes the carry-in. The adders are written as parallel-prefix adders, because synthesis built ripple chains in the loop. Beat 0 of a run loads ``U``, beats 1 to 5 use ``g`` = 2 and later beats ``g`` = 5. A burst start loads ``U`` on the burst-start beat and again on the beat after it, and ``g`` = 2 follows for five beats. ``sb_o.env`` is bits 18 to 7 of the envelope state, which stage 5 loads together with the beat.
 
 The beat index counts the valid beats that have left stage 5 since the last run start or burst start, saturating at 7, and a flag beside it records whether that start was a burst start. The gain of a beat entering stage 5 is taken from the index and the flag, counting the beat that leaves stage 5 in the same clock, so a burst start found in stage 5 sets the gain of the next beat although that beat has already passed stage 4.
 
@@ -231,22 +231,19 @@ The unit was then synthesized alone at 48 lanes with a clock on ``clk_i`` and 20
      - stage 4 lane sum
      - -47 ps
    * - continuous
-     - worst path (``zero_count_o`` into the output delay)
-     - +21 ps
-   * - continuous
-     - worst internal path (stage 2, rotator to ``mx`` and ``mn``)
-     - +62 ps
+     - worst path (stage 2, rotator to ``mx`` and ``mn``)
+     - +89 ps
    * - continuous
      - stages 3, 4 and 5
-     - more than +78 ps
+     - more than +110 ps
    * - burst
      - stage 4, gate energy to the loud and quiet flags
-     - -192 ps
+     - -208 ps
    * - burst
      - stage 5 gate state
-     - -142 ps
+     - -144 ps
 
-The continuous build meets the clock. The burst build does not: the energy of a lane needs eight levels of counters and a 17 bit compare after the pair sums, and the gate state machine needs the flags at the start of stage 5, which together take about one stage more than ``LAT_INGRESS`` = 5 leaves after the estimate. Repeated runs of the burst build differ by up to 50 ps on these paths. The area of the unit is 17 340 um2 in the continuous build (17 131 um2 before the change) and 22 021 um2 in the burst build.
+The continuous build meets the clock. The burst build does not: the energy of a lane needs eight levels of counters and a 17 bit compare after the pair sums, and the gate state machine needs the flags at the start of stage 5, which together take about one stage more than ``LAT_INGRESS`` = 5 leaves after the estimate. Runs of synthesis on designs that differ only in code outside the elaborated build gave slacks up to 90 ps apart on the envelope loop before its late carry bits were moved to the final adders, so the margins above are not large. The area of the unit is 17 475 um2 in the continuous build (17 131 um2 before the change) and 21 767 um2 in the burst build.
 
 Assertions
 ----------
