@@ -1,5 +1,7 @@
 +incdir+rtl
 rtl/pcr_pkg.sv
+rtl/pcr_mem.sv
+rtl/pcr_regs_fifo.sv
 rtl/pcr_regs.sv
 rtl/pcr_ingress_compress.sv
 rtl/pcr_ingress_gate.sv
