@@ -183,14 +183,10 @@ module pcr_cfo_tracker
   logic [FREQ_W-1:0] v_next;
   logic [FREQ_W-1:0] r_next;
   logic [FREQ_W-1:0] step_next;
-  logic [FREQ_W-1:0] step_restart;
 
   assign v_next = add_split(v_sum, v_carry, 1'b1);
   assign r_next = add_split(r_sum, r_carry, 1'b1);
   assign step_next = add_split(step_sum, step_carry, 1'b1);
-  assign step_restart = (first_i || bypass_i) ? detector_ndref_next : add_split(
-      seed_rate_q, detector_ndref_next, 1'b0
-  );
 
   // the copies for the next beat are shifted by one-hot selects that already carry its
   // measurement, and the held V is shifted apart so that the live bit selects last
@@ -223,6 +219,9 @@ module pcr_cfo_tracker
   assign v_now_w = v_q >>> detector_kw;
   assign v_now_r = v_q >>> detector_kr;
 
+  // the step and the shifted copies ignore a clear or a seed, because the restart empties
+  // the stages in front of the loop and they are formed again on every valid beat before
+  // the first live beat after it arrives
   logic              loop_live_q;
   logic [FREQ_W-1:0] loop_ref_next_q;
 
@@ -236,20 +235,15 @@ module pcr_cfo_tracker
       loop_live_q <= 1'b0;
     end else if (valid_i) begin
       if (restart) begin
-        v_q         <= '0;
-        r_q         <= rate_now;
-        v_step_q    <= step_restart;
-        v_shift_w_q <= '0;
-        v_shift_r_q <= '0;
-      end else begin
-        if (detector_live) begin
-          v_q <= v_next;
-          r_q <= r_next;
-        end
-        v_step_q    <= step_next;
-        v_shift_w_q <= detector_live ? v_next_w : v_held_w;
-        v_shift_r_q <= detector_live ? v_next_r : v_held_r;
+        v_q <= '0;
+        r_q <= rate_now;
+      end else if (detector_live) begin
+        v_q <= v_next;
+        r_q <= r_next;
       end
+      v_step_q    <= step_next;
+      v_shift_w_q <= detector_live ? v_next_w : v_held_w;
+      v_shift_r_q <= detector_live ? v_next_r : v_held_r;
       loop_live_q <= detector_live && !restart;
     end
   end

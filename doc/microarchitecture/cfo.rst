@@ -125,7 +125,7 @@ The fold and tree stages keep ``REF(n)``, and the total stage subtracts the ``RE
 
 The loop stage holds the only one-beat feedback of the unit. Beside ``V`` and ``R`` its registers hold three values formed for the beat that reaches the loop next: the step ``R - dref + (eps >>> kw)``, ``V >>> kw`` and ``V >>> kr``. That beat sits in the scale stage at this point, so its gains, ``dref`` and ``eps >>> kw`` are known. The scale stage registers both gains a second time as one-hot selects of 16 bits, cleared when the beat has no live measurement. The ``kw`` select forms the ``eps >>> kw`` that the step reads. Both selects shift the copies of ``V`` after the adder, so the copies are already zero for a beat without a measurement, and the loop holds neither a binary shifter nor a gate. The copies are shifted from the adder output and from the held ``V`` separately, and the live bit picks one of them last.
 
-``V`` then takes three operands (``V``, the step and ``-(V >>> kw)``) and ``R`` three (``R``, ``eps >>> kr`` and ``-(V >>> kr)``), each through one 3:2 level into a 28 bit adder. The step for the next beat comes from a tree of five operands, the three of ``R`` with ``-dref`` and ``eps >>> kw`` of the next beat, so it never waits for the new ``R``. On a clear or a seed it is formed from the restart rate with its own adder. The +1 of each complement enters as the carry of the final adder. Only ``V``, ``eps`` and ``R`` are ever shifted. They are small, and a wrapped difference of two large references is never shifted, which is the reason the state is held as ``V`` and not as ``W``.
+``V`` then takes three operands (``V``, the step and ``-(V >>> kw)``) and ``R`` three (``R``, ``eps >>> kr`` and ``-(V >>> kr)``), each through one 3:2 level into a 28 bit adder. The step for the next beat comes from a tree of five operands, the three of ``R`` with ``-dref`` and ``eps >>> kw`` of the next beat, so it never waits for the new ``R``. A clear or a seed needs no special value for the step or the copies, because it empties the stages in front of the loop, and both are formed again on every valid beat before the first live beat after it reaches the loop. The +1 of each complement enters as the carry of the final adder. Only ``V``, ``eps`` and ``R`` are ever shifted. They are small, and a wrapped difference of two large references is never shifted, which is the reason the state is held as ``V`` and not as ``W``.
 
 Wide adders
 -----------
