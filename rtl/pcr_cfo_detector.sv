@@ -25,8 +25,8 @@ module pcr_cfo_detector
     output logic        [        3:0]                         kw_o,
     output logic        [        3:0]                         kr_o,
     output logic        [ FREQ_W-1:0]                         ndref_next_o,
-    output logic        [       15:0]                         kw_select_o,
-    output logic        [       15:0]                         kr_select_o,
+    output logic        [        7:0]                         kw_split_o,
+    output logic        [        7:0]                         kr_split_o,
     output logic signed [ FREQ_W-1:0]                         eps_w_next_o
 );
 
@@ -393,23 +393,29 @@ module pcr_cfo_detector
   // select of its own, already gated by the measurement of the beat.
   localparam int unsigned GAINS = 16;
 
+  // the loop shifts V in two steps of four, by kw[3:2] and then kw[1:0], each one-hot
   logic             select_live;
   logic [GAINS-1:0] kw_select;
-  logic [GAINS-1:0] kr_select;
+  logic [      7:0] kw_split;
+  logic [      7:0] kr_split;
   logic [GAINS-1:0] scale_kw_select_q;
-  logic [GAINS-1:0] scale_kr_select_q;
+  logic [      7:0] scale_kw_split_q;
+  logic [      7:0] scale_kr_split_q;
 
   assign select_live = total_nonzero_q && total_live_q && !restart_i;
-  assign kw_select   = select_live ? GAINS'(1) << total_kw_q : '0;
-  assign kr_select   = select_live ? GAINS'(1) << total_kr_q : '0;
+  assign kw_select = select_live ? GAINS'(1) << total_kw_q : '0;
+  assign kw_split = {select_live ? 4'(1) << total_kw_q[3:2] : 4'd0, 4'(1) << total_kw_q[1:0]};
+  assign kr_split = {select_live ? 4'(1) << total_kr_q[3:2] : 4'd0, 4'(1) << total_kr_q[1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scale_kw_select_q <= '0;
-      scale_kr_select_q <= '0;
+      scale_kw_split_q  <= '0;
+      scale_kr_split_q  <= '0;
     end else if (valid_i) begin
       scale_kw_select_q <= kw_select;
-      scale_kr_select_q <= kr_select;
+      scale_kw_split_q  <= kw_split;
+      scale_kr_split_q  <= kr_split;
     end
   end
 
@@ -487,16 +493,20 @@ module pcr_cfo_detector
 
   // the beat that reaches the loop next
   assign ndref_next_o = scale_ndref_q;
-  assign kw_select_o  = scale_kw_select_q;
-  assign kr_select_o  = scale_kr_select_q;
+  assign kw_split_o   = scale_kw_split_q;
+  assign kr_split_o   = scale_kr_split_q;
   assign eps_w_next_o = eps_w_next;
 
   // checks
   `PCR_ASSERT(carry_free_a, !product_carry[0])
   `PCR_ASSERT(select_kw_a, eps_w_next == (measure_next ? eps_w : '0))
+  `PCR_ASSERT(select_hot_a, scale_kw_select_q == (measure_next ? GAINS'(1) << scale_kw_q : '0))
   `PCR_ASSERT(
-      select_hot_a,
-      scale_kw_select_q == (measure_next ? GAINS'(1) << scale_kw_q : '0) && scale_kr_select_q == (measure_next ? GAINS'(1) << scale_kr_q : '0))
+      split_w_a,
+      measure_next ? scale_kw_split_q == {4'(1) << scale_kw_q[3:2], 4'(1) << scale_kw_q[1:0]} : scale_kw_split_q[7:4] == '0)
+  `PCR_ASSERT(
+      split_r_a,
+      measure_next ? scale_kr_split_q == {4'(1) << scale_kr_q[3:2], 4'(1) << scale_kr_q[1:0]} : scale_kr_split_q[7:4] == '0)
   `PCR_ASSERT_KNOWN(live_known_a, {fold_live_q, tree_live_q, total_live_q, scale_live_q,
                                    shift_live_q})
   `PCR_ASSERT(count_range_a, valid_i && tree_live_q |-> count <= COUNT_W'(PAIRS))

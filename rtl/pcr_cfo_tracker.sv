@@ -104,8 +104,8 @@ module pcr_cfo_tracker
   logic        [       3:0] detector_kw;
   logic        [       3:0] detector_kr;
   logic        [FREQ_W-1:0] detector_ndref_next;
-  logic        [      15:0] detector_kw_select;
-  logic        [      15:0] detector_kr_select;
+  logic        [       7:0] detector_kw_split;
+  logic        [       7:0] detector_kr_split;
   logic signed [FREQ_W-1:0] detector_eps_w_next;
 
   pcr_cfo_detector #(
@@ -131,8 +131,8 @@ module pcr_cfo_tracker
       .kw_o        (detector_kw),
       .kr_o        (detector_kr),
       .ndref_next_o(detector_ndref_next),
-      .kw_select_o (detector_kw_select),
-      .kr_select_o (detector_kr_select),
+      .kw_split_o  (detector_kw_split),
+      .kr_split_o  (detector_kr_split),
       .eps_w_next_o(detector_eps_w_next)
   );
 
@@ -188,18 +188,24 @@ module pcr_cfo_tracker
   assign r_next = add_split(r_sum, r_carry, 1'b1);
   assign step_next = add_split(step_sum, step_carry, 1'b1);
 
-  // the copies for the next beat are shifted by one-hot selects that already carry its
-  // measurement, and the held V is shifted apart so that the live bit selects last
-  function automatic logic [FREQ_W-1:0] shift_select(input logic signed [FREQ_W-1:0] value,
-                                                     input logic [15:0] select);
-    logic        [FREQ_W-1:0] shifted;
+  // the copies for the next beat are shifted in two one-hot steps whose first select already
+  // carries its measurement, and the held V is shifted apart so that the live bit selects last
+  function automatic logic [FREQ_W-1:0] shift_split(input logic signed [FREQ_W-1:0] value,
+                                                    input logic [7:0] split);
+    logic signed [FREQ_W-1:0] coarse;
+    logic signed [FREQ_W-1:0] fine;
     logic signed [FREQ_W-1:0] moved;
-    shifted = '0;
-    for (int gain = 0; gain < 16; gain++) begin
-      moved = value >>> gain;
-      if (select[gain]) shifted |= moved;
+    coarse = '0;
+    for (int step = 0; step < 4; step++) begin
+      moved = value >>> (4 * step);
+      if (split[4+step]) coarse |= moved;
     end
-    return shifted;
+    fine = '0;
+    for (int step = 0; step < 4; step++) begin
+      moved = coarse >>> step;
+      if (split[step]) fine |= moved;
+    end
+    return fine;
   endfunction
 
   logic [FREQ_W-1:0] v_next_w;
@@ -207,10 +213,10 @@ module pcr_cfo_tracker
   logic [FREQ_W-1:0] v_held_w;
   logic [FREQ_W-1:0] v_held_r;
 
-  assign v_next_w = shift_select(v_next, detector_kw_select);
-  assign v_next_r = shift_select(v_next, detector_kr_select);
-  assign v_held_w = shift_select(v_q, detector_kw_select);
-  assign v_held_r = shift_select(v_q, detector_kr_select);
+  assign v_next_w = shift_split(v_next, detector_kw_split);
+  assign v_next_r = shift_split(v_next, detector_kr_split);
+  assign v_held_w = shift_split(v_q, detector_kw_split);
+  assign v_held_r = shift_split(v_q, detector_kr_split);
 
   // shifted alone, since an unsigned operand beside the shift would make it logical
   logic signed [FREQ_W-1:0] v_now_w;

@@ -123,7 +123,7 @@ The tracker has eight register stages, each enabled by ``valid_i``. A stage hold
 
 The fold and tree stages keep ``REF(n)``, and the total stage subtracts the ``REF(n+1)`` captured beside it. From the total stage on, every stage carries ``REF(n+1)``, the negated ``dref(n)``, the gain pair and a live bit beside the measurement. The terms of ``e*m`` are sign-extended to 28 bits, so their sum is ``e*m`` without wrap and shifting sum and carry before the adder gives the same ``eps`` as shifting the product. The shift is one-hot over 2 .. 8, the range of a nonzero count, and the measurement of a zero count is discarded anyway. The beat counter saturates at 65535, which gives the same gear for every ``GEAR_LEN`` because the field is 16 bits wide.
 
-The loop stage holds the only one-beat feedback of the unit. Beside ``V`` and ``R`` its registers hold three values formed for the beat that reaches the loop next: the step ``R - dref + (eps >>> kw)``, ``V >>> kw`` and ``V >>> kr``. That beat sits in the scale stage at this point, so its gains, ``dref`` and ``eps >>> kw`` are known. The scale stage registers both gains a second time as one-hot selects of 16 bits, cleared when the beat has no live measurement. The ``kw`` select forms the ``eps >>> kw`` that the step reads. Both selects shift the copies of ``V`` after the adder, so the copies are already zero for a beat without a measurement, and the loop holds neither a binary shifter nor a gate. The copies are shifted from the adder output and from the held ``V`` separately, and the live bit picks one of them last.
+The loop stage holds the only one-beat feedback of the unit. Beside ``V`` and ``R`` its registers hold three values formed for the beat that reaches the loop next: the step ``R - dref + (eps >>> kw)``, ``V >>> kw`` and ``V >>> kr``. That beat sits in the scale stage at this point, so its gains, ``dref`` and ``eps >>> kw`` are known. The scale stage registers the gains a second time as one-hot selects, cleared when the beat has no live measurement. A 16 bit select of ``kw`` forms the ``eps >>> kw`` that the step reads. For each gain two selects of four bits, one for ``k[3:2]`` and one for ``k[1:0]``, shift the copies of ``V`` after the adder in two steps, which keeps the fan-out of every ``V`` bit low. The copies are then already zero for a beat without a measurement, and the loop holds neither a binary shifter nor a gate. The copies are shifted from the adder output and from the held ``V`` separately, and the live bit picks one of them last.
 
 ``V`` then takes three operands (``V``, the step and ``-(V >>> kw)``) and ``R`` three (``R``, ``eps >>> kr`` and ``-(V >>> kr)``), each through one 3:2 level into a 28 bit adder. The step for the next beat comes from a tree of five operands, the three of ``R`` with ``-dref`` and ``eps >>> kw`` of the next beat, so it never waits for the new ``R``. A clear or a seed needs no special value for the step or the copies, because it empties the stages in front of the loop, and both are formed again on every valid beat before the first live beat after it reaches the loop. The +1 of each complement enters as the carry of the final adder. Only ``V``, ``eps`` and ``R`` are ever shifted. They are small, and a wrapped difference of two large references is never shifted, which is the reason the state is held as ``V`` and not as ``W``.
 
@@ -293,7 +293,7 @@ Checks
    * - ``carry_free_a``
      - ``pcr_cfo_detector``
      - the low carry bit that takes a +1 correction is zero
-   * - ``select_kw_a``, ``select_hot_a``
+   * - ``select_kw_a``, ``select_hot_a``, ``split_w_a``, ``split_r_a``
      - ``pcr_cfo_detector``
      - the one-hot selects match the gains of the scale stage, or are zero without a live measurement, and the ``eps >>> kw`` they form equals the plain shift
    * - ``count_range_a``
