@@ -1,9 +1,17 @@
-module tb_pcr_pream;
+module tb_pcr_pream_bench #(
+    parameter int LANES = 48,
+    parameter string SUFFIX = ""
+) (
+    input  logic start_i,
+    output logic done_o,
+    output int   matched_o,
+    output int   passed_o,
+    output int   failed_o
+);
   import pcr_pkg::*;
 
-  parameter int LANES = 48;
-
-  localparam int SYMBOLS = NUM_POL * LANES;
+  // both bench widths share one import, so its arrays are sized for the widest bus
+  localparam int SYMBOLS = NUM_POL * 64;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int MAX_REPORTS = 10;
   localparam longint unsigned SYNC_WORD = 64'h7D59_BB49_C5E5_1841;
@@ -317,8 +325,8 @@ module tb_pcr_pream;
   endfunction
 
   function automatic void model_beat();
-    int dphi[SYMBOLS];
-    int zero[SYMBOLS];
+    int dphi[SYMBOLS] = '{default: 0};
+    int zero[SYMBOLS] = '{default: 0};
     int seed;
     int w_seed;
     int r_seed;
@@ -430,13 +438,13 @@ module tb_pcr_pream;
   int matched_tests;
 
   function automatic bit wanted(string name);
-    if (selected_test != "all" && selected_test != name) return 1'b0;
+    if (selected_test != "all" && selected_test != {name, SUFFIX}) return 1'b0;
     matched_tests++;
     return 1'b1;
   endfunction
 
   task automatic begin_test(string name, int seed);
-    test_name = name;
+    test_name = {name, SUFFIX};
     test_errors = 0;
     test_compares = 0;
     random_state = 32'h9E37_79B9 ^ unsigned'(seed) ^ unsigned'(run_seed << 16);
@@ -744,6 +752,10 @@ module tb_pcr_pream;
   initial begin
     rst_ni = 1'b0;
     valid_i = 1'b0;
+    done_o = 1'b0;
+    matched_o = 0;
+    passed_o = 0;
+    failed_o = 0;
     cycle = 0;
     failed_tests = 0;
     passed_tests = 0;
@@ -751,6 +763,7 @@ module tb_pcr_pream;
     matched_tests = 0;
     if (!$value$plusargs("TEST=%s", selected_test)) selected_test = "all";
     if (!$value$plusargs("SEED=%d", run_seed)) run_seed = 1;
+    wait (start_i);
     $display("tb_pcr_pream: LANES %0d TEST %s SEED %0d", LANES, selected_test, run_seed);
     model = pcr_pream_model_new(LANES);
     reset_scoreboard();
@@ -764,13 +777,72 @@ module tb_pcr_pream;
     run_clear();
     run_reset();
     run_random();
-    if (matched_tests == 0) begin
-      failed_tests++;
-      $display("TEST %s FAILED (no such test)", selected_test);
-    end
-    $display("%0d passed, %0d failed", passed_tests, failed_tests);
-    if (failed_tests > 0) $fatal(1, "%0d pream tests failed", failed_tests);
-    $finish;
+    matched_o = matched_tests;
+    passed_o  = passed_tests;
+    failed_o  = failed_tests;
+    done_o    = 1'b1;
   end
 
+endmodule
+
+module tb_pcr_pream;
+  logic start_wide;
+  logic start_narrow;
+  logic done_wide;
+  logic done_narrow;
+  int matched_wide;
+  int matched_narrow;
+  int passed_wide;
+  int passed_narrow;
+  int failed_wide;
+  int failed_narrow;
+  int matched;
+  int passed;
+  int failed;
+  string selected_test;
+
+  tb_pcr_pream_bench #(
+      .LANES (48),
+      .SUFFIX("")
+  ) u_wide (
+      .start_i  (start_wide),
+      .done_o   (done_wide),
+      .matched_o(matched_wide),
+      .passed_o (passed_wide),
+      .failed_o (failed_wide)
+  );
+
+  // the 64-symbol window reaches more than two beats back only on a bus narrower than 32 lanes
+  tb_pcr_pream_bench #(
+      .LANES (12),
+      .SUFFIX("_lanes12")
+  ) u_narrow (
+      .start_i  (start_narrow),
+      .done_o   (done_narrow),
+      .matched_o(matched_narrow),
+      .passed_o (passed_narrow),
+      .failed_o (failed_narrow)
+  );
+
+  initial begin
+    start_wide   = 1'b0;
+    start_narrow = 1'b0;
+    if (!$value$plusargs("TEST=%s", selected_test)) selected_test = "all";
+
+    start_wide = 1'b1;
+    wait (done_wide);
+    start_narrow = 1'b1;
+    wait (done_narrow);
+
+    matched = matched_wide + matched_narrow;
+    passed  = passed_wide + passed_narrow;
+    failed  = failed_wide + failed_narrow;
+    if (matched == 0) begin
+      failed++;
+      $display("TEST %s FAILED (no such test)", selected_test);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "%0d pream tests failed", failed);
+    $finish;
+  end
 endmodule
