@@ -30,7 +30,7 @@ SKIP = re.compile(
     r"endfunction|task|endtask|for\s*\(|always|end|begin|case|unique|priority|endcase|"
     r"assert|`|\)|\w+\s*#?\(\s*$|\.[A-Z][A-Z0-9_]*\s*\()|PCR_(ASSERT|COVER)|rst_ni|"
     r"\$(error|display|fatal|warning)|begin\s*:\s*g_|\bwhile\b|\+\+")
-HEADER = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+HEADER = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "result"]
 PREAMBLE = """Mutants
 =======
 
@@ -266,9 +266,13 @@ def main():
     out = io.StringIO()
     writer = csv.writer(out, quoting=csv.QUOTE_ALL, lineterminator="\n")
     for row in rows:
-        writer.writerow([row[key] for key in HEADER])
+        writer.writerow([row.get(key, "") for key in HEADER])
     body = "".join("   " + line + "\n" for line in out.getvalue().splitlines())
-    table.write_text(PREAMBLE.format(", ".join(f'"{key}"' for key in HEADER)) + body)
+    # keep the text of an existing table, since it holds the waivers
+    text = PREAMBLE.format(", ".join(f'"{key}"' for key in HEADER))
+    if table.exists():
+        text = table.read_text().split(":header:", 1)[0] + ":header: " + text.split(":header: ", 1)[1]
+    table.write_text(text + body)
     print(f"{len(rows)} rows in {table}")
 
 

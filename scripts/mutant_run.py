@@ -13,6 +13,8 @@ sys.path.insert(0, str(Path(__file__).parent))
 from mutant_draw import read_table  # noqa: E402
 
 FAILURE = re.compile(r"^(TEST \S+ FAILED|%Error|ERROR)", re.M)
+WAIVED = "waived"
+MAX_WAIVERS = 2
 
 
 def make(copy, *targets):
@@ -68,7 +70,9 @@ def main():
     table, out = Path(sys.argv[1]), Path(sys.argv[2]).resolve()
     wanted = set(sys.argv[3:])
     rows = [row for row in read_table(table) if not wanted or {row["id"], row["unit"]} & wanted]
+    waivers = [row["id"] for row in read_table(table) if row["test"] == WAIVED]
     jobs = int(os.environ.get("JOBS", "2"))
+    started = time.time()
     shutil.rmtree(out, ignore_errors=True)
     base = out / "base"
     base.mkdir(parents=True)
@@ -77,7 +81,7 @@ def main():
 
     # every test must pass on the unchanged design first
     baseline = {}
-    for test in sorted({row["test"] for row in rows}):
+    for test in sorted({row["test"] for row in rows} - {WAIVED}):
         copy = out / ("baseline-" + test)
         shutil.copytree(base, copy)
         result, evidence, seconds = run_test(copy, test, 1800)
@@ -86,6 +90,8 @@ def main():
               f"({seconds:.0f} s) {' '.join(evidence)}", flush=True)
 
     def one(row):
+        if row["test"] == WAIVED:
+            return row, WAIVED, [], 0.0
         result, seconds = baseline[row["test"]]
         if result != "survived":
             return row, "no baseline", [], 0.0
@@ -102,8 +108,11 @@ def main():
             print(f"{row['id']:>3} {row['unit']:<8} {row['kind']:<8} {row['operator']:<17} "
                   f"{result:<12} {seconds:5.0f} s  {' '.join(evidence)}", flush=True)
     print(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
-    survivors = sum(count for result, count in counts.items() if result != "killed")
-    sys.exit(1 if survivors else 0)
+    print(f"wall time {time.time() - started:.0f} s")
+    survivors = sum(count for result, count in counts.items() if result not in ("killed", WAIVED))
+    if len(waivers) > MAX_WAIVERS:
+        print(f"error: {len(waivers)} rows waived, at most {MAX_WAIVERS} allowed")
+    sys.exit(1 if survivors or len(waivers) > MAX_WAIVERS else 0)
 
 
 if __name__ == "__main__":
