@@ -3,8 +3,10 @@
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -13,8 +15,17 @@ sys.path.insert(0, str(Path(__file__).parent))
 from mutant_draw import read_table  # noqa: E402
 
 FAILURE = re.compile(r"^(TEST \S+ FAILED|%Error|ERROR)", re.M)
+KEPT_LINES = 2000
 WAIVED = "waived"
 MAX_WAIVERS = 2
+
+
+def stop(process, reasons, reason):
+    reasons.append(reason)
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
 
 
 def make(copy, *targets):
@@ -34,20 +45,35 @@ def run_test(copy, test, limit):
     if test not in plan:
         return "no such test", [test], 0.0
     start = time.time()
-    try:
-        done = subprocess.run(["bash", "-c", plan[test]], cwd=copy, capture_output=True,
-                              text=True, timeout=limit)
-    except subprocess.TimeoutExpired:
-        return "time-out", [f"after {limit} s"], time.time() - start
-    log = done.stdout + done.stderr
-    (copy / "build/test.log").write_text(log)
-    evidence = FAILURE.findall(log)
-    if done.returncode == 0 and not evidence and re.search(rf"^TEST \S+ PASSED", log, re.M):
-        return "survived", [], time.time() - start
-    if evidence:
-        first = next(line for line in log.splitlines() if FAILURE.match(line))
-        return "killed", [first], time.time() - start
-    return "crashed", [f"exit status {done.returncode}"], time.time() - start
+    # stop at the first failing check, since a broken design can write gigabytes of errors
+    process = subprocess.Popen(["bash", "-c", plan[test]], cwd=copy, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace",
+                               start_new_session=True)
+    reasons = []
+    timer = threading.Timer(limit, stop, (process, reasons, "time-out"))
+    timer.start()
+    kept, first, passed = [], None, False
+    for line in process.stdout:
+        if len(kept) < KEPT_LINES:
+            kept.append(line)
+        if FAILURE.match(line):
+            first = line.rstrip()
+            break
+        passed = passed or bool(re.match(r"TEST \S+ PASSED", line))
+    if first is not None:
+        stop(process, reasons, "killed")
+    process.stdout.close()
+    status = process.wait()
+    timer.cancel()
+    seconds = time.time() - start
+    (copy / "build/test.log").write_text("".join(kept))
+    if first is not None:
+        return "killed", [first], seconds
+    if "time-out" in reasons:
+        return "time-out", [f"after {limit} s"], seconds
+    if status == 0 and passed:
+        return "survived", [], seconds
+    return "crashed", [f"exit status {status}"], seconds
 
 
 def plant(copy, row):
