@@ -26,6 +26,11 @@ module pcr_regs
     input  logic                         count_valid_i,
     input  logic        [           7:0] sat_count_i,
     input  logic        [           7:0] zero_count_i,
+    output gate_t                        gate_o,
+    input  logic                         gate_i,
+    input  logic                         burst_start_i,
+    input  logic                         report_valid_i,
+    input  report_t                      report_i,
     output logic                         irq_o
 );
 
@@ -46,6 +51,14 @@ module pcr_regs
   localparam int unsigned STATUS_ACTIVE_BIT = 0;
   localparam int unsigned STATUS_DRAINING_BIT = 1;
   localparam int unsigned STATUS_GATE_BIT = 2;
+  localparam int unsigned FLAGS_VALID_BIT = 0;
+  localparam int unsigned FLAGS_NOSYNC_BIT = 1;
+  localparam int unsigned FLAGS_TRUNCATED_BIT = 2;
+  localparam int unsigned FLAGS_RANGE_BIT = 3;
+  localparam int unsigned FLAGS_LOST_BIT = 4;
+  localparam int unsigned HALF_W = 16;
+  localparam int unsigned LEN_W = 20;
+  localparam int unsigned TH_W = 8;
 
   typedef struct packed {
     logic       rate_seed;
@@ -64,12 +77,36 @@ module pcr_regs
   } config_reg_t;
 
   typedef struct packed {
+    logic [HALF_W-1:0] open_th;
+    logic [HALF_W-1:0] close_th;
+    logic [HALF_W-1:0] hold;
+    logic [LEN_W-1:0]  payload_len;
+    logic [TH_W-1:0]   preamble_th;
+    logic [TH_W-1:0]   sync_th;
+    logic [HALF_W-1:0] sync_timeout;
+    logic              irq_en;
+  } burst_reg_t;
+
+  typedef struct packed {
     logic [COUNT_W-1:0] beats;
     logic [COUNT_W-1:0] saturated;
     logic [COUNT_W-1:0] zeros;
+    logic [COUNT_W-1:0] bursts;
   } counters_t;
 
-  typedef enum logic [3:0] {
+  typedef struct packed {
+    logic [COUNT_W-1:0] lost;
+    logic [COUNT_W-1:0] nosync;
+  } report_counters_t;
+
+  typedef enum logic [1:0] {
+    FIELD_OFFSET,
+    FIELD_LOCK,
+    FIELD_SAT,
+    FIELD_FLAGS
+  } report_field_e;
+
+  typedef enum logic [4:0] {
     SEL_ID,
     SEL_BUILD,
     SEL_CTRL,
@@ -81,6 +118,23 @@ module pcr_regs
     SEL_BEAT_COUNT,
     SEL_SAT_COUNT,
     SEL_ZERO_COUNT,
+    SEL_GATE_OPEN,
+    SEL_GATE_CLOSE,
+    SEL_GATE_HOLD,
+    SEL_PAYLOAD_LEN,
+    SEL_PREAMBLE_TH,
+    SEL_SYNC_TH,
+    SEL_SYNC_TIMEOUT,
+    SEL_BURST_COUNT,
+    SEL_LOST_COUNT,
+    SEL_NOSYNC_COUNT,
+    SEL_IRQ_EN,
+    SEL_IRQ_STATUS,
+    SEL_REPORT_OFFSET,
+    SEL_REPORT_LOCK,
+    SEL_REPORT_SAT,
+    SEL_REPORT_FLAGS,
+    SEL_REPORT_POP,
     SEL_NONE
   } select_e;
 
@@ -106,20 +160,67 @@ module pcr_regs
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
-  config_reg_t                  config_d;
-  config_reg_t                  config_q;
-  counters_t                    counters_d;
-  counters_t                    counters_q;
-  select_e                      select;
-  logic                         address_error;
-  logic                         access_wait;
-  logic                         access_done;
-  logic                         write_done;
-  logic        [APB_DATA_W-1:0] strobe_mask;
-  logic        [APB_DATA_W-1:0] read_data;
-  logic                         pready_q;
-  logic        [APB_DATA_W-1:0] prdata_q;
-  logic                         pslverr_q;
+  // bytes of a register narrower than the bus, under the strobes
+  function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_value,
+                                                  input logic [APB_DATA_W-1:0] data,
+                                                  input logic [APB_DATA_W-1:0] mask);
+    return (old_value & ~mask) | (data & mask);
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] report_word(input report_t report, input logic lost,
+                                                        input report_field_e field);
+    logic [APB_DATA_W-1:0] word;
+    word = '0;
+    unique case (field)
+      FIELD_OFFSET: word = APB_DATA_W'(report.offset);
+      FIELD_LOCK: word[HALF_W-1:0] = report.lock;
+      FIELD_SAT: word[HALF_W-1:0] = report.sat;
+      default: begin
+        word[FLAGS_VALID_BIT] = 1'b1;
+        word[FLAGS_NOSYNC_BIT] = report.nosync;
+        word[FLAGS_TRUNCATED_BIT] = report.truncated;
+        word[FLAGS_RANGE_BIT] = report.out_of_range;
+        word[FLAGS_LOST_BIT] = lost;
+      end
+    endcase
+    return word;
+  endfunction
+
+  config_reg_t                       config_d;
+  config_reg_t                       config_q;
+  counters_t                         counters_d;
+  counters_t                         counters_q;
+  burst_reg_t                        burst_d;
+  burst_reg_t                        burst_q;
+  select_e                           select;
+  logic                              burst_select;
+  logic                              address_error;
+  logic                              access_wait;
+  logic                              access_done;
+  logic                              write_done;
+  logic                              read_wait;
+  logic             [APB_DATA_W-1:0] strobe_mask;
+  logic             [APB_DATA_W-1:0] read_data;
+  logic                              pready_q;
+  logic             [APB_DATA_W-1:0] prdata_q;
+  logic                              pslverr_q;
+  logic                              report_read;
+  logic                              report_read_q;
+  report_field_e                     report_field;
+  report_field_e                     report_field_q;
+  logic                              fifo_pop;
+  logic                              setup;
+  logic                              pop_setup_q;
+  logic                              lost_clear_setup_q;
+  logic                              nosync_clear_setup_q;
+  logic                              report_read_setup_q;
+  logic                              fifo_filled;
+  logic                              fifo_dropped;
+  report_t                           fifo_head;
+  logic                              fifo_head_lost;
+  report_counters_t                  report_counters_d;
+  report_counters_t                  report_counters_q;
+  logic                              irq_pending_q;
 
   // address decode
   always_comb begin
@@ -135,17 +236,36 @@ module pcr_regs
       ADDR_BEAT_COUNT: select = SEL_BEAT_COUNT;
       ADDR_SAT_COUNT: select = SEL_SAT_COUNT;
       ADDR_ZERO_COUNT: select = SEL_ZERO_COUNT;
+      ADDR_GATE_OPEN: select = SEL_GATE_OPEN;
+      ADDR_GATE_CLOSE: select = SEL_GATE_CLOSE;
+      ADDR_GATE_HOLD: select = SEL_GATE_HOLD;
+      ADDR_PAYLOAD_LEN: select = SEL_PAYLOAD_LEN;
+      ADDR_PREAMBLE_TH: select = SEL_PREAMBLE_TH;
+      ADDR_SYNC_TH: select = SEL_SYNC_TH;
+      ADDR_SYNC_TIMEOUT: select = SEL_SYNC_TIMEOUT;
+      ADDR_BURST_COUNT: select = SEL_BURST_COUNT;
+      ADDR_LOST_COUNT: select = SEL_LOST_COUNT;
+      ADDR_NOSYNC_COUNT: select = SEL_NOSYNC_COUNT;
+      ADDR_IRQ_EN: select = SEL_IRQ_EN;
+      ADDR_IRQ_STATUS: select = SEL_IRQ_STATUS;
+      ADDR_REPORT_OFFSET: select = SEL_REPORT_OFFSET;
+      ADDR_REPORT_LOCK: select = SEL_REPORT_LOCK;
+      ADDR_REPORT_SAT: select = SEL_REPORT_SAT;
+      ADDR_REPORT_FLAGS: select = SEL_REPORT_FLAGS;
+      ADDR_REPORT_POP: select = SEL_REPORT_POP;
       default: select = SEL_NONE;
     endcase
   end
 
-  // the burst registers are not built, so they fall into the error range with unmapped offsets
-  assign address_error = select == SEL_NONE;
+  // the continuous build answers the burst registers like unmapped offsets
+  assign burst_select = select > SEL_ZERO_COUNT && select != SEL_NONE;
+  assign address_error = select == SEL_NONE || (!BURST && burst_select);
 
   // access phase, first clock then completion
   assign access_wait = psel_i && penable_i && !pready_q;
   assign access_done = psel_i && penable_i && pready_q;
   assign write_done = access_done && pwrite_i && !address_error;
+  assign read_wait = access_wait && !pwrite_i && !address_error;
 
   // read mux
   always_comb begin
@@ -168,12 +288,24 @@ module pcr_regs
       SEL_STATUS: begin
         read_data[STATUS_ACTIVE_BIT] = config_q.ctrl.enable && !draining_i;
         read_data[STATUS_DRAINING_BIT] = draining_i;
-        read_data[STATUS_GATE_BIT] = 1'b0;
+        read_data[STATUS_GATE_BIT] = BURST && gate_i;
       end
       SEL_W_EST: read_data = {{(APB_DATA_W - W_W) {w_est_i[W_W-1]}}, w_est_i};
       SEL_BEAT_COUNT: read_data = counters_q.beats;
       SEL_SAT_COUNT: read_data = counters_q.saturated;
       SEL_ZERO_COUNT: read_data = counters_q.zeros;
+      SEL_GATE_OPEN: read_data[HALF_W-1:0] = burst_q.open_th;
+      SEL_GATE_CLOSE: read_data[HALF_W-1:0] = burst_q.close_th;
+      SEL_GATE_HOLD: read_data[HALF_W-1:0] = burst_q.hold;
+      SEL_PAYLOAD_LEN: read_data[LEN_W-1:0] = burst_q.payload_len;
+      SEL_PREAMBLE_TH: read_data[TH_W-1:0] = burst_q.preamble_th;
+      SEL_SYNC_TH: read_data[TH_W-1:0] = burst_q.sync_th;
+      SEL_SYNC_TIMEOUT: read_data[HALF_W-1:0] = burst_q.sync_timeout;
+      SEL_BURST_COUNT: read_data = counters_q.bursts;
+      SEL_LOST_COUNT: read_data = report_counters_q.lost;
+      SEL_NOSYNC_COUNT: read_data = report_counters_q.nosync;
+      SEL_IRQ_EN: read_data[0] = burst_q.irq_en;
+      SEL_IRQ_STATUS: read_data[0] = fifo_filled;
       default: read_data = '0;
     endcase
   end
@@ -213,6 +345,34 @@ module pcr_regs
     end
   end
 
+  // burst registers, held at their reset values in the continuous build by the decoder
+  always_comb begin
+    burst_d = burst_q;
+    if (write_done) begin
+      unique case (select)
+        SEL_GATE_OPEN: begin
+          burst_d.open_th = HALF_W'(merge(32'(burst_q.open_th), pwdata_i, strobe_mask));
+        end
+        SEL_GATE_CLOSE: begin
+          burst_d.close_th = HALF_W'(merge(32'(burst_q.close_th), pwdata_i, strobe_mask));
+        end
+        SEL_GATE_HOLD: burst_d.hold = HALF_W'(merge(32'(burst_q.hold), pwdata_i, strobe_mask));
+        SEL_PAYLOAD_LEN: begin
+          burst_d.payload_len = LEN_W'(merge(32'(burst_q.payload_len), pwdata_i, strobe_mask));
+        end
+        SEL_PREAMBLE_TH: begin
+          burst_d.preamble_th = TH_W'(merge(32'(burst_q.preamble_th), pwdata_i, strobe_mask));
+        end
+        SEL_SYNC_TH: burst_d.sync_th = TH_W'(merge(32'(burst_q.sync_th), pwdata_i, strobe_mask));
+        SEL_SYNC_TIMEOUT: begin
+          burst_d.sync_timeout = HALF_W'(merge(32'(burst_q.sync_timeout), pwdata_i, strobe_mask));
+        end
+        SEL_IRQ_EN: if (pstrb_i[0]) burst_d.irq_en = pwdata_i[0];
+        default: ;
+      endcase
+    end
+  end
+
   // counters, a clear discards the increment of its own clock
   always_comb begin
     counters_d = counters_q;
@@ -221,9 +381,11 @@ module pcr_regs
       counters_d.saturated = saturating_add(counters_q.saturated, sat_count_i);
       counters_d.zeros = saturating_add(counters_q.zeros, zero_count_i);
     end
+    if (burst_start_i) counters_d.bursts = saturating_add(counters_q.bursts, 8'd1);
     if (write_done && select == SEL_BEAT_COUNT) counters_d.beats = '0;
     if (write_done && select == SEL_SAT_COUNT) counters_d.saturated = '0;
     if (write_done && select == SEL_ZERO_COUNT) counters_d.zeros = '0;
+    if (write_done && select == SEL_BURST_COUNT) counters_d.bursts = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,27 +402,119 @@ module pcr_regs
       config_q.gain <= GAIN_RESET;
       config_q.init_offset <= '0;
       counters_q <= '0;
+      burst_q <= '0;
     end else begin
       config_q   <= config_d;
       counters_q <= counters_d;
+      burst_q    <= burst_d;
+    end
+  end
+
+  // the report FIFO and its counters run one clock ahead of the bus view, so a pop or a clear
+  // acts at the end of the first access clock of its write, where reads are sampled as well
+  assign fifo_pop = access_wait && pop_setup_q;
+  assign report_read = access_wait && report_read_setup_q && fifo_filled;
+
+  // decoded in the setup phase to keep the address off the memory enables, which is safe
+  // because APB4 holds the request stable until the access completes
+  assign setup = psel_i && !penable_i && !address_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_setup_q <= 1'b0;
+      lost_clear_setup_q <= 1'b0;
+      nosync_clear_setup_q <= 1'b0;
+      report_read_setup_q <= 1'b0;
+    end else begin
+      pop_setup_q <= setup && pwrite_i && select == SEL_REPORT_POP;
+      lost_clear_setup_q <= setup && pwrite_i && select == SEL_LOST_COUNT;
+      nosync_clear_setup_q <= setup && pwrite_i && select == SEL_NOSYNC_COUNT;
+      report_read_setup_q <= setup && !pwrite_i && select inside {SEL_REPORT_OFFSET,
+          SEL_REPORT_LOCK, SEL_REPORT_SAT, SEL_REPORT_FLAGS};
+    end
+  end
+
+  always_comb begin
+    unique case (select)
+      SEL_REPORT_LOCK: report_field = FIELD_LOCK;
+      SEL_REPORT_SAT: report_field = FIELD_SAT;
+      SEL_REPORT_FLAGS: report_field = FIELD_FLAGS;
+      default: report_field = FIELD_OFFSET;
+    endcase
+  end
+
+  if (BURST) begin : g_reports
+    pcr_regs_fifo #(
+        .DEPTH(REPORT_DEPTH)
+    ) u_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .push_i     (report_valid_i),
+        .report_i   (report_i),
+        .pop_i      (fifo_pop),
+        .read_i     (report_read),
+        .filled_o   (fifo_filled),
+        .dropped_o  (fifo_dropped),
+        .head_o     (fifo_head),
+        .head_lost_o(fifo_head_lost)
+    );
+
+    `PCR_ASSERT(NoBurstErrors, access_wait && burst_select |=> !pslverr_o)
+  end else begin : g_no_reports
+    assign fifo_filled = 1'b0;
+    assign fifo_dropped = 1'b0;
+    assign fifo_head = '0;
+    assign fifo_head_lost = 1'b0;
+
+    logic unused_report;
+    assign unused_report = ^{report_valid_i, report_i};
+
+    `PCR_ASSERT(NoIrq, !irq_o)
+  end
+
+  // report counters, in step with the FIFO
+  always_comb begin
+    report_counters_d = report_counters_q;
+    if (fifo_dropped) report_counters_d.lost = saturating_add(report_counters_q.lost, 8'd1);
+    if (BURST && report_valid_i && report_i.nosync) begin
+      report_counters_d.nosync = saturating_add(report_counters_q.nosync, 8'd1);
+    end
+    if (access_wait && lost_clear_setup_q) report_counters_d.lost = '0;
+    if (access_wait && nosync_clear_setup_q) report_counters_d.nosync = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_counters_q <= '0;
+      irq_pending_q <= 1'b0;
+    end else begin
+      report_counters_q <= report_counters_d;
+      irq_pending_q <= fifo_filled;
     end
   end
 
   // read data is taken at the end of the first access clock, so counters lag the bus by one clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pready_q  <= 1'b0;
-      prdata_q  <= '0;
+      pready_q <= 1'b0;
+      prdata_q <= '0;
       pslverr_q <= 1'b0;
+      report_read_q <= 1'b0;
+      report_field_q <= FIELD_OFFSET;
     end else begin
-      pready_q  <= access_wait;
-      prdata_q  <= access_wait && !pwrite_i && !address_error ? read_data : '0;
+      pready_q <= access_wait;
+      prdata_q <= read_wait ? read_data : '0;
       pslverr_q <= access_wait && address_error;
+      report_read_q <= report_read;
+      report_field_q <= report_field;
     end
   end
 
+  // the report fields come from the FIFO's read register, loaded at the same edge as prdata_q
   assign pready_o = pready_q;
-  assign prdata_o = prdata_q;
+  assign prdata_o = report_read_q ? report_word(
+      fifo_head, fifo_head_lost, report_field_q
+  ) : prdata_q;
   assign pslverr_o = pslverr_q;
 
   // settings seen by the ingress
@@ -278,13 +532,16 @@ module pcr_regs
   assign settings_o.gains.gear_len = config_q.gain[GAIN_GEAR_LEN_LSB+:16];
   assign settings_o.init_offset = config_q.init_offset;
 
-  // burst settings, held at zero until the burst registers exist
-  assign settings_o.payload_len = '0;
-  assign settings_o.preamble_th = '0;
-  assign settings_o.sync_th = '0;
-  assign settings_o.sync_timeout = '0;
+  // burst settings and the live gate controls
+  assign settings_o.payload_len = burst_q.payload_len;
+  assign settings_o.preamble_th = burst_q.preamble_th;
+  assign settings_o.sync_th = burst_q.sync_th;
+  assign settings_o.sync_timeout = burst_q.sync_timeout;
+  assign gate_o.open_th = burst_q.open_th;
+  assign gate_o.close_th = burst_q.close_th;
+  assign gate_o.hold = burst_q.hold;
 
-  assign irq_o = 1'b0;
+  assign irq_o = irq_pending_q && burst_q.irq_en;
 
   logic unused_prot;
   assign unused_prot = ^pprot_i;
@@ -295,13 +552,21 @@ module pcr_regs
   `PCR_ASSERT(ResponseOnlyWithReady, !pready_o |-> prdata_o == '0 && !pslverr_o)
   `PCR_ASSERT(ErrorReadsZero, pslverr_o |-> prdata_o == '0)
   `PCR_ASSERT(WriteReadsZero, pready_o && pwrite_i |-> prdata_o == '0)
-  `PCR_ASSERT(NoIrq, !irq_o)
   `PCR_ASSERT(ActiveNeedsEnable, active_i |-> $past(enable_o))
   `PCR_ASSERT(ClearWins, write_done && select == SEL_BEAT_COUNT |=> counters_q.beats == '0)
   `PCR_ASSERT(CountersSaturate,
               count_valid_i && !write_done && counters_q.beats == '1 |=> counters_q.beats == '1)
   `PCR_ASSERT_KNOWN(ReadyKnown, pready_o)
   `PCR_ASSERT_KNOWN(ResponseKnown, {prdata_o, pslverr_o})
-  `PCR_ASSERT_KNOWN(SettingsKnown, {enable_o, settings_o})
+  `PCR_ASSERT_KNOWN(SettingsKnown, {enable_o, settings_o, gate_o})
+  `PCR_ASSERT_KNOWN(IrqKnown, irq_o)
+  `PCR_ASSERT(PopCompletes, fifo_pop |=> write_done && select == SEL_REPORT_POP)
+  `PCR_ASSERT(ReportReadCompletes, report_read_q |-> pready_o && !pwrite_i)
+  `PCR_ASSERT(ClearDiscardsDrop,
+              access_wait && pwrite_i && select == SEL_LOST_COUNT |=> report_counters_q.lost == '0)
+  `PCR_ASSERT(
+      SetupDecodeHolds,
+      access_wait && (pop_setup_q || lost_clear_setup_q || nosync_clear_setup_q || report_read_setup_q) |-> !address_error)
+  `PCR_ASSERT(IrqFollowsFifo, irq_o |-> burst_q.irq_en && $past(fifo_filled))
 
 endmodule

@@ -40,6 +40,8 @@ module pcr_top
   gate_t                                              gate_controls;
   logic                                               gate_open;
   logic                                               burst_start;
+  logic                                               report_valid;
+  report_t                                            report;
 
   // ingress to converter
   logic                                               ingress_valid;
@@ -77,34 +79,33 @@ module pcr_top
       .LANES(LANES),
       .BURST(BURST)
   ) u_regs (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .psel_i       (psel_i),
-      .penable_i    (penable_i),
-      .pwrite_i     (pwrite_i),
-      .paddr_i      (paddr_i),
-      .pwdata_i     (pwdata_i),
-      .pstrb_i      (pstrb_i),
-      .pprot_i      (pprot_i),
-      .pready_o     (pready_o),
-      .prdata_o     (prdata_o),
-      .pslverr_o    (pslverr_o),
-      .enable_o     (enable),
-      .settings_o   (settings),
-      .active_i     (active),
-      .draining_i   (draining),
-      .w_est_i      (w_est),
-      .count_valid_i(count_valid),
-      .sat_count_i  (sat_count),
-      .zero_count_i (zero_count),
-      .irq_o        (irq_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pprot_i       (pprot_i),
+      .pready_o      (pready_o),
+      .prdata_o      (prdata_o),
+      .pslverr_o     (pslverr_o),
+      .enable_o      (enable),
+      .settings_o    (settings),
+      .active_i      (active),
+      .draining_i    (draining),
+      .w_est_i       (w_est),
+      .count_valid_i (count_valid),
+      .sat_count_i   (sat_count),
+      .zero_count_i  (zero_count),
+      .gate_o        (gate_controls),
+      .gate_i        (gate_open),
+      .burst_start_i (burst_start),
+      .report_valid_i(report_valid),
+      .report_i      (report),
+      .irq_o         (irq_o)
   );
-
-  // the register block has no gate controls yet
-  assign gate_controls = '0;
-
-  logic unused_gate;
-  assign unused_gate = gate_open ^ burst_start;
 
   pcr_ingress #(
       .LANES(LANES),
@@ -232,17 +233,19 @@ module pcr_top
       .LANES(LANES),
       .BURST(BURST)
   ) u_egress (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (slice_valid),
-      .nibble_i  (slice_nibble),
-      .rel_i     (slice_rel),
-      .sb_i      (slice_sb),
-      .m_tvalid_o(m_tvalid_o),
-      .m_tdata_o (m_tdata_o),
-      .m_tkeep_o (m_tkeep_o),
-      .m_tuser_o (m_tuser_o),
-      .m_tlast_o (m_tlast_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (slice_valid),
+      .nibble_i      (slice_nibble),
+      .rel_i         (slice_rel),
+      .sb_i          (slice_sb),
+      .m_tvalid_o    (m_tvalid_o),
+      .m_tdata_o     (m_tdata_o),
+      .m_tkeep_o     (m_tkeep_o),
+      .m_tuser_o     (m_tuser_o),
+      .m_tlast_o     (m_tlast_o),
+      .report_valid_o(report_valid),
+      .report_o      (report)
   );
 
 `ifndef SYNTHESIS
