@@ -8,7 +8,7 @@ RTL_F := rtl/pcr_cont.f
 LINT_LANES := 48 4
 
 # shipped builds, each a file list and a BURST value
-SHIPPED := cont
+SHIPPED := cont burst
 cont_F := rtl/pcr_cont.f
 cont_BURST := 0
 burst_F := rtl/pcr_burst.f
@@ -25,7 +25,7 @@ include tools/tools.mk
 OPEN_TOOLS := verilator slang yosys gcc g++ python3 timeout shuf
 
 # test suites: top level, then the unit testbenches
-SUITES := top cfo msdd pream
+SUITES := top cfo msdd pream burst
 top_TOP := tb
 top_VL_F := dv/tb/top_verilator.f
 top_LIST := dv/tb/tests.txt
@@ -49,6 +49,11 @@ pream_VL_F := dv/unit/tb_pcr_pream.f
 pream_LIST := dv/unit/tests_pream.txt
 pream_MODE := all
 pream_RANDOM_INIT_MODULE := pcr_pream
+burst_TOP := tb_burst
+burst_VL_F := dv/tb/burst_verilator.f
+burst_LIST := dv/tb/tests_burst.txt
+burst_MODE := each
+burst_RANDOM_INIT_MODULE := pcr_top
 
 VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
   -CFLAGS -O0 --build-jobs $(JOBS)
