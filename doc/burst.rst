@@ -37,7 +37,7 @@ The gate is part of the ingress and works on the aligned symbols. With ``a`` the
 
 A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters. Symbols of the burst-start beat that precede the gate-opening symbol belong to the burst. Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = u << 4`` on both), runs with the fast gain (shift 2) on the next five beats and with the slow gain (shift 5) from then on.
 
-A gate that closes and opens again in one beat ends the burst in flight at that beat, which then starts the next burst. A new run (enable after a drain) restarts the lane alignment and the gate, and a burst cut off by the drain ends without a report.
+``GATE_HOLD`` must be at least LANES - 1. A smaller hold can put a close and an open into one beat, and the gate then defers the second event to the next beat. A new run (enable after a drain) restarts the lane alignment and the gate, and a burst cut off by the drain ends without a report.
 
 Burst settings
 --------------
@@ -78,7 +78,7 @@ Payload and end of burst
 
 The payload is the symbols ``ks + 1`` to ``ks + PAYLOAD_LEN``. When the gate closes first, the burst is truncated: the payload ends before lane 0 of the beat that holds the gate-closing symbol, and that beat is the closing beat. The end-of-burst beat is the beat that holds the last payload symbol, the closing beat of a truncated burst, or the beat that holds the symbol where the sync search stopped.
 
-In the burst build the output carries only payload lanes. A beat without a payload lane is not delivered (``m_tvalid_o`` stays low), except the closing beat of a truncated burst. ``m_tkeep_o`` marks the payload lanes, the start marker is set on the beat that holds payload symbol 0, and ``m_tlast_o`` is set on the beat that holds the last payload symbol when the payload reaches ``PAYLOAD_LEN``. The closing beat of a truncated burst is delivered with ``m_tkeep_o`` all zero and ``m_tlast_o`` set. A burst without sync delivers nothing.
+In the burst build the output carries only payload lanes. A beat without a payload lane is not delivered (``m_tvalid_o`` stays low), except the closing beat of a truncated burst. ``m_tkeep_o`` marks the payload lanes, the start marker is set on the beat that holds payload symbol 0, and ``m_tlast_o`` is set on the beat that holds the last payload symbol when the payload reaches ``PAYLOAD_LEN``. The closing beat of a truncated burst is delivered with ``m_tkeep_o`` all zero, ``m_tlast_o`` set and a zero start marker. Lanes outside ``m_tkeep_o`` carry zero data and reliability. A burst without sync delivers nothing.
 
 Reports
 -------
@@ -116,7 +116,7 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
      - 4
      - reports were lost between the previous stored report and this one
 
-The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``BURST_COUNT``, ``NOSYNC_COUNT``, ``LOST_COUNT`` and ``STATUS.GATE`` follow the edge rule of the input counters in the interface chapter, and a read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 29.
+The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 5, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 7, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 6. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 29.
 
 The FIFO holds 16 reports. ``REPORT_*`` read the oldest report, and read as zero when the FIFO is empty. A write of any value to ``REPORT_POP`` removes the oldest report, and does nothing when the FIFO is empty. A report that arrives while the FIFO is full is dropped, ``LOST_COUNT`` counts it, and the next stored report carries the lost flag. A pop and a push in the same clock are both carried out, the pop first, so a push into a full FIFO that meets a pop is stored.
 
