@@ -16,6 +16,8 @@ declare -A known
 while read -r name reason; do
   [[ -z $name || $name == \#* ]] && continue
   [[ -n $reason ]] || { echo "error: $known_file gives no reason for $name" >&2; exit 2; }
+  # surviving mutants are the mutant runner's to report
+  [[ $name == mutant.* ]] && continue
   known[$name]=$reason
 done <"$known_file"
 
