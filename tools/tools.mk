@@ -1,8 +1,8 @@
 TEAM_TOOLS := gatesyn poppy
 
 # file list of the top-level testbench for the simulator
-top_SIM_F := dv/tb/top_poppy.f
-burst_SIM_F := dv/tb/burst_poppy.f
+top_SIM_F := dv/tb/top_sim.f
+burst_SIM_F := dv/tb/burst_sim.f
 
 # simulator, compile and run in one call
 # $(1) file list, $(2) top, $(3) seed, $(4) plusargs and options
