@@ -353,7 +353,7 @@ A test fails when a check fails, when fewer output beats or nibbles were compare
 Running
 -------
 
-The file lists ``dv/tb/burst_poppy.f`` and ``dv/tb/burst_verilator.f`` hold the sources with the burst RTL, and ``dv/tb/tests_burst.txt`` the test list. With Verilator::
+The file lists ``dv/tb/burst_sim.f`` and ``dv/tb/burst_verilator.f`` hold the sources with the burst RTL, and ``dv/tb/tests_burst.txt`` the test list. With Verilator::
 
     verilator --binary --timing --assert --x-initial unique --x-assign unique \
       -f dv/tb/burst_verilator.f libmodel.a -LDFLAGS -lm --top-module tb_burst -o Vtb_burst
