@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before the RTL was written, by reviewers who saw only the requirements and the plan and worked concrete cases through it. Every finding is listed below with the fix adopted and the test or run that covers it. Tests named ``dr*``, ``reset_mid``, ``apb_midstream`` and ``bubbles`` are top-level tests in ``dv/tb/tests.txt``, tests named ``cfo_*`` and ``msdd_*`` are unit tests, and all of them run in ``make test``. The burst build is not built yet, so its findings are covered by rules in the burst chapter and cases in its test plan, and no test runs them yet.
+The plan was reviewed twice before the RTL was written, by reviewers who saw only the requirements and the plan and worked concrete cases through it. Every finding is listed below with the fix adopted and the test or run that covers it. Tests named ``dr*``, ``reset_mid``, ``apb_midstream`` and ``bubbles`` are top-level tests in ``dv/tb/tests.txt``, tests named ``burst_*`` are top-level tests of the burst build in ``dv/tb/tests_burst.txt``, tests named ``cfo_*``, ``msdd_*`` and ``pream_*`` are unit tests, and all of them run in ``make test``. Targets named ``make ...`` are measured on the bit-exact model.
 
 Architecture review
 -------------------
@@ -19,7 +19,7 @@ Architecture review
      - A burst at +0.2 Rs: the offset seed reaches the derotator after part B, the blind tracker locks 0.25 Rs away and the sync search finds nothing.
      - serious
      - A delay line between the converters and the tracker, a seed from a power-of-two window, and a sync search on the preamble unit's own estimate.
-     - burst build, not built
+     - ``burst_seed``, ``burst_basic``, preamble unit tests
    * - DR-02
      - 16-QAM, no noise, L = 1, symbols inner, middle+, middle-, inner: pass 1 has no diagonal tap for the third symbol and the fourth is 53° off.
      - serious
@@ -39,22 +39,22 @@ Architecture review
      - Back-to-back bursts: the egress reads the tracker and counters after the next burst has cleared them.
      - serious
      - Per-burst results ride the end-of-burst beat.
-     - burst build, not built
+     - ``burst_back_to_back``
    * - DR-06
      - The envelope restart of the next burst reaches the slicer while the previous burst is still in flight.
      - serious
      - Thresholds and flags travel with each beat as sideband. In the continuous build the envelope of each beat travels with it.
-     - ``bubbles``, ``random`` (model match of every beat); burst case not built
+     - ``bubbles``, ``random``, ``burst_back_to_back``
    * - DR-07
      - Detector outputs in flight at a clear land after it and pull the next burst's tracker.
      - serious
      - Measurements from beats before a clear are discarded.
-     - ``cfo_clear_beat37``, ``cfo_reset_in_flight``, ``apb_midstream``
+     - ``cfo_clear_beat37``, ``cfo_reset_in_flight``, ``apb_midstream``, ``burst_back_to_back``
    * - DR-08
      - A modulation write between the slicer and the egress splits a burst between two settings.
      - serious
-     - An active copy of the settings latched at the run start travels with the beats.
-     - ``apb_midstream``
+     - An active copy of the settings latched at the run or burst start travels with the beats.
+     - ``apb_midstream``, ``burst_regs_midburst``
    * - DR-09
      - One bubble changes the ramp phase and the bits, because updates were bound to clocks.
      - serious
@@ -74,7 +74,7 @@ Architecture review
      - The rate seed from part A is noisy at ``SNR_ref``.
      - serious
      - Rate seed enabled by register.
-     - burst build, not built
+     - preamble unit tests of the seed with and without rate; the effect on the acquisition target is not measured yet
    * - DR-13
      - The 96-input sum and the update do not fit a 5-clock loop.
      - minor
@@ -98,8 +98,8 @@ Architecture review
    * - DR-17
      - Gate closing during the preamble, reset in mid-burst and a report push meeting a pop were not worked through.
      - open
-     - The burst chapter will state each outcome. Reset in mid-run of the continuous build is specified.
-     - ``reset_mid``; burst cases not built
+     - The burst chapter states each outcome: no-sync report and no payload, a reset that drops the burst in flight without a report, and a pop that goes before a push at the same edge.
+     - ``reset_mid``, ``burst_gate_close_preamble``, ``burst_reset_mid``, ``burst_fifo_full``
 
 Second review
 -------------
@@ -122,7 +122,7 @@ Second review
      - After a seed, fold references formed before it pull the tracker to an alias Rs/4 away.
      - serious
      - The seed acts as a clear whose reference is the seed, bound to its beat (burst chapter).
-     - burst build, not built
+     - ``burst_seed``
    * - R2-3
      - A masked sum over a fixed shift is not an absolute measurement, so the stale reference enters the loop and a sweep leaves a bias.
      - serious
@@ -132,7 +132,7 @@ Second review
      - Writing ``PAYLOAD_LEN`` for the next burst ends or extends the current one.
      - serious
      - Every burst setting joins the active copy latched on the burst-start beat (burst chapter).
-     - burst build, not built
+     - ``burst_regs_midburst``
 
 Changes after the reviews
 -------------------------
