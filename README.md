@@ -7,12 +7,19 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
 ```
  AXI4-Stream in  (2 x 48 x 10-bit I/Q, tvalid only)
         |
- +------v------+  alignment, flags, envelope, settings latch
+ +------v------+  alignment, flags, envelope, settings latch, burst gate
  | pcr_ingress |
  +------+------+
         |
  +------v------+  96 shift-add converters, phase 10 b, magnitude 9 b
  | pcr_cordic  |
+ +--+-------+--+
+    |       |  phase steps                       burst build only:
+    |   +---v--------+  seeds, sync, timeout     preamble unit and
+    |   | pcr_pream  |---------+                 8-clock delay line
+    |   +------------+         |
+ +--v----------+               |
+ | pcr_delay   |<--------------+
  +------+------+
         |  phase, phase step, tentative ring
  +------v------+  pair detector, type-2 tracker, 48-lane ramp, derotation
@@ -27,8 +34,8 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
  | pcr_slice   |
  +------+------+
         |
- +------v------+         +-----------+
- | pcr_egress  |         | pcr_regs  |<--> APB4
+ +------v------+ reports +-----------+
+ | pcr_egress  |-------->| pcr_regs  |<--> APB4, irq
  +------+------+         +-----------+
         |
  AXI4-Stream out (384-bit tdata, tkeep, tuser, tlast)
@@ -93,7 +100,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | test `dr15` fails its decode check | forced full-scale corners and rails raise the envelope and shift the ring thresholds of their beat |
 | chirp target missed for 16-QAM (`chirp`) | the longest error run is 17 to 19 symbols in four of eight sweeps against 16, and runs of 16 and 17 occur without the sweep too |
 | burst acquisition target missed (`review`) | the continuous data path gives 7.4e-3 at `SNR_ref`, and the floating-point serial detector itself gives 2.5e-3 there, so 2e-3 is out of reach at L = 8 |
-| burst acquisition and ±0.25 Rs burst capture not measured | no make target measures the burst build yet |
+| burst acquisition, ±0.25 Rs burst capture and chirp on the burst build not measured | no make target drives the burst build with the performance channel yet, although the burst tests check decoding and reports bit for bit |
 | setup slack not met at full size | after two retiming passes the tracker's `r_q` to `r7_q` subtraction misses by 14.6 ps on four endpoints in the synthesis report, while the layout estimate meets the clock by 63 ps |
 | burst gate misses 600 MHz | the gate's energy compare (-208 ps) and state (-144 ps) need one more ingress stage in the burst build, measured on the ingress alone |
 | latency of the burst build is 44 clocks | above the 40-clock budget of the architecture, after the converter and slicer gained stages for timing |
