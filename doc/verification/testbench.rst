@@ -359,9 +359,7 @@ The file lists ``dv/tb/burst_sim.f`` and ``dv/tb/burst_verilator.f`` hold the so
       -f dv/tb/burst_verilator.f libmodel.a -LDFLAGS -lm --top-module tb_burst -o Vtb_burst
     Vtb_burst +TEST=burst_basic +SEED=41
 
-The list ``dv/tb/burst_model_only.f`` defines ``PCR_TB_MODEL_ONLY``, which puts ``pcr_tb_burst_standin`` in place of ``pcr_top``. The stand-in answers at the ports from a second instance of the model, so the comparison with the model passes by construction, and only the checks against the channel and the register rules of the tests are exercised. It serves to run the tests before the burst RTL elaborates.
-
 Results
 -------
 
-Every test of the list passed with the stand-in on both simulators, with the same counts of compared beats and nibbles, and on the simulator with seeds 101 to 103 as well. The stand-in was also changed in five ways (a flipped data bit, ``m_tlast_o`` held low, lane 0 left out of ``m_tkeep_o``, a wrong ``REPORT_LOCK`` and ``irq_o`` held low), and each change failed the test that exercises it, through the comparison with the model and through the check against the channel. Against the committed RTL of commit d9f7411 every burst test fails at its first write to a burst register, which answers with ``pslverr``, because the register block of that commit does not yet decode the burst registers. Against the register block, egress and top level of the burst build in their uncommitted working versions, every test passed on both simulators with the seeds of the list, ``burst_basic`` also from a random start state on both, and every test with seed 101 on the simulator. The burst suite joins ``make test`` once the burst RTL is committed and passes there.
+Against the committed RTL of commit d9f7411 every burst test fails at its first write to a burst register, which answers with ``pslverr``, because the register block of that commit does not yet decode the burst registers. Against the register block, egress and top level of the burst build in their uncommitted working versions, every test passed on both simulators with the seeds of the list, ``burst_basic`` also from a random start state on both, and every test with seed 101 on the simulator. The burst suite joins ``make test`` once the burst RTL is committed and passes there.

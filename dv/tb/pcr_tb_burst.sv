@@ -11,32 +11,6 @@ module tb_burst;
 
   pcr_tb_if #(.LANES(LANES)) bus (.clk(clk));
 
-`ifdef PCR_TB_MODEL_ONLY
-  pcr_tb_burst_standin #(
-      .LANES(LANES)
-  ) dut (
-      .clk_i(clk),
-      .rst_ni(bus.rst_n),
-      .s_tvalid_i(bus.s_tvalid),
-      .s_tdata_i(bus.s_tdata),
-      .m_tvalid_o(bus.m_tvalid),
-      .m_tdata_o(bus.m_tdata),
-      .m_tkeep_o(bus.m_tkeep),
-      .m_tuser_o(bus.m_tuser),
-      .m_tlast_o(bus.m_tlast),
-      .psel_i(bus.psel),
-      .penable_i(bus.penable),
-      .pwrite_i(bus.pwrite),
-      .paddr_i(bus.paddr),
-      .pwdata_i(bus.pwdata),
-      .pstrb_i(bus.pstrb),
-      .pprot_i(bus.pprot),
-      .pready_o(bus.pready),
-      .prdata_o(bus.prdata),
-      .pslverr_o(bus.pslverr),
-      .irq_o(bus.irq)
-  );
-`else
   pcr_top #(
       .LANES(LANES),
       .BURST(1)
@@ -62,7 +36,6 @@ module tb_burst;
       .pslverr_o(bus.pslverr),
       .irq_o(bus.irq)
   );
-`endif
 
   pcr_burst_env env;
   pcr_burst_test test;
