@@ -7,6 +7,8 @@
 /* read visibility, counted back from the edge at which the read completes */
 #define COUNTER_READ_LAG 2
 #define COUNTER_ADD_DELAY 3
+#define GATE_STATUS_DELAY 4
+#define BURST_COUNT_DELAY 5
 #define STATUS_READ_LAG 1
 /* w is registered as its beat leaves the first tracker stage */
 #define W_EST_READ_DELAY (PCR_LAT_INGRESS + PCR_LAT_CORDIC + 1 + COUNTER_READ_LAG)
@@ -95,6 +97,12 @@ typedef struct {
   int gate;
 } pending_t;
 
+/* updates of one kind, in edge order */
+typedef struct {
+  pending_t slot[PENDING_SLOTS];
+  int head, size;
+} pending_ring_t;
+
 typedef struct {
   long long edge;
   pcr_report_t report;
@@ -135,10 +143,10 @@ typedef struct {
   int run_start;
 
   /* delayed register updates */
-  pending_t counts[PENDING_SLOTS];
-  int counts_head, counts_size;
-  pending_t w_updates[PENDING_SLOTS];
-  int w_head, w_size;
+  pending_ring_t counts;
+  pending_ring_t gates;
+  pending_ring_t bursts;
+  pending_ring_t w_updates;
   pending_report_t reports[PENDING_SLOTS];
   int reports_head, reports_size;
   pcr_fifo_t fifo;
@@ -249,8 +257,10 @@ void pcr_model_reset(void* h) {
   st->drain_clocks = 0;
   for (slot = 0; slot < STATE_SLOTS; slot++) st->state_at[slot] = RUN_IDLE;
   st->run_start = 0;
-  st->counts_head = st->counts_size = 0;
-  st->w_head = st->w_size = 0;
+  st->counts.head = st->counts.size = 0;
+  st->gates.head = st->gates.size = 0;
+  st->bursts.head = st->bursts.size = 0;
+  st->w_updates.head = st->w_updates.size = 0;
   st->reports_head = st->reports_size = 0;
   pcr_fifo_clear(&st->fifo);
   pcr_gate_clear(&st->gate);
@@ -312,34 +322,55 @@ static void advance(pcr_model_t* st, long long edge) {
 }
 
 /* delayed register updates */
+static pending_t* ring_front(pending_ring_t* ring, long long last_edge) {
+  if (ring->size == 0 || ring->slot[ring->head].edge > last_edge) return NULL;
+  return &ring->slot[ring->head];
+}
+
+static void ring_drop_front(pending_ring_t* ring) {
+  ring->head = (ring->head + 1) % PENDING_SLOTS;
+  ring->size--;
+}
+
+static void add_counts(pcr_model_t* st, const pending_t* entry) {
+  int index;
+  for (index = 0; index < COUNTERS; index++) {
+    st->counter[index] += (uint64_t)entry->value[index];
+    if (st->counter[index] > 0xFFFFFFFFull) st->counter[index] = 0xFFFFFFFFull;
+  }
+}
+
 static void commit_counts(pcr_model_t* st, long long last_edge) {
-  while (st->counts_size > 0 && st->counts[st->counts_head].edge <= last_edge) {
-    pending_t* entry = &st->counts[st->counts_head];
-    int index;
-    for (index = 0; index < COUNTERS; index++) {
-      st->counter[index] += (uint64_t)entry->value[index];
-      if (st->counter[index] > 0xFFFFFFFFull) st->counter[index] = 0xFFFFFFFFull;
-    }
+  pending_t* entry;
+  while ((entry = ring_front(&st->counts, last_edge)) != NULL) {
+    add_counts(st, entry);
+    ring_drop_front(&st->counts);
+  }
+  while ((entry = ring_front(&st->bursts, last_edge)) != NULL) {
+    add_counts(st, entry);
+    ring_drop_front(&st->bursts);
+  }
+  while ((entry = ring_front(&st->gates, last_edge)) != NULL) {
     st->gate_status = entry->gate;
-    st->counts_head = (st->counts_head + 1) % PENDING_SLOTS;
-    st->counts_size--;
+    ring_drop_front(&st->gates);
   }
 }
 
 /* a clear discards the increment of its own counter in the clock of the write */
 static void discard_count_at(pcr_model_t* st, long long edge, int index) {
+  pending_ring_t* ring = index == COUNT_BURST ? &st->bursts : &st->counts;
   int position;
-  for (position = 0; position < st->counts_size; position++) {
-    pending_t* entry = &st->counts[(st->counts_head + position) % PENDING_SLOTS];
+  for (position = 0; position < ring->size; position++) {
+    pending_t* entry = &ring->slot[(ring->head + position) % PENDING_SLOTS];
     if (entry->edge == edge) entry->value[index] = 0;
   }
 }
 
 static void commit_w_est(pcr_model_t* st, long long last_edge) {
-  while (st->w_size > 0 && st->w_updates[st->w_head].edge <= last_edge) {
-    st->w_est = (int)st->w_updates[st->w_head].value[0];
-    st->w_head = (st->w_head + 1) % PENDING_SLOTS;
-    st->w_size--;
+  pending_t* entry;
+  while ((entry = ring_front(&st->w_updates, last_edge)) != NULL) {
+    st->w_est = (int)entry->value[0];
+    ring_drop_front(&st->w_updates);
   }
 }
 
@@ -365,16 +396,16 @@ static void settle(pcr_model_t* st, long long edge) {
   commit_reports(st, edge - 1);
 }
 
-static pending_t* push_pending(pending_t* ring, int head, int* size, long long edge) {
+static pending_t* push_pending(pending_ring_t* ring, long long edge) {
   pending_t* entry;
-  if (*size >= PENDING_SLOTS) {
+  if (ring->size >= PENDING_SLOTS) {
     fprintf(stderr, "pcr_model: pending update overflow\n");
     abort();
   }
-  entry = &ring[(head + *size) % PENDING_SLOTS];
+  entry = &ring->slot[(ring->head + ring->size) % PENDING_SLOTS];
   memset(entry, 0, sizeof *entry);
   entry->edge = edge;
-  (*size)++;
+  ring->size++;
   return entry;
 }
 
@@ -541,14 +572,14 @@ static void process_beat(pcr_model_t* st, long long edge, const svBitVecVal* tda
   }
 
   read_input(st, tdata, in_i, in_q, &sat_count, &zero_count);
-  counts = push_pending(st->counts, st->counts_head, &st->counts_size, edge + COUNTER_ADD_DELAY);
+  counts = push_pending(&st->counts, edge + COUNTER_ADD_DELAY);
   counts->value[COUNT_BEAT] = 1;
   counts->value[COUNT_SAT] = sat_count;
   counts->value[COUNT_ZERO] = zero_count;
 
   pcr_ingress_beat(&st->ingress, in_i, in_q, symbols, env);
   data_path(st, &st->active, symbols, env, nibble, rel, &w);
-  push_pending(st->w_updates, st->w_head, &st->w_size, edge + st->w_est_delay)->value[0] = w;
+  push_pending(&st->w_updates, edge + st->w_est_delay)->value[0] = w;
 
   out = queue_push(st);
   out->edge = edge + st->latency;
@@ -673,12 +704,12 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
     }
   }
 
-  counts = push_pending(st->counts, st->counts_head, &st->counts_size, edge + COUNTER_ADD_DELAY);
+  counts = push_pending(&st->counts, edge + COUNTER_ADD_DELAY);
   counts->value[COUNT_BEAT] = 1;
   counts->value[COUNT_SAT] = sat_count;
   counts->value[COUNT_ZERO] = zero_count;
-  counts->value[COUNT_BURST] = opened;
-  counts->gate = pcr_gate_is_open(&st->gate);
+  push_pending(&st->bursts, edge + BURST_COUNT_DELAY)->value[COUNT_BURST] = opened;
+  push_pending(&st->gates, edge + GATE_STATUS_DELAY)->gate = pcr_gate_is_open(&st->gate);
 
   previous_sat = st->burst_sat + (int)sat_count;
   if (previous_sat > FIELD16_LIMIT) previous_sat = FIELD16_LIMIT;
@@ -709,7 +740,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
 
   data_path(st, &st->burst_settings, symbols, env, nibble, rel, &w);
   if (st->tracker_started)
-    push_pending(st->w_updates, st->w_head, &st->w_size, edge + st->w_est_delay)->value[0] = w;
+    push_pending(&st->w_updates, edge + st->w_est_delay)->value[0] = w;
   if (seed) st->seed_reference = w_seed;
   out_of_range = llabs((long long)w - st->seed_reference) >= OUT_OF_RANGE_LIMIT;
   if (seed) pcr_cfo_model_seed(st->cfo, w_seed, r_seed);

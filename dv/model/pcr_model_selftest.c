@@ -1217,6 +1217,88 @@ static void test_burst_registers(void) {
   pcr_model_free(bench.model);
 }
 
+/* BURST_COUNT counts a burst-start beat accepted at t from edge t + 5 and STATUS.GATE follows
+   it from t + 4, with reads showing the state after E - 2 */
+static unsigned read_at(bench_t* bench, long long edge, int addr) {
+  unsigned data = 0;
+  pcr_model_apb_read(bench->model, edge, addr, &data);
+  return data;
+}
+
+static void status_edge_beats(bench_t* bench, int loud_beats, int quiet_beats) {
+  svBitVecVal tdata[IN_WORDS];
+  int beat, pol, lane;
+  for (beat = 0; beat < loud_beats + quiet_beats; beat++) {
+    memset(tdata, 0, sizeof tdata);
+    for (pol = 0; pol < PCR_NUM_POL && beat < loud_beats; pol++)
+      for (lane = 0; lane < LANES; lane++) put_symbol(tdata, LANES, pol, lane, 100, 0);
+    bench_beat(bench, tdata);
+  }
+}
+
+static void test_burst_status_edges(void) {
+  bench_t bench;
+  svBitVecVal tdata[IN_WORDS];
+  long long open_edge, close_edge;
+  unsigned before, after, gate_before, gate_after;
+  char name[160];
+
+  bench_open_build(&bench, LANES, 1);
+  bench_write(&bench, 0x040, 600, 0xF);
+  bench_write(&bench, 0x044, 400, 0xF);
+  bench_write(&bench, 0x048, 47, 0xF);
+  bench_write(&bench, 0x008, 1u, 0xF);
+  memset(tdata, 0, sizeof tdata);
+  bench_beat(&bench, tdata);
+  bench_beat(&bench, tdata);
+
+  /* gate opens on the first loud beat */
+  status_edge_beats(&bench, 1, 0);
+  open_edge = bench.edge;
+  gate_before = read_at(&bench, open_edge + 5, 0x018) & 4u;
+  gate_after = read_at(&bench, open_edge + 6, 0x018) & 4u;
+  before = read_at(&bench, open_edge + 6, 0x060);
+  after = read_at(&bench, open_edge + 7, 0x060);
+  snprintf(name, sizeof name, "burst start at t: BURST_COUNT %u at t + 6, %u at t + 7", before,
+           after);
+  check(before == 0 && after == 1, name);
+  snprintf(name, sizeof name, "gate opening at t: STATUS.GATE %u at t + 5, %u at t + 6",
+           gate_before, gate_after);
+  check(gate_before == 0 && gate_after == 4, name);
+
+  /* the close needs 48 quiet symbols after the window has emptied, so it falls in the second
+     quiet beat */
+  bench.edge = open_edge + 10;
+  status_edge_beats(&bench, 3, 2);
+  close_edge = bench.edge;
+  gate_before = read_at(&bench, close_edge + 5, 0x018) & 4u;
+  gate_after = read_at(&bench, close_edge + 6, 0x018) & 4u;
+  snprintf(name, sizeof name, "gate closing at t: STATUS.GATE %u at t + 5, %u at t + 6",
+           gate_before, gate_after);
+  check(gate_before == 4 && gate_after == 0, name);
+
+  /* a clear in the clock of the increment discards it */
+  bench.edge = close_edge + 20;
+  memset(tdata, 0, sizeof tdata);
+  bench_beat(&bench, tdata);
+  status_edge_beats(&bench, 1, 0);
+  open_edge = bench.edge;
+  pcr_model_apb_write(bench.model, open_edge + 5, 0x060, 0, 0);
+  after = read_at(&bench, open_edge + 9, 0x060);
+  snprintf(name, sizeof name, "BURST_COUNT cleared at t + 5 reads %u", after);
+  check(after == 0, name);
+  pcr_model_apb_write(bench.model, open_edge + 12, 0x060, 0, 0);
+  bench.edge = open_edge + 12;
+  status_edge_beats(&bench, 0, 3);
+  status_edge_beats(&bench, 1, 0);
+  open_edge = bench.edge;
+  pcr_model_apb_write(bench.model, open_edge + 4, 0x060, 0, 0);
+  after = read_at(&bench, open_edge + 9, 0x060);
+  snprintf(name, sizeof name, "BURST_COUNT cleared at t + 4 reads %u", after);
+  check(after == 1, name);
+  pcr_model_free(bench.model);
+}
+
 /* one burst scenario: the stream is built by the caller, fed once and collected */
 typedef struct {
   bench_t bench;
@@ -1753,6 +1835,7 @@ int main(int argc, char** argv) {
   test_pream_unit();
   test_gate_unit();
   test_burst_registers();
+  test_burst_status_edges();
   test_burst_links();
   test_burst_truncated();
   test_burst_nosync();
