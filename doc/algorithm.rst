@@ -46,7 +46,7 @@ Lane alignment
   Polarization ``p`` is delayed by ``D_p`` symbols (0 .. min(47, LANES - 1), register ``ALIGN``, larger values act as the limit): the aligned stream is ``a_p(k) = x_p(k - D_p)``, and symbols with a negative index are I = Q = 0. The aligned beat is formed from the current input beat and the previous valid input beat of the same run.
 
 Flags
-  A symbol is saturated when I or Q equals -512 or 511. A symbol has zero magnitude when I = Q = 0.
+  A symbol is saturated when I or Q equals -512 or 511. A symbol has zero magnitude when I = Q = 0. A symbol is *usable* when it is neither saturated nor zero magnitude. The flags of the aligned symbol travel with it to the slicer.
 
 Magnitude estimate
   With ``mx = max(|I|, |Q|)`` and ``mn = min(|I|, |Q|)`` (11 bit, so |-512| = 512)::
@@ -55,14 +55,53 @@ Magnitude estimate
 
   This rotation-invariant estimate is within 1.4 % plus one LSB of the true magnitude at every angle and has almost no mean bias.
 
+Substitution
+  A symbol that is not usable must not move the envelope, so both envelope samples below replace it by a usable symbol of the same beat and polarization. Lane ``j`` takes the values of lane ``sub(j)``, which is ``j`` itself when lane ``j`` is usable, otherwise the lowest usable lane above ``j``, and when there is none, the lowest usable lane of the beat. A beat with no usable symbol on a polarization has no sample on that polarization. Every usable symbol of a beat has the same ring distribution as the others, so the substitution keeps both samples unbiased, and it uses no state from another beat.
+
+Blind sample
+  ``S(n)`` is the sum over lanes of ``a`` of lane ``sub(j)``, and the blind sample is ``u(n) = (57*S(n)) >> 6``, the mean magnitude in converter units with 6 fraction bits for LANES = 48. For other lane counts the sample is ``(57*S(n)*48/LANES) >> 6`` with the constant folded into the shift and add (LANES = 4 uses ``(57*S(n)*12) >> 6``).
+
+Decision-directed sample
+  For 16-QAM the slicer's final decision of beat ``m`` gives a second sample that does not depend on how often each ring is sent. With ``rho`` of the converter and the ring decided by the slicer (bits ``{b3, b2}``: 00 inner, 01 and 10 middle, 11 outer), taken from lane ``sub(j)`` for lane ``j``::
+
+    P_in, P_mid, P_out = sum of rho over the lanes decided inner, middle and outer
+    ud(m) = min(32767, ((181*P_in + 81*P_mid + 60*P_out) * 48/LANES) >> 6)
+
+  The factors are 64 * 4/3 times the ratio of the mean magnitude of equiprobable 16-QAM (2.9954 d) to the ring radius (1.4142 d, 3.1623 d, 4.2426 d), within 0.5 %. For correct decisions ``ud`` is the mean magnitude that the same amplitude gives with equiprobable rings. The substitution uses the flags that travel with the symbol, so a saturated or zero-magnitude symbol never enters ``ud``.
+
 Envelope
-  For each valid beat ``n`` the lane sum is ``S(n) = sum over lanes of a`` and the sample is ``u(n) = (57*S(n)) >> 6``, which is the mean magnitude in converter units with 6 fraction bits for LANES = 48. For other lane counts the sample is ``(57*S(n)*48/LANES) >> 6`` with the constant folded into the shift and add (LANES = 4 uses ``(57*S(n)*12) >> 6``). The 19 bit state ``E`` has 10 fraction bits::
+  The envelope is computed per polarization from a 19 bit state ``E`` with 10 fraction bits. The beat index ``n`` counts valid beats from the clear (beat 0 of a run, or the burst-start beat in the burst build). Each beat has a gain mode and a sample ``U``:
 
-    n = 0:        E(0) = u(0) << 4
-    1 <= n <= 5:  E(n) = E(n-1) + (((u(n) << 4) - E(n-1)) >>> 2)
-    n >= 6:       E(n) = E(n-1) + (((u(n) << 4) - E(n-1)) >>> 5)
+  .. list-table::
+     :header-rows: 1
 
-  Beat ``n`` carries ``ENV(n) = E(n) >> 7``, so the envelope applied to a beat includes that beat.
+     * - beats
+       - mode
+       - sample ``U``
+     * - ``n = 0``
+       - load
+       - ``u(n) << 4``
+     * - ``1 <= n <= 5``
+       - fast, ``g = 2``
+       - ``u(n) << 4``
+     * - ``6 <= n < K``
+       - slow, ``g = 5``
+       - ``u(n) << 4`` for QPSK, none for 16-QAM
+     * - ``n >= K``
+       - slow, ``g = 5``
+       - ``u(n) << 4`` for QPSK, ``ud(n - K) << 4`` for 16-QAM
+
+  The update is::
+
+    load:        E(n) = U
+    fast, slow:  E(n) = E(n-1) + ((U - E(n-1)) >>> g)
+    no sample:   E(n) = E(n-1), and E(n) = 0 for a load
+
+  Beat ``n`` carries ``ENV(n) = E(n) >> 7``, so the envelope applied to a beat includes that beat. The burst build loads on the burst-start beat and on the beat after it, so there the fast beats are ``2 <= n <= 6`` and the slow beats, with the samples of the table, start at ``n = 7``.
+
+  ``K`` is the package constant ``ENV_LAG = LAT_CORDIC + LAT_DELAY + LAT_CFO + LAT_MSDD + LAT_SLICE + 8`` in both builds (46 beats with the latencies of the interface chapter). It is derived from the unit latencies so that the decision of beat ``m`` has returned to the ingress before beat ``m + K`` reaches the envelope update, whatever the bubbles. It binds each decision-directed sample to a beat index, so bubbles never change which sample a beat uses. A sample of a beat before a clear never acts after it. In 16-QAM the blind mean therefore sets the amplitude for the first six beats, the envelope is held until beat ``K``, and from then on it follows the decisions.
+
+  The decision-directed sample is right while the decisions are right, and the phase-dependent ring rule of the slicer keeps them right for an envelope error of about ±20 %. A signal of inner symbols alone is the same signal as one of outer symbols alone at a third of the amplitude, so no receiver can tell the two apart from the start of a continuous run. The blind mean is right at the start of a run when the three rings are about equally likely, and the envelope then stays right whatever the ring mix becomes. In the burst build the preamble fixes the amplitude, because part A holds a known mix of inner and outer symbols.
 
 Converter
 ---------
@@ -80,7 +119,7 @@ Each symbol is converted by a shift-add vectoring converter with a pre-rotation 
 ``A = 2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5, 3, 1`` is atan(2^-i) in units of 2π/16384. X and Y need 15 bit signed registers. A symbol with zero magnitude gives phase 0, ``rho`` 0 and the zero flag, whatever the iterations produce. Each iteration floors ``Y`` by up to one LSB of the scaled input, so the phase error is within 1 + 489/|v| LSB for an input of magnitude |v| (below 1.12 LSB above |v| = 256).
 
 Tentative ring class
-  For 16-QAM, with ``T1 = (ENV*49) >> 9`` and ``T2 = (ENV*83) >> 9``, the class is inner when ``rho < T1``, outer when ``rho >= T2`` and middle otherwise, so it takes only these three values. ``T1`` lies midway between the inner and middle rings. ``T2`` lies at 3.88 d, closer to the outer ring than midway, because a middle-ring symbol taken for a diagonal one enters the tracker's pairs and the pass-1 reference 26.6° off, while an outer symbol taken for a middle one is only left out. It keeps a margin of 8 % below the outer ring for the error of the envelope, which is estimated from the data. A symbol is *diagonal* when it is not zero magnitude and its class is inner or outer. For QPSK every symbol that is not zero magnitude is diagonal.
+  For 16-QAM, with ``T1 = (ENV*49) >> 9`` and ``T2 = (ENV*83) >> 9``, the class is inner when ``rho < T1``, outer when ``rho >= T2`` and middle otherwise, so it takes only these three values. ``T1`` lies midway between the inner and middle rings. ``T2`` lies at 3.88 d, closer to the outer ring than midway, because a middle-ring symbol taken for a diagonal one enters the tracker's pairs and the pass-1 reference 26.6° off, while an outer symbol taken for a middle one is only left out. It keeps a margin of 8 % below the outer ring for the error of the envelope, which is estimated from the data. A saturated symbol has class middle whatever its magnitude, because clipping shortens the magnitude and moves the phase towards the diagonal, so a clipped symbol never enters the tracker's pairs or the pass-1 reference. A symbol is *diagonal* when it is not zero magnitude and its class is inner or outer. For QPSK every symbol that is not zero magnitude is diagonal.
 
 Phase step
   ``dphi(k) = wrap10(phase(k) - phase(k-1))``. Lane 0 takes ``k-1`` from lane LANES-1 of the previous valid beat. For ``k = 0`` the predecessor is treated as a zero-magnitude symbol.
@@ -213,7 +252,7 @@ Reliability
     rel = rp               for QPSK
     rel = min(rp, rm)      for 16-QAM
 
-  A zero-magnitude symbol and the symbol after it get ``rel = 0``. Symbol 0 after a clear counts as following a zero-magnitude symbol.
+  A zero-magnitude symbol and the symbol after it get ``rel = 0``. A saturated symbol also gets ``rel = 0``, because neither of its margins can be trusted. Symbol 0 after a clear counts as following a zero-magnitude symbol.
 
 Transmitter convention
 ----------------------

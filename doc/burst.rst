@@ -35,9 +35,9 @@ Burst gate
 
 The gate is part of the ingress and works on the aligned symbols. With ``a`` the magnitude estimate of the algorithm chapter, the energy of symbol ``k`` is the sum of ``a`` over both polarizations and the 32 symbols ``k-31 .. k``. A closed gate opens at the first symbol whose energy is at least ``GATE_OPEN``. An open gate closes at the symbol where the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols. After reset, after enable and after every close, the gate first waits until the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, so a burst whose start was not seen is ignored and produces no report.
 
-A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters. Symbols of the burst-start beat that precede the gate-opening symbol belong to the burst. Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = u << 4`` on both), runs with the fast gain (shift 2) on the next five beats and with the slow gain (shift 5) from then on.
+A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters. Symbols of the burst-start beat that precede the gate-opening symbol belong to the burst. Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = u << 4`` on both), runs with the fast gain (shift 2) on the next five beats and with the slow gain (shift 5) from then on, with the samples that the algorithm chapter gives for the slow beats. Zero-magnitude guard symbols in the burst-start beat are replaced by usable symbols of the same beat, as every zero-magnitude symbol is.
 
-``GATE_HOLD`` must be at least LANES - 1. A smaller hold can put a close and an open into one beat, and the gate then defers the second event to the next beat. A new run (enable after a drain) restarts the lane alignment and the gate, and a burst cut off by the drain ends without a report.
+``GATE_HOLD`` must be at least LANES - 1. A smaller hold can put a close and an open into one beat, and the gate then defers the second event to the next beat. A new run (enable after a drain) restarts the lane alignment and the gate.
 
 Burst settings
 --------------
@@ -71,7 +71,7 @@ Sync search
 Timeout
   The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on beat ``m`` when ``SYNC_TIMEOUT`` is 0). If no sync is found there, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
 
-The delay line between the converters and the tracker holds ``LAT_DELAY`` = 8 clocks, so the seed, formed within 8 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 8 = 44 clocks from an input beat to its output beat.
+The delay line between the converters and the tracker holds ``LAT_DELAY`` = 8 clocks, so the seed, formed within 8 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 8 clocks from an input beat to its output beat, with the value given in the interface chapter.
 
 Payload and end of burst
 ------------------------
@@ -79,6 +79,29 @@ Payload and end of burst
 The payload is the symbols ``ks + 1`` to ``ks + PAYLOAD_LEN``. When the gate closes first, the burst is truncated: the payload ends before lane 0 of the beat that holds the gate-closing symbol, and that beat is the closing beat. The end-of-burst beat is the beat that holds the last payload symbol, the closing beat of a truncated burst, or the beat that holds the symbol where the sync search stopped.
 
 In the burst build the output carries only payload lanes. A beat without a payload lane is not delivered (``m_tvalid_o`` stays low), except the closing beat of a truncated burst. ``m_tkeep_o`` marks the payload lanes, the start marker is set on the beat that holds payload symbol 0, and ``m_tlast_o`` is set on the beat that holds the last payload symbol when the payload reaches ``PAYLOAD_LEN``. The closing beat of a truncated burst is delivered with ``m_tkeep_o`` all zero, ``m_tlast_o`` set and a zero start marker. Lanes outside ``m_tkeep_o`` carry zero data and reliability. A burst without sync delivers nothing.
+
+Disable in mid-burst
+--------------------
+
+A write that clears ``CTRL.ENABLE`` and completes at edge *E* makes the beat accepted at edge *E* the last beat of the run, as the interface chapter describes. A burst that has not ended with that beat is cut. Its end falls on the first slot after the last beat, handled as if a beat had been accepted at edge *E* + 1, and that slot is the end-of-burst beat of the cut burst. What the cut does depends on how far the burst has come.
+
+.. list-table::
+   :header-rows: 1
+
+   * - burst at the last beat
+     - output
+     - report
+   * - preamble or sync search (no sync found yet)
+     - nothing
+     - no sync
+   * - payload (sync found, last payload symbol not reached)
+     - a closing beat with ``m_tkeep_o`` all zero, ``m_tlast_o`` set and a zero start marker, ``LATENCY_BURST`` clocks after edge *E* + 1
+     - truncated
+   * - ended, or gate closed
+     - nothing
+     - none
+
+The report of a cut burst carries ``REPORT_OFFSET``, ``REPORT_SAT`` and the out-of-range flag of the last beat accepted before the disable, and its lock index as usual. It is stored one clock after the slot leaves the output, like every report, which is before the drain of ``LATENCY_BURST`` + 2 clocks ends. Bubbles between the last beat and edge *E* change nothing, because the slot always follows the last accepted beat.
 
 Reports
 -------
@@ -116,7 +139,7 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
      - 4
      - reports were lost between the previous stored report and this one
 
-The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 5, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 7, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 6. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 29.
+The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 8, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 10, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 9. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 32.
 
 The FIFO holds 16 reports. ``REPORT_*`` read the oldest report, and read as zero when the FIFO is empty. A write of any value to ``REPORT_POP`` removes the oldest report, and does nothing when the FIFO is empty. A report that arrives while the FIFO is full is dropped, ``LOST_COUNT`` counts it, and the next stored report carries the lost flag. A pop and a push in the same clock are both carried out, the pop first, so a push into a full FIFO that meets a pop is stored.
 

@@ -104,9 +104,9 @@ The burst build delivers only the payload of each burst, as the burst chapter de
    * - build
      - clocks
    * - continuous
-     - ``LATENCY_CONT`` = 36
+     - ``LATENCY_CONT`` = 39
    * - burst
-     - ``LATENCY_BURST`` = 44, for beats that are delivered
+     - ``LATENCY_BURST`` = 47, for beats that are delivered
 
 Runs and settings
 -----------------
@@ -119,7 +119,7 @@ Activation
   A write that sets ``CTRL.ENABLE`` completes at edge *E*. When the block is idle and not draining, it is active from edge *E* + 1 on, so the first beat that can be accepted arrives at edge *E* + 1. The active copy holds the register values after every write that completes before the first edge of the run, so an activation that waits for a drain uses the values written during the drain.
 
 Deactivation
-  A write that clears ``CTRL.ENABLE`` completing at edge *E* makes the beat at edge *E* the last one that can be accepted. The block then drains for ``LATENCY_CONT`` + 2 clocks (edges *E* + 1 .. *E* + ``LATENCY_CONT`` + 2), during which every accepted beat leaves the output. The burst build drains for ``LATENCY_BURST`` + 2 clocks, and its later edges shift by the same amount. ``CTRL.ENABLE`` set again during the drain takes effect at the first edge after the drain at which it is still set, so the next run's first beat can arrive at edge *E* + ``LATENCY_CONT`` + 3 at the earliest.
+  A write that clears ``CTRL.ENABLE`` completing at edge *E* makes the beat at edge *E* the last one that can be accepted. The block then drains for ``LATENCY_CONT`` + 2 clocks (edges *E* + 1 .. *E* + ``LATENCY_CONT`` + 2), during which every accepted beat leaves the output. The burst build drains for ``LATENCY_BURST`` + 2 clocks, and its later edges shift by the same amount. ``CTRL.ENABLE`` set again during the drain takes effect at the first edge after the drain at which it is still set, so the next run's first beat can arrive at edge *E* + ``LATENCY_CONT`` + 3 at the earliest. In the burst build a burst that has not ended with the beat at edge *E* is cut: a burst in its payload ends with a closing beat (``m_tkeep_o`` all zero, ``m_tlast_o`` set) that leaves the output as if it had been accepted at edge *E* + 1, and a burst still in its preamble or sync search ends with a no-sync report. The burst chapter gives the table.
 
 ``STATUS.ACTIVE`` and ``STATUS.DRAINING`` show the state.
 
@@ -378,7 +378,7 @@ Counters
   ``BEAT_COUNT`` counts accepted input beats, ``SAT_COUNT`` saturated symbols and ``ZERO_COUNT`` zero-magnitude symbols of accepted beats, over both polarizations and before lane alignment, so the zeros that alignment inserts are not counted. Each counter saturates at 2^32 - 1. A beat accepted at edge *t* is added to the counters at edge *t* + 3, and a read that completes at edge *E* returns the counts of every beat accepted up to edge *E* - 5 and of none after it. A write of any value clears the counter whatever the byte strobes, and an increment in the clock of the write is discarded.
 
 Live status
-  A read of ``STATUS`` that completes at edge *E* shows the run state that decides whether a beat at edge *E* - 1 is accepted. A read of ``W_EST`` that completes at edge *E* returns ``w`` of the last beat accepted at or before edge *E* - 21, and keeps its value between runs.
+  A read of ``STATUS`` that completes at edge *E* shows the run state that decides whether a beat at edge *E* - 1 is accepted. A read of ``W_EST`` that completes at edge *E* returns ``w`` of the last beat accepted at or before edge *E* - 24, and keeps its value between runs.
 
 Interrupt
   ``irq_o`` is low in the continuous build.
@@ -398,9 +398,11 @@ Requests that meet
      - stored, takes effect at the next activation
    * - ``CTRL.ENABLE`` cleared and set again during the drain
      - activation waits for the end of the drain
+   * - ``CTRL.ENABLE`` cleared in mid-burst (burst build)
+     - the burst is cut after the last accepted beat, with a truncated closing beat in the payload and a no-sync report before it
    * - counter read while counting
      - value before the increment of that clock
    * - counter clear while counting
      - clear wins, the increment of that clock is discarded
    * - ``W_EST`` read during a run
-     - ``w`` of the last beat accepted at or before edge *E* - 21
+     - ``w`` of the last beat accepted at or before edge *E* - 24
