@@ -23,22 +23,13 @@ module pcr_msdd
   localparam int unsigned WINDOW_1 = TAPS_1 + LANES;
   localparam int unsigned WINDOW_2 = TAPS_2 + LANES;
   localparam int unsigned PREFIX_LEVELS = $clog2(LANES + 1);
-  localparam int unsigned NUM_BINS = 8;
-  localparam int unsigned BIN_W = $clog2(NUM_BINS);
+  localparam int unsigned BIN_W = $clog2(RING_BINS);
   localparam int unsigned LSEL_W = 2;
   localparam int unsigned THRESHOLD_W = 13;
-  localparam int unsigned FACTOR_W = 10;
   localparam int unsigned SCALE_W = 22;
   localparam int unsigned SCALE_SHIFT = 9;
   localparam int unsigned OUTER_WEIGHT_SHIFT = 3;
   localparam logic [PHASE_W-1:0] OFFSET = PHASE_W'(MIDDLE_OFFSET);
-
-  localparam logic [NUM_BINS-1:0][FACTOR_W-1:0] INNER_FACTOR = {
-    10'd43, 10'd43, 10'd44, 10'd45, 10'd47, 10'd50, 10'd53, 10'd58
-  };
-  localparam logic [NUM_BINS-1:0][FACTOR_W-1:0] OUTER_FACTOR = {
-    10'd871, 10'd291, 10'd176, 10'd127, 10'd100, 10'd83, 10'd72, 10'd64
-  };
 
   typedef struct packed {
     logic [PHASE_W-1:0] phase;
@@ -71,16 +62,15 @@ module pcr_msdd
     logic [SCALE_W-1:0] carry;
   } scaled_t;
 
-  typedef logic [NUM_BINS-1:0][THRESHOLD_W-1:0] threshold_table_t;
+  typedef logic [RING_BINS-1:0][THRESHOLD_W-1:0] threshold_table_t;
 
   // env * factor as a carry-save pair, the final add is one stage later
-  function automatic scaled_t scale_env(input logic [ENV_W-1:0] env,
-                                        input logic [FACTOR_W-1:0] factor);
+  function automatic scaled_t scale_env(input logic [ENV_W-1:0] env, input int unsigned factor);
     scaled_t               acc;
     logic    [SCALE_W-1:0] term;
     acc = '0;
-    for (int bit_index = 0; bit_index < FACTOR_W; bit_index++) begin
-      if (factor[bit_index]) begin
+    for (int bit_index = 0; bit_index < RING_FACTOR_W; bit_index++) begin
+      if (((factor >> bit_index) & 1) != 0) begin
         term = SCALE_W'(env) << bit_index;
         acc = '{
             sum: acc.sum ^ acc.carry ^ term,
@@ -131,94 +121,94 @@ module pcr_msdd
   endfunction
 
   // stage registers, numbered by the stage that loads them
-  logic                                                     valid_1_q;
-  logic                                                     valid_2_q;
-  logic                                                     valid_3_q;
-  logic                                                     valid_4_q;
-  logic                                                     valid_5_q;
-  logic                                                     valid_6_q;
-  logic                                                     valid_7_q;
-  logic                                                     valid_8_q;
-  logic                                                     valid_9_q;
-  logic                                                     valid_10_q;
-  sideband_t                                                sb_1_q;
-  sideband_t                                                sb_2_q;
-  sideband_t                                                sb_3_q;
-  sideband_t                                                sb_4_q;
-  sideband_t                                                sb_5_q;
-  sideband_t                                                sb_6_q;
-  sideband_t                                                sb_7_q;
-  sideband_t                                                sb_8_q;
-  sideband_t                                                sb_9_q;
-  sideband_t                                                sb_10_q;
-  symbol_t          [   LANES-1:0]                          symbol_1_q;
-  symbol_t          [   LANES-1:0]                          symbol_2_q;
-  symbol_t          [   LANES-1:0]                          symbol_3_q;
-  symbol_t          [   LANES-1:0]                          symbol_4_q;
-  symbol_t          [   LANES-1:0]                          symbol_5_q;
-  symbol_t          [   LANES-1:0]                          symbol_6_q;
-  passed_t          [   LANES-1:0]                          passed_7_q;
-  passed_t          [   LANES-1:0]                          passed_8_q;
-  passed_t          [   LANES-1:0]                          passed_9_q;
-  passed_t          [   LANES-1:0]                          passed_10_q;
+  logic                                                      valid_1_q;
+  logic                                                      valid_2_q;
+  logic                                                      valid_3_q;
+  logic                                                      valid_4_q;
+  logic                                                      valid_5_q;
+  logic                                                      valid_6_q;
+  logic                                                      valid_7_q;
+  logic                                                      valid_8_q;
+  logic                                                      valid_9_q;
+  logic                                                      valid_10_q;
+  sideband_t                                                 sb_1_q;
+  sideband_t                                                 sb_2_q;
+  sideband_t                                                 sb_3_q;
+  sideband_t                                                 sb_4_q;
+  sideband_t                                                 sb_5_q;
+  sideband_t                                                 sb_6_q;
+  sideband_t                                                 sb_7_q;
+  sideband_t                                                 sb_8_q;
+  sideband_t                                                 sb_9_q;
+  sideband_t                                                 sb_10_q;
+  symbol_t          [    LANES-1:0]                          symbol_1_q;
+  symbol_t          [    LANES-1:0]                          symbol_2_q;
+  symbol_t          [    LANES-1:0]                          symbol_3_q;
+  symbol_t          [    LANES-1:0]                          symbol_4_q;
+  symbol_t          [    LANES-1:0]                          symbol_5_q;
+  symbol_t          [    LANES-1:0]                          symbol_6_q;
+  passed_t          [    LANES-1:0]                          passed_7_q;
+  passed_t          [    LANES-1:0]                          passed_8_q;
+  passed_t          [    LANES-1:0]                          passed_9_q;
+  passed_t          [    LANES-1:0]                          passed_10_q;
 
   // cross-beat history
-  anchor_entry_t    [  TAPS_1-1:0]                          anchor_history_q;
-  logic             [ PHASE_W-1:0]                          anchor_d;
-  logic             [ PHASE_W-1:0]                          anchor_q;
-  decided_entry_t   [  TAPS_2-1:0]                          decided_history_q;
+  anchor_entry_t    [   TAPS_1-1:0]                          anchor_history_q;
+  logic             [  PHASE_W-1:0]                          anchor_d;
+  logic             [  PHASE_W-1:0]                          anchor_q;
+  decided_entry_t   [   TAPS_2-1:0]                          decided_history_q;
 
   // pass 1
-  anchor_entry_t    [WINDOW_1-1:0]                          anchor_window;
-  anchor_entry_t    [WINDOW_1-1:0]                          window_1_q;
-  logic             [   LANES-1:0][PHASE_W-1:0]             base_1_d;
-  logic             [   LANES-1:0][PHASE_W-1:0]             base_1_q;
-  logic             [   LANES-1:0][ TAPS_1-1:0][DIFF_W-1:0] diff_2_d;
-  logic             [   LANES-1:0][ TAPS_1-1:0][DIFF_W-1:0] diff_2_q;
-  logic             [   LANES-1:0][ TAPS_1-1:0]             tap_2_d;
-  logic             [   LANES-1:0][ TAPS_1-1:0]             tap_2_q;
-  ring_e            [   LANES-1:0][ TAPS_1-1:0]             ring_2_d;
-  ring_e            [   LANES-1:0][ TAPS_1-1:0]             ring_2_q;
-  logic             [   LANES-1:0][TOTAL_W-1:0]             total_2_d;
-  logic             [   LANES-1:0][TOTAL_W-1:0]             total_2_q;
-  logic             [   LANES-1:0][PHASE_W-1:0]             offset_2_d;
-  logic             [   LANES-1:0][PHASE_W-1:0]             offset_2_q;
-  logic                                                     valid_norm_1;
-  logic             [   LANES-1:0][PHASE_W-1:0]             error_5_q;
-  scaled_t          [NUM_BINS-1:0]                          inner_scaled_4_d;
-  scaled_t          [NUM_BINS-1:0]                          inner_scaled_4_q;
-  scaled_t          [NUM_BINS-1:0]                          outer_scaled_4_d;
-  scaled_t          [NUM_BINS-1:0]                          outer_scaled_4_q;
-  threshold_table_t                                         inner_5_d;
-  threshold_table_t                                         inner_5_q;
-  threshold_table_t                                         outer_5_d;
-  threshold_table_t                                         outer_5_q;
-  logic             [   LANES-1:0][PHASE_W-1:0]             minus_5_d;
-  logic             [   LANES-1:0][PHASE_W-1:0]             minus_5_q;
-  logic             [   LANES-1:0][PHASE_W-1:0]             plus_5_d;
-  logic             [   LANES-1:0][PHASE_W-1:0]             plus_5_q;
+  anchor_entry_t    [ WINDOW_1-1:0]                          anchor_window;
+  anchor_entry_t    [ WINDOW_1-1:0]                          window_1_q;
+  logic             [    LANES-1:0][PHASE_W-1:0]             base_1_d;
+  logic             [    LANES-1:0][PHASE_W-1:0]             base_1_q;
+  logic             [    LANES-1:0][ TAPS_1-1:0][DIFF_W-1:0] diff_2_d;
+  logic             [    LANES-1:0][ TAPS_1-1:0][DIFF_W-1:0] diff_2_q;
+  logic             [    LANES-1:0][ TAPS_1-1:0]             tap_2_d;
+  logic             [    LANES-1:0][ TAPS_1-1:0]             tap_2_q;
+  ring_e            [    LANES-1:0][ TAPS_1-1:0]             ring_2_d;
+  ring_e            [    LANES-1:0][ TAPS_1-1:0]             ring_2_q;
+  logic             [    LANES-1:0][TOTAL_W-1:0]             total_2_d;
+  logic             [    LANES-1:0][TOTAL_W-1:0]             total_2_q;
+  logic             [    LANES-1:0][PHASE_W-1:0]             offset_2_d;
+  logic             [    LANES-1:0][PHASE_W-1:0]             offset_2_q;
+  logic                                                      valid_norm_1;
+  logic             [    LANES-1:0][PHASE_W-1:0]             error_5_q;
+  scaled_t          [RING_BINS-1:0]                          inner_scaled_4_d;
+  scaled_t          [RING_BINS-1:0]                          inner_scaled_4_q;
+  scaled_t          [RING_BINS-1:0]                          outer_scaled_4_d;
+  scaled_t          [RING_BINS-1:0]                          outer_scaled_4_q;
+  threshold_table_t                                          inner_5_d;
+  threshold_table_t                                          inner_5_q;
+  threshold_table_t                                          outer_5_d;
+  threshold_table_t                                          outer_5_q;
+  logic             [    LANES-1:0][PHASE_W-1:0]             minus_5_d;
+  logic             [    LANES-1:0][PHASE_W-1:0]             minus_5_q;
+  logic             [    LANES-1:0][PHASE_W-1:0]             plus_5_d;
+  logic             [    LANES-1:0][PHASE_W-1:0]             plus_5_q;
 
   // pass-1 decisions
-  logic             [   LANES-1:0][PHASE_W-1:0]             x_6_d;
-  logic             [   LANES-1:0][PHASE_W-1:0]             x_6_q;
-  ring_e            [   LANES-1:0]                          ring_6_d;
-  ring_e            [   LANES-1:0]                          ring_6_q;
-  logic             [   LANES-1:0][PHASE_W-1:0]             error_6_q;
+  logic             [    LANES-1:0][PHASE_W-1:0]             x_6_d;
+  logic             [    LANES-1:0][PHASE_W-1:0]             x_6_q;
+  ring_e            [    LANES-1:0]                          ring_6_d;
+  ring_e            [    LANES-1:0]                          ring_6_q;
+  logic             [    LANES-1:0][PHASE_W-1:0]             error_6_q;
 
   // pass 2
-  decided_entry_t   [WINDOW_2-1:0]                          decided_window;
-  logic             [   LANES-1:0][ TAPS_2-1:0][DIFF_W-1:0] diff_7_d;
-  logic             [   LANES-1:0][ TAPS_2-1:0][DIFF_W-1:0] diff_7_q;
-  logic             [   LANES-1:0][ TAPS_2-1:0]             tap_7_d;
-  logic             [   LANES-1:0][ TAPS_2-1:0]             tap_7_q;
-  ring_e            [   LANES-1:0][ TAPS_2-1:0]             ring_7_d;
-  ring_e            [   LANES-1:0][ TAPS_2-1:0]             ring_7_q;
-  logic             [   LANES-1:0][TOTAL_W-1:0]             total_7_d;
-  logic             [   LANES-1:0][TOTAL_W-1:0]             total_7_q;
-  logic             [   LANES-1:0][PHASE_W-1:0]             offset_7_d;
-  logic             [   LANES-1:0][PHASE_W-1:0]             offset_7_q;
-  logic                                                     valid_norm_2;
-  logic             [   LANES-1:0][PHASE_W-1:0]             d_10_q;
+  decided_entry_t   [ WINDOW_2-1:0]                          decided_window;
+  logic             [    LANES-1:0][ TAPS_2-1:0][DIFF_W-1:0] diff_7_d;
+  logic             [    LANES-1:0][ TAPS_2-1:0][DIFF_W-1:0] diff_7_q;
+  logic             [    LANES-1:0][ TAPS_2-1:0]             tap_7_d;
+  logic             [    LANES-1:0][ TAPS_2-1:0]             tap_7_q;
+  ring_e            [    LANES-1:0][ TAPS_2-1:0]             ring_7_d;
+  ring_e            [    LANES-1:0][ TAPS_2-1:0]             ring_7_q;
+  logic             [    LANES-1:0][TOTAL_W-1:0]             total_7_d;
+  logic             [    LANES-1:0][TOTAL_W-1:0]             total_7_q;
+  logic             [    LANES-1:0][PHASE_W-1:0]             offset_7_d;
+  logic             [    LANES-1:0][PHASE_W-1:0]             offset_7_q;
+  logic                                                      valid_norm_2;
+  logic             [    LANES-1:0][PHASE_W-1:0]             d_10_q;
 
   // stage 1: pass-1 window and anchor prefix select
   always_comb begin
@@ -300,9 +290,9 @@ module pcr_msdd
 
   // thresholds of the beat, ready for stage 6
   always_comb begin
-    for (int bin = 0; bin < NUM_BINS; bin++) begin
-      inner_scaled_4_d[bin] = scale_env(sb_3_q.env[POL], INNER_FACTOR[bin]);
-      outer_scaled_4_d[bin] = scale_env(sb_3_q.env[POL], OUTER_FACTOR[bin]);
+    for (int bin = 0; bin < RING_BINS; bin++) begin
+      inner_scaled_4_d[bin] = scale_env(sb_3_q.env[POL], RING_CIN[bin]);
+      outer_scaled_4_d[bin] = scale_env(sb_3_q.env[POL], RING_COUT[bin]);
       inner_5_d[bin] = THRESHOLD_W'((inner_scaled_4_q[bin].sum + inner_scaled_4_q[bin].carry)
                                     >> SCALE_SHIFT);
       outer_5_d[bin] = THRESHOLD_W'((outer_scaled_4_q[bin].sum + outer_scaled_4_q[bin].carry)
@@ -532,7 +522,7 @@ module pcr_msdd
   `PCR_ASSERT(NormTwoAligned, valid_norm_2 == valid_10_q)
   `PCR_ASSERT(OutputKnown, valid_o |-> !$isunknown({polar_o, sb_o}))
 
-  for (genvar bin = 0; bin < NUM_BINS; bin++) begin : gen_check
+  for (genvar bin = 0; bin < RING_BINS; bin++) begin : gen_check
     `PCR_ASSERT(InnerThresholdMatches,
                 valid_5_q |-> inner_5_q[bin] == threshold_inner(sb_5_q.env[POL], 3'(bin)))
     `PCR_ASSERT(OuterThresholdMatches,

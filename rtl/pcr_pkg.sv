@@ -251,39 +251,30 @@ package pcr_pkg;
     return 13'(p >> 9);
   endfunction
 
-  function automatic logic [12:0] threshold_inner(input logic [ENV_W-1:0] env,
-                                                 input logic [2:0] bin);
-    logic [21:0] e;
+  // slicer ring threshold factors CIN and COUT, entry b for angle bin b
+  localparam int unsigned RING_BINS = 8;
+  localparam int unsigned RING_FACTOR_W = 10;
+  localparam int unsigned RING_CIN[RING_BINS] = '{58, 53, 50, 47, 45, 44, 43, 43};
+  localparam int unsigned RING_COUT[RING_BINS] = '{64, 72, 83, 100, 127, 176, 291, 871};
+
+  function automatic logic [12:0] ring_threshold(input logic [ENV_W-1:0] env,
+                                                 input int unsigned factor);
     logic [21:0] p;
-    e = 22'(env);
-    unique case (bin)
-      3'd0: p = (e << 6) - (e << 2) - (e << 1);  // 58
-      3'd1: p = (e << 6) - (e << 3) - (e << 1) - e;  // 53
-      3'd2: p = (e << 5) + (e << 4) + (e << 1);  // 50
-      3'd3: p = (e << 5) + (e << 4) - e;  // 47
-      3'd4: p = (e << 5) + (e << 3) + (e << 2) + e;  // 45
-      3'd5: p = (e << 5) + (e << 3) + (e << 2);  // 44
-      default: p = (e << 5) + (e << 3) + (e << 1) + e;  // 43
-    endcase
+    p = '0;
+    for (int position = 0; position < RING_FACTOR_W; position++) begin
+      if (((factor >> position) & 1) != 0) p += 22'(env) << position;
+    end
     return 13'(p >> 9);
   endfunction
 
+  function automatic logic [12:0] threshold_inner(input logic [ENV_W-1:0] env,
+                                                  input logic [2:0] bin);
+    return ring_threshold(env, RING_CIN[bin]);
+  endfunction
+
   function automatic logic [12:0] threshold_outer(input logic [ENV_W-1:0] env,
-                                                 input logic [2:0] bin);
-    logic [21:0] e;
-    logic [21:0] p;
-    e = 22'(env);
-    unique case (bin)
-      3'd0: p = e << 6;  // 64
-      3'd1: p = (e << 6) + (e << 3);  // 72
-      3'd2: p = (e << 6) + (e << 4) + (e << 1) + e;  // 83
-      3'd3: p = (e << 6) + (e << 5) + (e << 2);  // 100
-      3'd4: p = (e << 7) - e;  // 127
-      3'd5: p = (e << 7) + (e << 5) + (e << 4);  // 176
-      3'd6: p = (e << 8) + (e << 5) + (e << 1) + e;  // 291
-      default: p = (e << 9) + (e << 8) + (e << 6) + (e << 5) + (e << 2) + (e << 1) + e;  // 871
-    endcase
-    return 13'(p >> 9);
+                                                  input logic [2:0] bin);
+    return ring_threshold(env, RING_COUT[bin]);
   endfunction
 
   // bin of the folded phase for the ring rule

@@ -16,7 +16,6 @@ module pcr_slice
     output sideband_t                                        sb_o
 );
 
-  localparam int unsigned NUM_BINS = 8;
   localparam int unsigned THRESHOLD_W = 13;
   localparam int unsigned FOLD_ABS_W = 8;
   localparam int unsigned SHIFT_W = 3;
@@ -28,16 +27,11 @@ module pcr_slice
   localparam logic [FOLD_ABS_W-1:0] HALF_QUADRANT = 8'd128;
   localparam logic [REL_W-1:0] REL_MAX = '1;
 
-  localparam int unsigned FACTOR_W = 10;
   localparam int unsigned PRODUCT_W = 22;
   localparam int unsigned PRODUCT_SHIFT = 9;
 
-  // threshold factors CIN and COUT per bin
-  localparam int unsigned INNER_FACTOR[NUM_BINS] = '{58, 53, 50, 47, 45, 44, 43, 43};
-  localparam int unsigned OUTER_FACTOR[NUM_BINS] = '{64, 72, 83, 100, 127, 176, 291, 871};
-
   typedef logic [THRESHOLD_W-1:0] threshold_t;
-  typedef logic [NUM_BINS-1:0][THRESHOLD_W-1:0] threshold_table_t;
+  typedef logic [RING_BINS-1:0][THRESHOLD_W-1:0] threshold_table_t;
 
   typedef struct packed {
     logic [FOLD_ABS_W-1:0] fold_abs;
@@ -96,14 +90,14 @@ module pcr_slice
   fold_t [NUM_POL-1:0][LANES-1:0] fold_d;
   fold_t [NUM_POL-1:0][LANES-1:0] fold_q;
   fold_t [NUM_POL-1:0][LANES-1:0] fold_table_q;
-  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] inner_sum_d;
-  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] inner_carry_d;
-  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] outer_sum_d;
-  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] outer_carry_d;
-  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] inner_sum_q;
-  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] inner_carry_q;
-  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] outer_sum_q;
-  logic [NUM_POL-1:0][NUM_BINS-1:0][PRODUCT_W-1:0] outer_carry_q;
+  logic [NUM_POL-1:0][RING_BINS-1:0][PRODUCT_W-1:0] inner_sum_d;
+  logic [NUM_POL-1:0][RING_BINS-1:0][PRODUCT_W-1:0] inner_carry_d;
+  logic [NUM_POL-1:0][RING_BINS-1:0][PRODUCT_W-1:0] outer_sum_d;
+  logic [NUM_POL-1:0][RING_BINS-1:0][PRODUCT_W-1:0] outer_carry_d;
+  logic [NUM_POL-1:0][RING_BINS-1:0][PRODUCT_W-1:0] inner_sum_q;
+  logic [NUM_POL-1:0][RING_BINS-1:0][PRODUCT_W-1:0] inner_carry_q;
+  logic [NUM_POL-1:0][RING_BINS-1:0][PRODUCT_W-1:0] outer_sum_q;
+  logic [NUM_POL-1:0][RING_BINS-1:0][PRODUCT_W-1:0] outer_carry_q;
   threshold_table_t [NUM_POL-1:0] inner_table_d;
   threshold_table_t [NUM_POL-1:0] inner_table_q;
   threshold_table_t [NUM_POL-1:0] outer_table_d;
@@ -119,22 +113,22 @@ module pcr_slice
 
   // stage 1: threshold products in carry-save form, one operand per set bit of the factor
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
-    for (genvar index = 0; index < NUM_BINS; index++) begin : g_bin
-      localparam int unsigned INNER_TERMS = ones_below(INNER_FACTOR[index], FACTOR_W);
-      localparam int unsigned OUTER_TERMS = ones_below(OUTER_FACTOR[index], FACTOR_W);
+    for (genvar index = 0; index < RING_BINS; index++) begin : g_bin
+      localparam int unsigned INNER_TERMS = ones_below(RING_CIN[index], RING_FACTOR_W);
+      localparam int unsigned OUTER_TERMS = ones_below(RING_COUT[index], RING_FACTOR_W);
 
       logic [INNER_TERMS-1:0][PRODUCT_W-1:0] inner_terms;
       logic [OUTER_TERMS-1:0][PRODUCT_W-1:0] outer_terms;
 
-      for (genvar position = 0; position < FACTOR_W; position++) begin : g_term
-        if (((INNER_FACTOR[index] >> position) & 1) != 0) begin : g_inner
+      for (genvar position = 0; position < RING_FACTOR_W; position++) begin : g_term
+        if (((RING_CIN[index] >> position) & 1) != 0) begin : g_inner
           assign inner_terms[ones_below(
-              INNER_FACTOR[index], position
+              RING_CIN[index], position
           )] = PRODUCT_W'(sb_i.env[pol]) << position;
         end
-        if (((OUTER_FACTOR[index] >> position) & 1) != 0) begin : g_outer
+        if (((RING_COUT[index] >> position) & 1) != 0) begin : g_outer
           assign outer_terms[ones_below(
-              OUTER_FACTOR[index], position
+              RING_COUT[index], position
           )] = PRODUCT_W'(sb_i.env[pol]) << position;
         end
       end
@@ -200,7 +194,7 @@ module pcr_slice
   // stage 2: final adds of the threshold tables, wrapping at 22 bits like the products
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int index = 0; index < NUM_BINS; index++) begin
+      for (int index = 0; index < RING_BINS; index++) begin
         inner_table_d[pol][index] = THRESHOLD_W'(PRODUCT_W'(
             inner_sum_q[pol][index] + inner_carry_q[pol][index]) >> PRODUCT_SHIFT);
         outer_table_d[pol][index] = THRESHOLD_W'(PRODUCT_W'(
@@ -361,7 +355,7 @@ module pcr_slice
   always_comb begin
     tables_match = 1'b1;
     for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int index = 0; index < NUM_BINS; index++) begin
+      for (int index = 0; index < RING_BINS; index++) begin
         logic [ENV_W-1:0] env;
         env = sb_table_q.env[pol];
         if (inner_table_q[pol][index] != threshold_inner(env, 3'(index))) tables_match = 1'b0;
