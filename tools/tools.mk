@@ -17,4 +17,5 @@ sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 sim_compile = poppy sim --lint-only --cache $(SIM_CACHE) -f $(1) $(MODEL_C) $(3) --top $(2)
 
 # synthesis lint of the whole design
-elab_lint = gatesyn lint --top $(1) --rules chip --no-latches --portable --lists $(2) -f $(3)
+# $(1) top, $(2) list prefix, $(3) file list, $(4) further sources
+elab_lint = gatesyn lint --top $(1) --rules chip --no-latches --portable --lists $(2) -f $(3) $(4)
