@@ -82,9 +82,16 @@ lint: tools $(SHIPPED_F)
 
 # elaboration checks
 
-elab: tools nomul $(RTL_F)
-	@mkdir -p $(BUILD)/elab
-	$(call elab_lint,$(TOP),$(BUILD)/elab/,$(RTL_F))
+# the synthesis lint takes no parameter, so the burst build is read through a wrapper top
+cont_ELAB_TOP := $(TOP)
+cont_ELAB_EXTRA :=
+burst_ELAB_TOP := pcr_top_burst
+burst_ELAB_EXTRA := syn/pcr_top_burst.sv
+
+elab: tools nomul $(SHIPPED_F) syn/pcr_top_burst.sv
+	@set -e; $(foreach build,$(SHIPPED),mkdir -p $(BUILD)/elab/$(build); \
+	  echo "synthesis lint $($(build)_F) top $($(build)_ELAB_TOP)"; \
+	  $(call elab_lint,$($(build)_ELAB_TOP),$(BUILD)/elab/$(build)/,$($(build)_F),$($(build)_ELAB_EXTRA));)
 
 # the coarse steps take minutes at full size, so LANES=48 stops after proc
 NOMUL_STEPS_48 := :coarse
