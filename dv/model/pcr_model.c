@@ -7,8 +7,9 @@
 /* read visibility, counted back from the edge at which the read completes */
 #define COUNTER_READ_LAG 2
 #define COUNTER_ADD_DELAY 3
-#define GATE_STATUS_DELAY 4
-#define BURST_COUNT_DELAY 5
+/* gate events are resolved in the last ingress stage */
+#define GATE_STATUS_DELAY (PCR_LAT_INGRESS - 1)
+#define BURST_COUNT_DELAY PCR_LAT_INGRESS
 #define STATUS_READ_LAG 1
 /* w is registered as its beat leaves the first tracker stage */
 #define W_EST_READ_DELAY (PCR_LAT_INGRESS + PCR_LAT_CORDIC + 1 + COUNTER_READ_LAG)
@@ -168,6 +169,8 @@ typedef struct {
   long long remaining;
   int lock;
   int burst_sat;
+  int last_w;
+  int last_out_of_range;
 
   /* expected output beats */
   out_beat_t* queue;
@@ -274,6 +277,8 @@ int pcr_model_latency(void* h) {
   return st->latency;
 }
 
+static void cut_burst(pcr_model_t* st, long long slot_edge);
+
 /* run state */
 static void activate(pcr_model_t* st) {
   st->state = RUN_ACTIVE;
@@ -304,6 +309,7 @@ static void advance(pcr_model_t* st, long long edge) {
         if (!enable) {
           st->state = RUN_DRAINING;
           st->drain_clocks = 1;
+          if (st->burst) cut_burst(st, st->edge + 1);
         }
         break;
       default:
@@ -502,6 +508,7 @@ static void data_path(pcr_model_t* st, const settings_t* settings,
   int lsel = (settings->ctrl >> 2) & 3;
   int phase[PCR_NUM_POL * PCR_MAX_LANES], dphi[PCR_NUM_POL * PCR_MAX_LANES];
   int zero[PCR_NUM_POL * PCR_MAX_LANES], ring[PCR_NUM_POL * PCR_MAX_LANES];
+  int sat[PCR_NUM_POL * PCR_MAX_LANES];
   int mag[PCR_NUM_POL * PCR_MAX_LANES], psi[PCR_NUM_POL * PCR_MAX_LANES];
   int d[PCR_NUM_POL * PCR_MAX_LANES], ring1[PCR_NUM_POL * PCR_MAX_LANES];
   int pol, lane;
@@ -513,6 +520,7 @@ static void data_path(pcr_model_t* st, const settings_t* settings,
       phase[index] = symbol->phase;
       dphi[index] = symbol->dphi;
       zero[index] = symbol->zero;
+      sat[index] = symbol->sat;
       ring[index] = symbol->ring;
       mag[index] = symbol->rho;
     }
@@ -530,12 +538,13 @@ static void data_path(pcr_model_t* st, const settings_t* settings,
     for (pol = 0; pol < PCR_NUM_POL; pol++) {
       int index = pol * lanes + lane;
       pcr_decision_t decision = pcr_slice_symbol(mod, d[index], mag[index], env[pol], zero[index],
-                                                 st->slice_prev_zero[pol]);
+                                                 sat[index], st->slice_prev_zero[pol]);
       st->slice_prev_zero[pol] = zero[index];
       nibble[index] = decision.nibble;
       rel[index] = decision.rel;
     }
   }
+  pcr_ingress_decided(&st->ingress, (const pcr_symbol_t(*)[PCR_MAX_LANES])symbols, nibble);
 }
 
 static void put_lane(pcr_model_t* st, out_beat_t* out, int lane, const int* nibble,
@@ -577,7 +586,7 @@ static void process_beat(pcr_model_t* st, long long edge, const svBitVecVal* tda
   counts->value[COUNT_SAT] = sat_count;
   counts->value[COUNT_ZERO] = zero_count;
 
-  pcr_ingress_beat(&st->ingress, in_i, in_q, symbols, env);
+  pcr_ingress_beat(&st->ingress, in_i, in_q, (int)((st->active.ctrl >> 1) & 1), symbols, env);
   data_path(st, &st->active, symbols, env, nibble, rel, &w);
   push_pending(&st->w_updates, edge + st->w_est_delay)->value[0] = w;
 
@@ -663,6 +672,19 @@ static void egress_beat(pcr_model_t* st, long long edge, int close_lane, int syn
   if (ends) end_burst(st, edge, w, out_of_range, 0, 0);
 }
 
+/* a disable ends a burst in flight at the slot after its last accepted beat */
+static void cut_burst(pcr_model_t* st, long long slot_edge) {
+  out_beat_t* out;
+  if (st->egress_state == EGRESS_SEARCH) {
+    end_burst(st, slot_edge, st->last_w, st->last_out_of_range, 1, 0);
+  } else if (st->egress_state == EGRESS_PAYLOAD) {
+    out = queue_push(st);
+    out->edge = slot_edge + st->latency;
+    out->tlast = 1;
+    end_burst(st, slot_edge, st->last_w, st->last_out_of_range, 0, 1);
+  }
+}
+
 static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVal* tdata) {
   int lanes = st->lanes;
   int in_i[PCR_NUM_POL * PCR_MAX_LANES], in_q[PCR_NUM_POL * PCR_MAX_LANES];
@@ -727,7 +749,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
     st->tracker_started = 1;
   }
 
-  pcr_ingress_convert(&st->ingress, symbols, env);
+  pcr_ingress_convert(&st->ingress, symbols, (int)((st->burst_settings.ctrl >> 1) & 1), env);
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     for (lane = 0; lane < lanes; lane++) {
       dphi[pol * lanes + lane] = symbols[pol][lane].dphi;
@@ -744,6 +766,8 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   if (seed) st->seed_reference = w_seed;
   out_of_range = llabs((long long)w - st->seed_reference) >= OUT_OF_RANGE_LIMIT;
   if (seed) pcr_cfo_model_seed(st->cfo, w_seed, r_seed);
+  st->last_w = w;
+  st->last_out_of_range = out_of_range;
 
   /* a burst in flight that the gate closed ahead of the opening */
   if (opened && close_before >= 0 && st->egress_state != EGRESS_IDLE) {

@@ -127,10 +127,10 @@ int pcr_weight(int mod, int ring) {
 }
 
 void pcr_ingress_clear(pcr_ingress_t* st, int lanes, int delay0, int delay1) {
+  int limit = lanes - 1 < PCR_MAX_ALIGN ? lanes - 1 : PCR_MAX_ALIGN;
   memset(st, 0, sizeof *st);
   st->lanes = lanes;
   st->loads = 1;
-  int limit = lanes - 1 < PCR_MAX_ALIGN ? lanes - 1 : PCR_MAX_ALIGN;
   st->delay[0] = delay0 > limit ? limit : delay0;
   st->delay[1] = delay1 > limit ? limit : delay1;
 }
@@ -140,6 +140,7 @@ void pcr_ingress_restart(pcr_ingress_t* st) {
   st->last_phase[0] = st->last_phase[1] = 0;
   st->beat = 0;
   st->loads = 2;
+  memset(st->decided_valid, 0, sizeof st->decided_valid);
 }
 
 void pcr_ingress_align(pcr_ingress_t* st, const int* in_i, const int* in_q,
@@ -168,31 +169,67 @@ void pcr_ingress_align(pcr_ingress_t* st, const int* in_i, const int* in_q,
   }
 }
 
+/* lane j stands for itself when usable, else the lowest usable lane above it, else the lowest
+   usable lane of the beat */
+static void substitute(const pcr_symbol_t* row, int lanes, int* sub) {
+  int lane, next = -1;
+  for (lane = lanes - 1; lane >= 0; lane--) {
+    if (!row[lane].sat && !row[lane].zero) next = lane;
+    sub[lane] = next;
+  }
+  for (lane = 0; lane < lanes; lane++)
+    if (sub[lane] < 0) sub[lane] = next;
+}
+
 void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES],
-                         int env[PCR_NUM_POL]) {
+                         int mod, int env[PCR_NUM_POL]) {
   int lanes = st->lanes;
+  long long n = st->beat;
+  int slot = (int)(n % PCR_ENV_LAG);
   int pol, lane;
 
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     int64_t lane_sum = 0;
-    int64_t sample, target;
+    int64_t sample = 0, target;
+    int have = 0, shift = 0, load = 0;
     int previous;
 
-    /* flags and envelope */
+    /* flags */
     for (lane = 0; lane < lanes; lane++) {
       pcr_symbol_t* symbol = &symbols[pol][lane];
       symbol->sat = symbol->i == -512 || symbol->i == 511 || symbol->q == -512 || symbol->q == 511;
       symbol->zero = symbol->i == 0 && symbol->q == 0;
-      lane_sum += pcr_magnitude_estimate(symbol->i, symbol->q);
     }
-    sample = (57 * lane_sum * (PCR_MAX_LANES / lanes)) >> 6;
+    substitute(symbols[pol], lanes, st->sub[pol]);
+
+    /* blind sample over the substituted lanes */
+    if (st->sub[pol][0] >= 0) {
+      for (lane = 0; lane < lanes; lane++) {
+        const pcr_symbol_t* stand_in = &symbols[pol][st->sub[pol][lane]];
+        lane_sum += pcr_magnitude_estimate(stand_in->i, stand_in->q);
+      }
+    }
+
+    /* gain mode and sample of this beat */
+    if (n < st->loads) {
+      load = 1;
+      have = st->sub[pol][0] >= 0;
+      sample = (57 * lane_sum * (PCR_MAX_LANES / lanes)) >> 6;
+    } else {
+      shift = n < st->loads + 5 ? 2 : 5;
+      if (shift == 2 || mod == PCR_MOD_QPSK) {
+        have = st->sub[pol][0] >= 0;
+        sample = (57 * lane_sum * (PCR_MAX_LANES / lanes)) >> 6;
+      } else if (n >= PCR_ENV_LAG) {
+        have = st->decided_valid[pol][slot];
+        sample = st->decided[pol][slot];
+      }
+    }
     target = sample << 4;
-    if (st->beat < st->loads)
-      st->envelope[pol] = target;
-    else if (st->beat < st->loads + 5)
-      st->envelope[pol] += pcr_asr(target - st->envelope[pol], 2);
-    else
-      st->envelope[pol] += pcr_asr(target - st->envelope[pol], 5);
+    if (load)
+      st->envelope[pol] = have ? target : 0;
+    else if (have)
+      st->envelope[pol] += pcr_asr(target - st->envelope[pol], shift);
     env[pol] = (int)(st->envelope[pol] >> 7);
 
     /* converter, class and phase step */
@@ -200,7 +237,7 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
     for (lane = 0; lane < lanes; lane++) {
       pcr_symbol_t* symbol = &symbols[pol][lane];
       pcr_convert(symbol->i, symbol->q, &symbol->phase, &symbol->rho);
-      symbol->ring = pcr_tentative_class(symbol->rho, env[pol]);
+      symbol->ring = symbol->sat ? PCR_RING_MIDDLE : pcr_tentative_class(symbol->rho, env[pol]);
       symbol->dphi = (int)pcr_wrap(symbol->phase - previous, 10);
       previous = symbol->phase;
     }
@@ -210,13 +247,42 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
   st->beat++;
 }
 
-void pcr_ingress_beat(pcr_ingress_t* st, const int* in_i, const int* in_q,
-                      pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], int env[PCR_NUM_POL]) {
-  pcr_ingress_align(st, in_i, in_q, symbols);
-  pcr_ingress_convert(st, symbols, env);
+/* decision-directed sample of the beat just converted, from the slicer's rings */
+void pcr_ingress_decided(pcr_ingress_t* st,
+                         const pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES],
+                         const int* nibble) {
+  int lanes = st->lanes;
+  int slot = (int)((st->beat - 1) % PCR_ENV_LAG);
+  int pol, lane;
+
+  for (pol = 0; pol < PCR_NUM_POL; pol++) {
+    int64_t inner = 0, middle = 0, outer = 0, sample;
+    st->decided_valid[pol][slot] = st->sub[pol][0] >= 0;
+    if (!st->decided_valid[pol][slot]) continue;
+    for (lane = 0; lane < lanes; lane++) {
+      int stand_in = st->sub[pol][lane];
+      int rho = symbols[pol][stand_in].rho;
+      int ring = (nibble[pol * lanes + stand_in] >> 2) & 3;
+      if (ring == 0)
+        inner += rho;
+      else if (ring == 3)
+        outer += rho;
+      else
+        middle += rho;
+    }
+    sample = ((181 * inner + 81 * middle + 60 * outer) * (PCR_MAX_LANES / lanes)) >> 6;
+    st->decided[pol][slot] = sample > 32767 ? 32767 : sample;
+  }
 }
 
-pcr_decision_t pcr_slice_symbol(int mod, int d, int rho, int env, int zero, int prev_zero) {
+void pcr_ingress_beat(pcr_ingress_t* st, const int* in_i, const int* in_q, int mod,
+                      pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], int env[PCR_NUM_POL]) {
+  pcr_ingress_align(st, in_i, in_q, symbols);
+  pcr_ingress_convert(st, symbols, mod, env);
+}
+
+pcr_decision_t pcr_slice_symbol(int mod, int d, int rho, int env, int zero, int sat,
+                                int prev_zero) {
   static const int gray[4] = {0, 1, 3, 2};
   pcr_decision_t result;
   int folded = pcr_fold8(d);
@@ -266,6 +332,6 @@ pcr_decision_t pcr_slice_symbol(int mod, int d, int rho, int env, int zero, int 
   if (rel_mag > 7) rel_mag = 7;
   result.rel = rel_phase;
   if (mod == PCR_MOD_QAM16 && rel_mag < result.rel) result.rel = rel_mag;
-  if (zero || prev_zero) result.rel = 0;
+  if (zero || sat || prev_zero) result.rel = 0;
   return result;
 }

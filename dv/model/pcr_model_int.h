@@ -9,7 +9,7 @@
 #define PCR_MAX_LANES 48
 #define PCR_MAX_ALIGN 47
 /* register stages of each unit, as rtl/pcr_pkg.sv */
-#define PCR_LAT_INGRESS 5
+#define PCR_LAT_INGRESS 8
 #define PCR_LAT_CORDIC 13
 #define PCR_LAT_CFO 3
 #define PCR_LAT_MSDD 10
@@ -23,6 +23,9 @@
 #define PCR_MAX_L 8
 #define PCR_LAT_DELAY 8
 #define PCR_LATENCY_BURST (PCR_LATENCY_CONT + PCR_LAT_DELAY)
+/* beats from a slicer decision to the envelope update that uses it, in both builds */
+#define PCR_ENV_LAG \
+  (PCR_LAT_CORDIC + PCR_LAT_DELAY + PCR_LAT_CFO + PCR_LAT_MSDD + PCR_LAT_SLICE + 8)
 #define PCR_REPORT_DEPTH 16
 #define PCR_GATE_SPAN 32
 #define PCR_SYNC_WORD 0x7D59BB49C5E51841ull
@@ -76,6 +79,12 @@ typedef struct {
   int last_phase[PCR_NUM_POL];
   long long beat;
   int loads; /* beats that load the envelope: 1 for a run, 2 for a burst */
+
+  /* lane that stands in for each lane in the envelope samples, -1 without a usable lane */
+  int sub[PCR_NUM_POL][PCR_MAX_LANES];
+  /* decision-directed samples of the last PCR_ENV_LAG beats, slot n mod PCR_ENV_LAG */
+  int64_t decided[PCR_NUM_POL][PCR_ENV_LAG];
+  int decided_valid[PCR_NUM_POL][PCR_ENV_LAG];
 } pcr_ingress_t;
 
 void pcr_ingress_clear(pcr_ingress_t* st, int lanes, int delay0, int delay1);
@@ -83,8 +92,11 @@ void pcr_ingress_restart(pcr_ingress_t* st);
 void pcr_ingress_align(pcr_ingress_t* st, const int* in_i, const int* in_q,
                        pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES]);
 void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES],
-                         int env[PCR_NUM_POL]);
-void pcr_ingress_beat(pcr_ingress_t* st, const int* in_i, const int* in_q,
+                         int mod, int env[PCR_NUM_POL]);
+void pcr_ingress_decided(pcr_ingress_t* st,
+                         const pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES],
+                         const int* nibble);
+void pcr_ingress_beat(pcr_ingress_t* st, const int* in_i, const int* in_q, int mod,
                       pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], int env[PCR_NUM_POL]);
 
 /* slicer of one symbol */
@@ -93,7 +105,8 @@ typedef struct {
   int rel;
 } pcr_decision_t;
 
-pcr_decision_t pcr_slice_symbol(int mod, int d, int rho, int env, int zero, int prev_zero);
+pcr_decision_t pcr_slice_symbol(int mod, int d, int rho, int env, int zero, int sat,
+                                int prev_zero);
 
 /* burst gate on the aligned symbols */
 enum { PCR_GATE_EVENT_OPEN = 1, PCR_GATE_EVENT_CLOSE = 2 };

@@ -150,7 +150,7 @@ static void test_envelope(void) {
         in_i[lane] = (int)lround(radius[index] * cos(angle));
         in_q[lane] = (int)lround(radius[index] * sin(angle));
       }
-      pcr_ingress_beat(&ingress, in_i, in_q, symbols, env);
+      pcr_ingress_beat(&ingress, in_i, in_q, PCR_MOD_QPSK, symbols, env);
     }
     snprintf(name, sizeof name, "envelope of radius %d is %.2f, expected %.2f", radius[index],
              env[0] / 8.0, expected);
@@ -158,6 +158,126 @@ static void test_envelope(void) {
               fabs(env[1] / 8.0 - expected) <= 0.02 * expected + 0.5,
           name);
   }
+}
+
+/* one beat of the ingress with every lane at (i, 0), then lane overrides */
+static void ingress_feed(pcr_ingress_t* ingress, int mod, int i0, int i1,
+                         pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], int* env) {
+  int in_i[PCR_NUM_POL * LANES], in_q[PCR_NUM_POL * LANES];
+  int lane;
+  for (lane = 0; lane < LANES; lane++) {
+    in_i[lane] = i0;
+    in_i[LANES + lane] = i1;
+    in_q[lane] = in_q[LANES + lane] = 0;
+  }
+  pcr_ingress_beat(ingress, in_i, in_q, mod, symbols, env);
+}
+
+static void ingress_decide(pcr_ingress_t* ingress,
+                           const pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], int thirds) {
+  int nibble[PCR_NUM_POL * LANES];
+  int lane;
+  for (lane = 0; lane < PCR_NUM_POL * LANES; lane++) {
+    int third = (lane % LANES) / 16;
+    nibble[lane] = !thirds ? 0 : third == 0 ? 0x0 : third == 1 ? 0x4 : 0xC;
+  }
+  pcr_ingress_decided(ingress, symbols, nibble);
+}
+
+/* envelope samples, gain modes, substitution and the rules for saturated symbols, with values
+   worked by hand from the algorithm chapter (I = 100 gives a = 100 and rho = 67, I = 200 gives
+   a = 200 and rho = 134) */
+static void test_envelope_rules(void) {
+  pcr_ingress_t ingress;
+  pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES];
+  int in_i[PCR_NUM_POL * LANES], in_q[PCR_NUM_POL * LANES];
+  int nibble[PCR_NUM_POL * LANES];
+  int env[PCR_NUM_POL], held = 1, beat, lane;
+  pcr_decision_t plain, clipped;
+  char name[160];
+
+  /* S = 7000 after lane 3 (zero) takes lane 4 and lane 47 (saturated) takes lane 0 */
+  pcr_ingress_clear(&ingress, LANES, 0, 0);
+  for (lane = 0; lane < LANES; lane++) {
+    in_i[lane] = in_i[LANES + lane] = lane % 2 ? 200 : 100;
+    in_q[lane] = in_q[LANES + lane] = 0;
+  }
+  in_i[3] = 0;
+  in_i[47] = 511;
+  pcr_ingress_beat(&ingress, in_i, in_q, PCR_MOD_QPSK, symbols, env);
+  snprintf(name, sizeof name, "blind sample with substituted lanes: ENV %d %d, expected 779 801",
+           env[0], env[1]);
+  check(env[0] == 779 && env[1] == 801, name);
+
+  /* lanes 5 and 6 take lane 7, decided outer: ud = (181*45*67 + 60*3*67) >> 6 */
+  for (lane = 0; lane < PCR_NUM_POL * LANES; lane++) nibble[lane] = lane % LANES == 7 ? 0xC : 0;
+  for (lane = 0; lane < LANES; lane++) in_i[lane] = 100;
+  in_i[5] = 0;
+  in_i[6] = -512;
+  pcr_ingress_beat(&ingress, in_i, in_q, PCR_MOD_QAM16, symbols, env);
+  pcr_ingress_decided(&ingress, (const pcr_symbol_t(*)[PCR_MAX_LANES])symbols, nibble);
+  snprintf(name, sizeof name, "decision-directed sample with substituted lanes %lld, expected 8715",
+           (long long)ingress.decided[0][1]);
+  check(ingress.decided[0][1] == 8715 && ingress.decided_valid[0][1], name);
+
+  /* 16-QAM: load 534, held from beat 6 to 45 while the input doubles, then ud(0) of rho 67 on
+     thirds of inner, middle and outer: E(46) = 68400 + ((5393 << 4) - 68400) >> 5 */
+  pcr_ingress_clear(&ingress, LANES, 0, 0);
+  for (beat = 0; beat <= PCR_ENV_LAG; beat++) {
+    int amplitude = beat < 6 ? 100 : 200;
+    ingress_feed(&ingress, PCR_MOD_QAM16, amplitude, amplitude, symbols, env);
+    if (beat < PCR_ENV_LAG && env[0] != 534) held = 0;
+    ingress_decide(&ingress, (const pcr_symbol_t(*)[PCR_MAX_LANES])symbols, beat == 0);
+  }
+  snprintf(name, sizeof name,
+           "16-QAM envelope held until beat %d, then %d from the decisions, expected 538",
+           PCR_ENV_LAG, env[0]);
+  check(PCR_ENV_LAG == 46 && held && env[0] == 538 && env[1] == 538, name);
+
+  /* QPSK keeps the blind sample: E(6) = 68400 + ((8550 << 4) - 68400) >> 5 */
+  pcr_ingress_clear(&ingress, LANES, 0, 0);
+  for (beat = 0; beat <= 6; beat++)
+    ingress_feed(&ingress, PCR_MOD_QPSK, beat < 6 ? 100 : 200, 100, symbols, env);
+  snprintf(name, sizeof name, "QPSK envelope at beat 6: %d %d, expected 551 534", env[0], env[1]);
+  check(env[0] == 551 && env[1] == 534, name);
+
+  /* no usable symbol: a load gives 0 and a later beat holds */
+  pcr_ingress_clear(&ingress, LANES, 0, 0);
+  ingress_feed(&ingress, PCR_MOD_QAM16, 0, 100, symbols, env);
+  check(env[0] == 0 && env[1] == 534, "load without a usable symbol gives 0");
+  ingress_feed(&ingress, PCR_MOD_QAM16, 100, 100, symbols, env);
+  held = env[0];
+  ingress_feed(&ingress, PCR_MOD_QAM16, 511, 100, symbols, env);
+  snprintf(name, sizeof name, "fast beat from 0 gives %d, expected 133, then %d on a clipped beat",
+           held, env[0]);
+  check(held == 133 && env[0] == 133, name);
+
+  /* the burst build loads on two beats, then runs fast */
+  pcr_ingress_restart(&ingress);
+  ingress_feed(&ingress, PCR_MOD_QAM16, 100, 100, symbols, env);
+  ingress_feed(&ingress, PCR_MOD_QAM16, 200, 200, symbols, env);
+  held = env[0];
+  ingress_feed(&ingress, PCR_MOD_QAM16, 100, 100, symbols, env);
+  snprintf(name, sizeof name, "burst loads twice: ENV %d then %d, expected 1068 then 935", held,
+           env[0]);
+  check(held == 1068 && env[0] == 935, name);
+
+  /* a saturated symbol is middle whatever its magnitude, and gets reliability 0 */
+  pcr_ingress_clear(&ingress, LANES, 0, 0);
+  for (lane = 0; lane < LANES; lane++) {
+    in_i[lane] = in_i[LANES + lane] = 100;
+    in_q[lane] = in_q[LANES + lane] = 0;
+  }
+  in_i[10] = in_q[10] = 511;
+  in_i[11] = in_q[11] = 300;
+  pcr_ingress_beat(&ingress, in_i, in_q, PCR_MOD_QAM16, symbols, env);
+  check(symbols[0][10].sat && symbols[0][10].ring == PCR_RING_MIDDLE &&
+            !symbols[0][11].sat && symbols[0][11].ring == PCR_RING_OUTER,
+        "saturated symbol has class middle, the same point unclipped is outer");
+  plain = pcr_slice_symbol(PCR_MOD_QPSK, 0, 100, 534, 0, 0, 0);
+  clipped = pcr_slice_symbol(PCR_MOD_QPSK, 0, 100, 534, 0, 1, 0);
+  check(plain.rel == 7 && clipped.rel == 0 && plain.nibble == clipped.nibble,
+        "saturated symbol gets reliability 0 and the same decision");
 }
 
 /* test bench around the whole-block model */
@@ -253,8 +373,8 @@ typedef struct {
 /* beats skipped after a frequency step, the acquisition gear of the reset GAIN */
 #define SKIP_BEATS_OFFSET 64
 
-/* W_EST of the burst build lags the continuous build by the delay line */
-#define W_EST_DELAY_BURST (21 + PCR_LAT_DELAY)
+/* a W_EST read at E in the burst build returns w of the beat accepted at E - 32 */
+#define W_EST_DELAY_BURST 32
 
 /* one phase LSB per symbol */
 #define W_EST_TOLERANCE (1 << 14)
@@ -572,8 +692,8 @@ static void test_registers(void) {
   pcr_model_beat_in(bench.model, bench.edge, tdata);
   first_edge = bench.edge;
   check(pcr_model_beat_out(bench.model, out_data, out_keep, out_user, &tlast, &out_edge) == 1 &&
-            out_edge == first_edge + 36 && get_field(out_user, 6 * LANES, 1) == 1,
-        "first beat at the edge after enabling, marked, 36 clocks");
+            out_edge == first_edge + 39 && get_field(out_user, 6 * LANES, 1) == 1,
+        "first beat at the edge after enabling, marked, 39 clocks");
 
   /* counters: visible five edges after acceptance */
   error = pcr_model_apb_read(bench.model, first_edge + 4, 0x020, &data);
@@ -598,7 +718,7 @@ static void test_registers(void) {
   check(data == 1, "STATUS shows active");
   bench.edge += 3;
 
-  /* deactivation: last beat at the clearing edge, drain of 38 clocks */
+  /* deactivation: last beat at the clearing edge, drain of 41 clocks */
   bench_write(&bench, 0x008, 0x0u, 0xF);
   disable_edge = bench.edge;
   pcr_model_beat_in(bench.model, disable_edge, tdata);
@@ -606,20 +726,20 @@ static void test_registers(void) {
   pcr_model_apb_write(bench.model, disable_edge + 3, 0x008, 0x1u, 0xF);
   pcr_model_apb_read(bench.model, disable_edge + 6, 0x018, &data);
   check(data == 2, "STATUS shows draining");
-  pcr_model_beat_in(bench.model, disable_edge + 38, tdata);
-  pcr_model_beat_in(bench.model, disable_edge + 39, tdata);
-  pcr_model_beat_in(bench.model, disable_edge + 40, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + 41, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + 42, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + 43, tdata);
   index = 0;
   lane = 0;
   while (pcr_model_beat_out(bench.model, out_data, out_keep, out_user, &tlast, &out_edge)) {
-    if (out_edge == disable_edge + 36) index |= 1;
-    if (out_edge == disable_edge + 37 || out_edge == disable_edge + 74) index |= 2;
-    if (out_edge == disable_edge + 75 && get_field(out_user, 6 * LANES, 1) == 1) index |= 4;
-    if (out_edge == disable_edge + 76 && get_field(out_user, 6 * LANES, 1) == 0) index |= 8;
+    if (out_edge == disable_edge + 39) index |= 1;
+    if (out_edge == disable_edge + 40 || out_edge == disable_edge + 80) index |= 2;
+    if (out_edge == disable_edge + 81 && get_field(out_user, 6 * LANES, 1) == 1) index |= 4;
+    if (out_edge == disable_edge + 82 && get_field(out_user, 6 * LANES, 1) == 0) index |= 8;
     lane++;
   }
   check(index == (1 | 4 | 8), "drain drops beats and the next run starts after it");
-  pcr_model_apb_read(bench.model, disable_edge + 42, 0x018, &data);
+  pcr_model_apb_read(bench.model, disable_edge + 45, 0x018, &data);
   check(data == 1, "STATUS active again after the drain");
 
   /* settings are copied at activation */
@@ -751,6 +871,7 @@ typedef struct {
   int edge_errors;
   int truncated_beats;
   int has_last;
+  long long closing_edge;
 } burst_out_t;
 
 static burst_out_t burst_out[BURSTS_MAX];
@@ -838,6 +959,7 @@ static void burst_collect(bench_t* bench, burst_run_t* run, const burst_place_t*
     out = &burst_out[current];
     if (kept == 0) {
       out->truncated_beats++;
+      out->closing_edge = out_edge;
       if (!tlast || marker) out->keep_errors++;
     } else if (kept != last_lane - first_lane + 1) {
       out->keep_errors++;
@@ -1176,7 +1298,7 @@ static void test_burst_registers(void) {
   char name[96];
 
   bench_open_build(&bench, LANES, 1);
-  check(pcr_model_latency(bench.model) == 44, "burst build latency is 44");
+  check(pcr_model_latency(bench.model) == 47, "burst build latency is 47");
   bench_read(&bench, 0x004, &data);
   check(data == ((48u << 8) | 1u), "BUILD of the burst build");
   for (index = 0; index < sizeof zero_at_reset / sizeof zero_at_reset[0]; index++) {
@@ -1201,24 +1323,24 @@ static void test_burst_registers(void) {
   }
   check(pcr_model_irq(bench.model, bench.edge) == 0, "irq low with an empty FIFO");
 
-  /* the drain of the burst build covers edges E + 1 .. E + 46 */
+  /* the drain of the burst build covers edges E + 1 .. E + 49 */
   {
     unsigned draining, idle;
     long long disable_edge;
     bench_write(&bench, 0x008, 1u, 0xF);
     bench_write(&bench, 0x008, 0u, 0xF);
     disable_edge = bench.edge;
-    pcr_model_apb_read(bench.model, disable_edge + 47, 0x018, &draining);
-    pcr_model_apb_read(bench.model, disable_edge + 48, 0x018, &idle);
-    bench.edge = disable_edge + 48;
-    snprintf(name, sizeof name, "burst build drains 46 clocks: STATUS %u then %u", draining, idle);
+    pcr_model_apb_read(bench.model, disable_edge + 50, 0x018, &draining);
+    pcr_model_apb_read(bench.model, disable_edge + 51, 0x018, &idle);
+    bench.edge = disable_edge + 51;
+    snprintf(name, sizeof name, "burst build drains 49 clocks: STATUS %u then %u", draining, idle);
     check(draining == 2 && idle == 0, name);
   }
   pcr_model_free(bench.model);
 }
 
-/* BURST_COUNT counts a burst-start beat accepted at t from edge t + 5 and STATUS.GATE follows
-   it from t + 4, with reads showing the state after E - 2 */
+/* BURST_COUNT counts a burst-start beat accepted at t from edge t + 8 and STATUS.GATE follows
+   it from t + 7, with reads showing the state after E - 2 */
 static unsigned read_at(bench_t* bench, long long edge, int addr) {
   unsigned data = 0;
   pcr_model_apb_read(bench->model, edge, addr, &data);
@@ -1255,14 +1377,14 @@ static void test_burst_status_edges(void) {
   /* gate opens on the first loud beat */
   status_edge_beats(&bench, 1, 0);
   open_edge = bench.edge;
-  gate_before = read_at(&bench, open_edge + 5, 0x018) & 4u;
-  gate_after = read_at(&bench, open_edge + 6, 0x018) & 4u;
-  before = read_at(&bench, open_edge + 6, 0x060);
-  after = read_at(&bench, open_edge + 7, 0x060);
-  snprintf(name, sizeof name, "burst start at t: BURST_COUNT %u at t + 6, %u at t + 7", before,
+  gate_before = read_at(&bench, open_edge + 8, 0x018) & 4u;
+  gate_after = read_at(&bench, open_edge + 9, 0x018) & 4u;
+  before = read_at(&bench, open_edge + 9, 0x060);
+  after = read_at(&bench, open_edge + 10, 0x060);
+  snprintf(name, sizeof name, "burst start at t: BURST_COUNT %u at t + 9, %u at t + 10", before,
            after);
   check(before == 0 && after == 1, name);
-  snprintf(name, sizeof name, "gate opening at t: STATUS.GATE %u at t + 5, %u at t + 6",
+  snprintf(name, sizeof name, "gate opening at t: STATUS.GATE %u at t + 8, %u at t + 9",
            gate_before, gate_after);
   check(gate_before == 0 && gate_after == 4, name);
 
@@ -1271,9 +1393,9 @@ static void test_burst_status_edges(void) {
   bench.edge = open_edge + 10;
   status_edge_beats(&bench, 3, 2);
   close_edge = bench.edge;
-  gate_before = read_at(&bench, close_edge + 5, 0x018) & 4u;
-  gate_after = read_at(&bench, close_edge + 6, 0x018) & 4u;
-  snprintf(name, sizeof name, "gate closing at t: STATUS.GATE %u at t + 5, %u at t + 6",
+  gate_before = read_at(&bench, close_edge + 8, 0x018) & 4u;
+  gate_after = read_at(&bench, close_edge + 9, 0x018) & 4u;
+  snprintf(name, sizeof name, "gate closing at t: STATUS.GATE %u at t + 8, %u at t + 9",
            gate_before, gate_after);
   check(gate_before == 4 && gate_after == 0, name);
 
@@ -1283,18 +1405,18 @@ static void test_burst_status_edges(void) {
   bench_beat(&bench, tdata);
   status_edge_beats(&bench, 1, 0);
   open_edge = bench.edge;
-  pcr_model_apb_write(bench.model, open_edge + 5, 0x060, 0, 0);
-  after = read_at(&bench, open_edge + 9, 0x060);
-  snprintf(name, sizeof name, "BURST_COUNT cleared at t + 5 reads %u", after);
+  pcr_model_apb_write(bench.model, open_edge + 8, 0x060, 0, 0);
+  after = read_at(&bench, open_edge + 12, 0x060);
+  snprintf(name, sizeof name, "BURST_COUNT cleared at t + 8 reads %u", after);
   check(after == 0, name);
-  pcr_model_apb_write(bench.model, open_edge + 12, 0x060, 0, 0);
-  bench.edge = open_edge + 12;
+  pcr_model_apb_write(bench.model, open_edge + 14, 0x060, 0, 0);
+  bench.edge = open_edge + 14;
   status_edge_beats(&bench, 0, 3);
   status_edge_beats(&bench, 1, 0);
   open_edge = bench.edge;
-  pcr_model_apb_write(bench.model, open_edge + 4, 0x060, 0, 0);
-  after = read_at(&bench, open_edge + 9, 0x060);
-  snprintf(name, sizeof name, "BURST_COUNT cleared at t + 4 reads %u", after);
+  pcr_model_apb_write(bench.model, open_edge + 7, 0x060, 0, 0);
+  after = read_at(&bench, open_edge + 12, 0x060);
+  snprintf(name, sizeof name, "BURST_COUNT cleared at t + 7 reads %u", after);
   check(after == 1, name);
   pcr_model_free(bench.model);
 }
@@ -1578,35 +1700,73 @@ static void enable_hook(bench_t* bench, long long beat, void* context) {
     pcr_model_apb_write(bench->model, bench->edge, 0x008, enable->ctrl, 0xF);
 }
 
+/* a disable cuts the burst at the slot after the last accepted beat: in the payload with a
+   closing beat and a truncated report, before sync with a no-sync report */
 static void test_burst_disable(void) {
-  static const int delivering[] = {0, 1};
-  scenario_t sc;
-  burst_tx_t burst;
-  enable_context_t enable;
-  long long accepted;
-  char name[200];
+  static const struct {
+    const char* where;
+    int symbol;
+    int in_payload;
+  } cases[] = {{"payload", PREAMBLE_LEN + 2 * LANES, 1},
+               {"part A", 2 * LANES, 0},
+               {"sync search", PART_A_LEN + LANES / 2, 0}};
+  size_t index;
 
-  scenario_open(&sc, PCR_MOD_QPSK, 400, 1);
-  burst = plain_burst(0.1, 400, first_guard(2));
-  scenario_burst(&sc, PCR_MOD_QPSK, &burst);
-  burst = plain_burst(-0.1, 400, 50 * LANES);
-  scenario_burst(&sc, PCR_MOD_QPSK, &burst);
-  emit_guard(2 * MIN_GUARD);
-  enable.disable_beat = sc.place[0].payload_start / LANES + 2;
-  enable.ctrl = 1u | (PCR_MOD_QPSK << 1) | (2u << 2);
-  burst_feed_from(&sc.bench, &sc.run, 0, 1LL << 40, enable_hook, &enable);
-  scenario_finish(&sc, delivering, 2);
-  accepted = (enable.disable_beat + 1) * LANES - sc.place[0].payload_start;
-  snprintf(name, sizeof name,
-           "disable in mid-payload: %d of %lld accepted symbols delivered, last %d, %d reports, "
-           "next burst %d symbols",
-           burst_out[0].count, accepted, burst_out[0].has_last, sc.reports, burst_out[1].count);
-  check(burst_out[0].count == accepted && !burst_out[0].has_last && burst_out[0].edge_errors == 0 &&
-            sc.reports == 1 && report_is(&burst_report[0], expected_lock(&sc.place[1]), 0, 0) &&
-            burst_out[1].count == 400 && burst_out[1].has_last && sc.run.stray_beats == 0 &&
-            payload_errors(PCR_MOD_QPSK, &sc.place[1], &burst_out[1], 400) == 0,
-        name);
-  pcr_model_free(sc.bench.model);
+  for (index = 0; index < sizeof cases / sizeof cases[0]; index++) {
+    static const int both[] = {0, 1};
+    static const int second[] = {1};
+    scenario_t sc;
+    burst_tx_t burst;
+    enable_context_t enable;
+    const pcr_report_t* cut = &burst_report[0];
+    const burst_out_t* delivered = &burst_out[cases[index].in_payload ? 1 : 0];
+    long long accepted, disable_edge, offset_error;
+    int ok;
+    char name[300];
+
+    scenario_open(&sc, PCR_MOD_QPSK, 400, 1);
+    burst = plain_burst(0.1, 400, first_guard(2));
+    scenario_burst(&sc, PCR_MOD_QPSK, &burst);
+    burst = plain_burst(-0.1, 400, 50 * LANES);
+    scenario_burst(&sc, PCR_MOD_QPSK, &burst);
+    emit_guard(2 * MIN_GUARD);
+    enable.disable_beat = (sc.place[0].preamble_start + cases[index].symbol) / LANES;
+    enable.ctrl = 1u | (PCR_MOD_QPSK << 1) | (2u << 2);
+    burst_feed_from(&sc.bench, &sc.run, 0, 1LL << 40, enable_hook, &enable);
+    disable_edge = sc.bench.in_edge[enable.disable_beat];
+    if (cases[index].in_payload)
+      scenario_finish(&sc, both, 2);
+    else
+      scenario_finish(&sc, second, 1);
+    offset_error = llabs((long long)cut->offset - offset_units(0.1));
+
+    ok = sc.reports == 2 && sc.run.stray_beats == 0 && sc.burst_count == 2 &&
+         sc.nosync_count == (cases[index].in_payload ? 0u : 1u) && delivered->count == 400 &&
+         delivered->has_last && payload_errors(PCR_MOD_QPSK, &sc.place[1], delivered, 400) == 0 &&
+         report_is(&burst_report[1], expected_lock(&sc.place[1]), 0, 0);
+    if (cases[index].in_payload) {
+      accepted = (enable.disable_beat + 1) * LANES - sc.place[0].payload_start;
+      ok = ok && burst_out[0].count == accepted && burst_out[0].has_last &&
+           burst_out[0].truncated_beats == 1 && burst_out[0].edge_errors == 0 &&
+           burst_out[0].closing_edge == disable_edge + 1 + 47 &&
+           report_is(cut, expected_lock(&sc.place[0]), 0, 1) && offset_error <= W_EST_TOLERANCE;
+      snprintf(name, sizeof name,
+               "disable in the %s: %d of %lld accepted symbols delivered, closing beat at E + "
+               "%lld, %d reports, flags %d %d, offset error %lld",
+               cases[index].where, burst_out[0].count, accepted,
+               burst_out[0].closing_edge - disable_edge, sc.reports, cut->nosync, cut->truncated,
+               offset_error);
+    } else {
+      ok = ok && report_is(cut, 0, 1, 0);
+      snprintf(name, sizeof name,
+               "disable in the %s: %d reports, first flags %d %d lock %d, NOSYNC_COUNT %u, next "
+               "burst %d symbols",
+               cases[index].where, sc.reports, cut->nosync, cut->truncated, cut->lock,
+               sc.nosync_count, delivered->count);
+    }
+    check(ok, name);
+    pcr_model_free(sc.bench.model);
+  }
 }
 
 /* report FIFO: full, lost reports, the lost flag, a pop meeting a push, and the irq edges */
@@ -1828,6 +1988,7 @@ int main(int argc, char** argv) {
   test_converter();
   test_recip();
   test_envelope();
+  test_envelope_rules();
   test_registers();
   test_links();
   test_link_variants();
