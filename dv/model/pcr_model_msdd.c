@@ -3,16 +3,20 @@
 
 #include "pcr_model_int.h"
 
-/* pass 1 looks back over a fixed window, pass 2 over L */
+/* pass 1 looks back over a fixed window, pass 2 over eight symbols, pass 3 over L */
 #define PASS1_WINDOW 16
+#define PASS2_WINDOW 8
+#define PASSES 3
 
 typedef struct {
   int psi;
+  int rho;
   int zero;
   int diagonal;
   int ring;
-  int x;
-  int ring1;
+  int estimate[PASSES + 1];
+  int decided[PASSES + 1];
+  int x[PASSES + 1];
 } msdd_entry_t;
 
 typedef struct {
@@ -43,8 +47,42 @@ void pcr_msdd_model_clear(void* h) {
   st->anchor = 0;
 }
 
+/* weight of a decided ring in passes 2 and 3 */
+static int decided_weight(int mod, int ring) {
+  if (mod == PCR_MOD_QPSK) return 1;
+  if (ring == PCR_RING_MIDDLE) return 5;
+  if (ring == PCR_RING_OUTER) return 9;
+  return 1;
+}
+
+static void decide(int mod, int env, msdd_entry_t* now, int pass) {
+  int folded = pcr_fold8(now->psi - now->estimate[pass]);
+  int offset = 0;
+  now->decided[pass] =
+      (mod == PCR_MOD_QAM16 && !now->zero) ? pcr_ring_rule(now->rho, env, folded) : PCR_RING_INNER;
+  if (mod == PCR_MOD_QAM16 && !now->zero && now->decided[pass] == PCR_RING_MIDDLE)
+    offset = folded >= 0 ? PCR_MIDDLE_OFFSET : -PCR_MIDDLE_OFFSET;
+  now->x[pass] = (int)pcr_uwrap(now->psi - offset, 10);
+}
+
+/* estimate of pass 2 or 3 about the lane's own estimate of the pass before */
+static int refine(int mod, const msdd_entry_t* now, int pass, int window) {
+  int base = now->estimate[pass - 1];
+  int64_t sum = 0;
+  int total = 0, back;
+  for (back = 1; back <= window; back++) {
+    const msdd_entry_t* old = now - back;
+    int weight;
+    if (old->zero) continue;
+    weight = decided_weight(mod, old->decided[pass - 1]);
+    sum += weight * pcr_fold8(old->x[pass - 1] - base);
+    total += weight;
+  }
+  return total ? (int)pcr_uwrap(base + pcr_corr(sum, total), 10) : base;
+}
+
 void pcr_msdd_model_beat(void* h, int mod, int lsel, int env, const int* psi, const int* mag,
-                         const int* zero, const int* ring, int* d_out, int* ring1_out) {
+                         const int* zero, const int* ring, int* d_out, int* ring_out) {
   pcr_msdd_model_t* st = (pcr_msdd_model_t*)h;
   int lanes = st->lanes;
   int length = 1 << (lsel & 3);
@@ -52,54 +90,60 @@ void pcr_msdd_model_beat(void* h, int mod, int lsel, int env, const int* psi, co
   int lane, back;
 
   memcpy(line, st->history, sizeof st->history);
-
   for (lane = 0; lane < lanes; lane++) {
     msdd_entry_t* now = &line[PASS1_WINDOW + lane];
-    int base1 = st->anchor;
-    int64_t sum1 = 0, sum2 = 0;
-    int weight1 = 0, weight2 = 0;
-    int ref1, ref2, folded1, offset1 = 0, base2 = 0, have_base2 = 0;
-
+    memset(now, 0, sizeof *now);
     now->psi = (int)pcr_uwrap(psi[lane], 10);
+    now->rho = mag[lane];
     now->zero = zero[lane] != 0;
     now->ring = ring[lane];
     now->diagonal = !now->zero && (mod == PCR_MOD_QPSK || now->ring != PCR_RING_MIDDLE);
+  }
 
-    /* pass 1 over diagonal predecessors */
+  /* pass 1 over diagonal predecessors */
+  for (lane = 0; lane < lanes; lane++) {
+    msdd_entry_t* now = &line[PASS1_WINDOW + lane];
+    int base1 = st->anchor;
+    int64_t sum = 0;
+    int total = 0;
     for (back = 1; back <= PASS1_WINDOW; back++) {
       const msdd_entry_t* old = now - back;
       if (old->diagonal) {
         int weight = pcr_weight(mod, old->ring);
-        sum1 += weight * pcr_fold8(old->psi - base1);
-        weight1 += weight;
+        sum += weight * pcr_fold8(old->psi - base1);
+        total += weight;
       }
     }
-    ref1 = weight1 ? (int)pcr_uwrap(base1 + pcr_corr(sum1, weight1), 10) : base1;
-    folded1 = pcr_fold8(now->psi - ref1);
-    now->ring1 = (mod == PCR_MOD_QAM16 && !now->zero) ? pcr_ring_rule(mag[lane], env, folded1)
-                                                      : PCR_RING_INNER;
-    if (mod == PCR_MOD_QAM16 && !now->zero && now->ring1 == PCR_RING_MIDDLE)
-      offset1 = folded1 >= 0 ? PCR_MIDDLE_OFFSET : -PCR_MIDDLE_OFFSET;
-    now->x = (int)pcr_uwrap(now->psi - offset1, 10);
+    now->estimate[1] = total ? (int)pcr_uwrap(base1 + pcr_corr(sum, total), 10) : base1;
+    decide(mod, env, now, 1);
+    if (now->diagonal) st->anchor = now->psi;
+  }
 
-    /* pass 2 over nonzero predecessors */
+  /* passes 2 and 3 each use only the pass before, in this beat and the last */
+  for (lane = 0; lane < lanes; lane++) {
+    msdd_entry_t* now = &line[PASS1_WINDOW + lane];
+    now->estimate[2] = refine(mod, now, 2, PASS2_WINDOW);
+    decide(mod, env, now, 2);
+  }
+  for (lane = 0; lane < lanes; lane++) {
+    msdd_entry_t* now = &line[PASS1_WINDOW + lane];
+    now->estimate[3] = refine(mod, now, 3, length);
+    decide(mod, env, now, 3);
+  }
+
+  /* quadrant from the final decision of the nearest nonzero predecessor */
+  for (lane = 0; lane < lanes; lane++) {
+    msdd_entry_t* now = &line[PASS1_WINDOW + lane];
+    int ref = now->estimate[3];
     for (back = 1; back <= length; back++) {
       const msdd_entry_t* old = now - back;
       if (!old->zero) {
-        int weight = pcr_weight(mod, old->ring1);
-        if (!have_base2) {
-          base2 = old->x;
-          have_base2 = 1;
-        }
-        sum2 += weight * pcr_fold8(old->x - base2);
-        weight2 += weight;
+        ref = (int)pcr_uwrap(old->x[3] + pcr_fold8(now->estimate[3] - old->x[3]), 10);
+        break;
       }
     }
-    ref2 = weight2 ? (int)pcr_uwrap(base2 + pcr_corr(sum2, weight2), 10) : ref1;
-    d_out[lane] = (int)pcr_uwrap(now->psi - ref2, 10);
-    ring1_out[lane] = now->ring1;
-
-    if (now->diagonal) st->anchor = now->psi;
+    d_out[lane] = (int)pcr_uwrap(now->psi - ref, 10);
+    ring_out[lane] = now->decided[3];
   }
 
   memcpy(st->history, line + lanes, sizeof st->history);

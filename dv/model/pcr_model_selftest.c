@@ -220,8 +220,8 @@ static void test_envelope_rules(void) {
            (long long)ingress.decided[0][1]);
   check(ingress.decided[0][1] == 8715 && ingress.decided_valid[0][1], name);
 
-  /* 16-QAM: load 534, held from beat 6 to 45 while the input doubles, then ud(0) of rho 67 on
-     thirds of inner, middle and outer: E(46) = 68400 + ((5393 << 4) - 68400) >> 5 */
+  /* 16-QAM: load 534, held from beat 6 to 52 while the input doubles, then ud(0) of rho 67 on
+     thirds of inner, middle and outer: E(53) = 68400 + ((5393 << 4) - 68400) >> 5 */
   pcr_ingress_clear(&ingress, LANES, 0, 0);
   for (beat = 0; beat <= PCR_ENV_LAG; beat++) {
     int amplitude = beat < 6 ? 100 : 200;
@@ -232,7 +232,7 @@ static void test_envelope_rules(void) {
   snprintf(name, sizeof name,
            "16-QAM envelope held until beat %d, then %d from the decisions, expected 538",
            PCR_ENV_LAG, env[0]);
-  check(PCR_ENV_LAG == 46 && held && env[0] == 538 && env[1] == 538, name);
+  check(PCR_ENV_LAG == 53 && held && env[0] == 538 && env[1] == 538, name);
 
   /* QPSK keeps the blind sample: E(6) = 68400 + ((8550 << 4) - 68400) >> 5 */
   pcr_ingress_clear(&ingress, LANES, 0, 0);
@@ -462,7 +462,8 @@ static link_result_t run_link(const link_case_t* link, int skip_beats) {
 
   /*
    * compare from the second symbol of each polarization on. for 16-QAM wait until the first
-   * diagonal symbol has left the detector window, because pass 1 has no reference before it.
+   * diagonal symbol has left the windows of passes 2 and 3 and the quadrant tap, because pass 1
+   * has no reference before it.
    */
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     int delay = link->delay[pol] > 47 ? 47 : link->delay[pol];
@@ -471,8 +472,8 @@ static link_result_t run_link(const link_case_t* link, int skip_beats) {
       int first_diagonal = 0;
       while (((sent[pol][first_diagonal] >> 2) & 3) == 1 || ((sent[pol][first_diagonal] >> 2) & 3) == 2)
         first_diagonal++;
-      if (delay + first_diagonal + (1 << link->lsel) + 1 > first_valid)
-        first_valid = delay + first_diagonal + (1 << link->lsel) + 1;
+      if (delay + first_diagonal + (1 << link->lsel) + 10 > first_valid)
+        first_valid = delay + first_diagonal + (1 << link->lsel) + 10;
     }
     for (index = delay + 1; index < count * lanes; index++) {
       int expected = sent[pol][index - delay];
@@ -692,8 +693,8 @@ static void test_registers(void) {
   pcr_model_beat_in(bench.model, bench.edge, tdata);
   first_edge = bench.edge;
   check(pcr_model_beat_out(bench.model, out_data, out_keep, out_user, &tlast, &out_edge) == 1 &&
-            out_edge == first_edge + 39 && get_field(out_user, 6 * LANES, 1) == 1,
-        "first beat at the edge after enabling, marked, 39 clocks");
+            out_edge == first_edge + 46 && get_field(out_user, 6 * LANES, 1) == 1,
+        "first beat at the edge after enabling, marked, 46 clocks");
 
   /* counters: visible five edges after acceptance */
   error = pcr_model_apb_read(bench.model, first_edge + 4, 0x020, &data);
@@ -718,7 +719,7 @@ static void test_registers(void) {
   check(data == 1, "STATUS shows active");
   bench.edge += 3;
 
-  /* deactivation: last beat at the clearing edge, drain of 41 clocks */
+  /* deactivation: last beat at the clearing edge, drain of 48 clocks */
   bench_write(&bench, 0x008, 0x0u, 0xF);
   disable_edge = bench.edge;
   pcr_model_beat_in(bench.model, disable_edge, tdata);
@@ -726,20 +727,20 @@ static void test_registers(void) {
   pcr_model_apb_write(bench.model, disable_edge + 3, 0x008, 0x1u, 0xF);
   pcr_model_apb_read(bench.model, disable_edge + 6, 0x018, &data);
   check(data == 2, "STATUS shows draining");
-  pcr_model_beat_in(bench.model, disable_edge + 41, tdata);
-  pcr_model_beat_in(bench.model, disable_edge + 42, tdata);
-  pcr_model_beat_in(bench.model, disable_edge + 43, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + 48, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + 49, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + 50, tdata);
   index = 0;
   lane = 0;
   while (pcr_model_beat_out(bench.model, out_data, out_keep, out_user, &tlast, &out_edge)) {
-    if (out_edge == disable_edge + 39) index |= 1;
-    if (out_edge == disable_edge + 40 || out_edge == disable_edge + 80) index |= 2;
-    if (out_edge == disable_edge + 81 && get_field(out_user, 6 * LANES, 1) == 1) index |= 4;
-    if (out_edge == disable_edge + 82 && get_field(out_user, 6 * LANES, 1) == 0) index |= 8;
+    if (out_edge == disable_edge + 46) index |= 1;
+    if (out_edge == disable_edge + 47 || out_edge == disable_edge + 94) index |= 2;
+    if (out_edge == disable_edge + 95 && get_field(out_user, 6 * LANES, 1) == 1) index |= 4;
+    if (out_edge == disable_edge + 96 && get_field(out_user, 6 * LANES, 1) == 0) index |= 8;
     lane++;
   }
   check(index == (1 | 4 | 8), "drain drops beats and the next run starts after it");
-  pcr_model_apb_read(bench.model, disable_edge + 45, 0x018, &data);
+  pcr_model_apb_read(bench.model, disable_edge + 52, 0x018, &data);
   check(data == 1, "STATUS active again after the drain");
 
   /* settings are copied at activation */
@@ -1298,7 +1299,7 @@ static void test_burst_registers(void) {
   char name[96];
 
   bench_open_build(&bench, LANES, 1);
-  check(pcr_model_latency(bench.model) == 47, "burst build latency is 47");
+  check(pcr_model_latency(bench.model) == 54, "burst build latency is 54");
   bench_read(&bench, 0x004, &data);
   check(data == ((48u << 8) | 1u), "BUILD of the burst build");
   for (index = 0; index < sizeof zero_at_reset / sizeof zero_at_reset[0]; index++) {
@@ -1323,17 +1324,17 @@ static void test_burst_registers(void) {
   }
   check(pcr_model_irq(bench.model, bench.edge) == 0, "irq low with an empty FIFO");
 
-  /* the drain of the burst build covers edges E + 1 .. E + 49 */
+  /* the drain of the burst build covers edges E + 1 .. E + 56 */
   {
     unsigned draining, idle;
     long long disable_edge;
     bench_write(&bench, 0x008, 1u, 0xF);
     bench_write(&bench, 0x008, 0u, 0xF);
     disable_edge = bench.edge;
-    pcr_model_apb_read(bench.model, disable_edge + 50, 0x018, &draining);
-    pcr_model_apb_read(bench.model, disable_edge + 51, 0x018, &idle);
-    bench.edge = disable_edge + 51;
-    snprintf(name, sizeof name, "burst build drains 49 clocks: STATUS %u then %u", draining, idle);
+    pcr_model_apb_read(bench.model, disable_edge + 57, 0x018, &draining);
+    pcr_model_apb_read(bench.model, disable_edge + 58, 0x018, &idle);
+    bench.edge = disable_edge + 58;
+    snprintf(name, sizeof name, "burst build drains 56 clocks: STATUS %u then %u", draining, idle);
     check(draining == 2 && idle == 0, name);
   }
   pcr_model_free(bench.model);
@@ -1727,7 +1728,7 @@ static void test_burst_disable(void) {
     scenario_open(&sc, PCR_MOD_QPSK, 400, 1);
     burst = plain_burst(0.1, 400, first_guard(2));
     scenario_burst(&sc, PCR_MOD_QPSK, &burst);
-    burst = plain_burst(-0.1, 400, 50 * LANES);
+    burst = plain_burst(-0.1, 400, 60 * LANES);
     scenario_burst(&sc, PCR_MOD_QPSK, &burst);
     emit_guard(2 * MIN_GUARD);
     enable.disable_beat = (sc.place[0].preamble_start + cases[index].symbol) / LANES;
@@ -1748,7 +1749,7 @@ static void test_burst_disable(void) {
       accepted = (enable.disable_beat + 1) * LANES - sc.place[0].payload_start;
       ok = ok && burst_out[0].count == accepted && burst_out[0].has_last &&
            burst_out[0].truncated_beats == 1 && burst_out[0].edge_errors == 0 &&
-           burst_out[0].closing_edge == disable_edge + 1 + 47 &&
+           burst_out[0].closing_edge == disable_edge + 1 + 54 &&
            report_is(cut, expected_lock(&sc.place[0]), 0, 1) && offset_error <= W_EST_TOLERANCE;
       snprintf(name, sizeof name,
                "disable in the %s: %d of %lld accepted symbols delivered, closing beat at E + "
