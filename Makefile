@@ -225,7 +225,7 @@ synth: tools $(RTL_F) $(SYN_SDC)
 
 PERF_DIR := $(BUILD)/perf
 PERF_DRIVER := $(PERF_DIR)/pcr_perf
-PERF_TARGETS := theory penalty capture chirp lookahead review
+PERF_TARGETS := theory penalty capture chirp lookahead review genie
 # targets with a stated limit also run in make test
 PERF_TESTS := theory penalty capture chirp review
 

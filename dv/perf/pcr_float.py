@@ -201,23 +201,31 @@ def tracker(received, modulation, lanes=48, kw=(1, 5), kr=(5, 11), gear=64, w0=0
 RING_BITS = {0: 0, 2: 3}
 
 
+SERIAL_WEIGHTS = {"16qam": (1.0, 5.0, 9.0), "qpsk": (1.0, 1.0, 1.0)}
+
+
 def serial_msdd(psi, magnitude, modulation, length):
-    """Serial polar MSDD whose final decisions chain symbol by symbol; returns decided nibbles."""
+    """Serial polar MSDD whose final decisions chain symbol by symbol; returns decided nibbles.
+
+    The carrier estimate modulo a quadrant moves from the estimate of the previous symbol by the
+    weighted mean of the folded decided phases of the L previous symbols, and the quadrant comes
+    from the decided phase of the previous symbol.
+    """
     count = len(psi)
-    weights = {0: 1.0, 1: 4.0, 2: 8.0} if modulation == "16qam" else {0: 1.0, 1: 1.0, 2: 1.0}
+    weights = np.array(SERIAL_WEIGHTS[modulation])
     offset = np.arctan(3) - np.pi / 4
     x = np.zeros(count)
     ring = np.zeros(count, int)
     nibbles = np.zeros(count, int)
+    estimate = 0.0
     for k in range(count):
-        taps = range(max(0, k - length), k)
         if k == 0:
             reference = 0.0
         else:
-            anchor = x[k - 1]
-            total = sum(weights[ring[i]] for i in taps)
-            mean = sum(weights[ring[i]] * fold(x[i] - anchor) for i in taps) / total
-            reference = anchor + mean
+            taps = np.arange(max(0, k - length), k)
+            tap_weights = weights[ring[taps]]
+            estimate = estimate + np.sum(tap_weights * fold(x[taps] - estimate)) / np.sum(tap_weights)
+            reference = x[k - 1] + fold(estimate - x[k - 1])
         differential = psi[k] - reference
         folded = fold(differential)
         ring[k] = int(ring_of(magnitude[k], folded, modulation))
@@ -230,6 +238,37 @@ def serial_msdd(psi, magnitude, modulation, length):
         x[k] = psi[k] - sub
         nibbles[k] = (ring_bits << 2 | GRAY[step]) if modulation == "16qam" else GRAY[step]
     return nibbles
+
+
+def genie_serial(received, symbols, modulation, length):
+    """Serial detector whose reference is built from the true symbols; returns decided nibbles.
+
+    The reference of symbol k is the phase of the sum of r(k-i) conj(s(k-i)) over the L previous
+    symbols, which weights each by its power, turned by the true phase of s(k-1). Symbol k is
+    decided against it by the Cartesian rule, and its quadrant step is taken against the true
+    quadrant of symbol k-1.
+    """
+    count = len(received)
+    products = np.concatenate(([0], np.cumsum(received * np.conj(symbols))))
+    k = np.arange(count)
+    carrier = products[k] - products[np.maximum(0, k - length)]
+    carrier[0] = 1.0
+    turned = received * np.exp(-1j * np.angle(carrier))
+    points = constellation(modulation)
+    nearest = np.argmin(np.abs(turned[:, None] - points[None, :]), axis=1)
+    true_quadrants = np.argmin(np.abs(symbols[:, None] - points[None, :]), axis=1) // 4
+    steps = (nearest // 4 - np.concatenate(([0], true_quadrants[:-1]))) % 4
+    rings = nearest % 4
+    return (rings << 2 | GRAY[steps]) if modulation == "16qam" else GRAY[steps]
+
+
+def genie_errors(esn0_db, modulation, length, count, rng, skip=48 * 80):
+    """Bit errors and bits counted of the genie-aided serial detector at zero offset."""
+    nibbles = rng.integers(0, 16 if modulation == "16qam" else 4, count)
+    symbols, _ = transmit(nibbles, modulation)
+    received = channel(nibbles, modulation, esn0_db, rng)
+    decided = genie_serial(received, symbols, modulation, length)
+    return bit_errors(nibbles[skip:], decided[skip:]), (count - skip) * bits_per_symbol(modulation)
 
 
 def serial_ber(esn0_db, modulation, length, count, rng, bypass=True, **channel_args):
@@ -247,7 +286,7 @@ def serial_msdd_scalar(psi, magnitude, modulation, length):
     import math
 
     qam = modulation == "16qam"
-    weights = (1.0, 4.0, 8.0) if qam else (1.0, 1.0, 1.0)
+    weights = SERIAL_WEIGHTS[modulation]
     offset = math.atan(3) - math.pi / 4
     quarter = math.pi / 2
     eighth = math.pi / 4
@@ -259,18 +298,20 @@ def serial_msdd_scalar(psi, magnitude, modulation, length):
     ring = [0] * count
     nibbles = np.zeros(count, int)
     gray = [int(value) for value in GRAY]
+    estimate = 0.0
     for k in range(count):
         if k == 0:
             reference = 0.0
         else:
-            anchor = x[k - 1]
             total = 0.0
             weighted = 0.0
             for i in range(max(0, k - length), k):
                 weight = weights[ring[i]]
                 total += weight
-                weighted += weight * ((x[i] - anchor + eighth) % quarter - eighth)
-            reference = anchor + weighted / total
+                weighted += weight * ((x[i] - estimate + eighth) % quarter - eighth)
+            estimate = estimate + weighted / total
+            anchor = x[k - 1]
+            reference = anchor + ((estimate - anchor + eighth) % quarter - eighth)
         differential = psi[k] - reference
         folded = (differential + eighth) % quarter - eighth
         if qam:

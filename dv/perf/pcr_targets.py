@@ -279,6 +279,26 @@ def target_lookahead(driver):
     return None
 
 
+def genie_measure(modulation, length):
+    def measure(esn0):
+        rng = np.random.default_rng([SEED, 77, length, int(round(esn0 * 100))])
+        return pcr_float.genie_errors(esn0, FLOAT_NAME[modulation], length, SERIAL_SYMBOLS[modulation], rng)
+    return measure
+
+
+def target_genie(driver):
+    print("genie-aided serial detector, reference from the true symbols, L = 8, zero offset")
+    print(f"{'modulation':<10} {'SNR_ref':>8} {'BER at SNR_ref':>15} {'Es/N0 at 1e-3':>14} {'bits/point':>11}")
+    for modulation in MODULATIONS:
+        reference = snr_ref(modulation)
+        measure = genie_measure(modulation, 8)
+        errors, bits = measure(reference)
+        figure, points, _ = threshold(measure, reference)
+        print(f"{LABEL[modulation]:<10} {reference:8.2f} {errors / bits:15.3e} {figure:14.2f} {bits:11d}")
+        print(f"  points: {format_points(points)}")
+    return None
+
+
 def target_review(driver):
     esn0 = snr_ref("qam16")
     fields = run_driver(driver, "qam16", esn0, POINT_BEATS["qam16"])
@@ -297,6 +317,7 @@ TARGETS = {
     "capture": target_capture,
     "chirp": target_chirp,
     "lookahead": target_lookahead,
+    "genie": target_genie,
     "review": target_review,
 }
 
