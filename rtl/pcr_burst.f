@@ -19,6 +19,9 @@ rtl/pcr_cfo_detector.sv
 rtl/pcr_cfo_tracker.sv
 rtl/pcr_cfo.sv
 rtl/pcr_msdd_norm.sv
+rtl/pcr_msdd_thresholds.sv
+rtl/pcr_msdd_decide.sv
+rtl/pcr_msdd_refine.sv
 rtl/pcr_msdd.sv
 rtl/pcr_slice.sv
 rtl/pcr_egress.sv

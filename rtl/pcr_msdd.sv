@@ -21,27 +21,27 @@ module pcr_msdd
   localparam int unsigned DIFF_W = 8;
   localparam int unsigned TOTAL_W = 8;
   localparam int unsigned WINDOW_1 = TAPS_1 + LANES;
-  localparam int unsigned WINDOW_2 = TAPS_2 + LANES;
   localparam int unsigned PREFIX_LEVELS = $clog2(LANES + 1);
-  localparam int unsigned BIN_W = $clog2(RING_BINS);
   localparam int unsigned LSEL_W = 2;
   localparam int unsigned THRESHOLD_W = 13;
-  localparam int unsigned SCALE_W = 22;
-  localparam int unsigned SCALE_SHIFT = 9;
   localparam int unsigned OUTER_WEIGHT_SHIFT = 3;
-  localparam logic [PHASE_W-1:0] OFFSET = PHASE_W'(MIDDLE_OFFSET);
+
+  // stage that loads each result, counted from the input register
+  localparam int unsigned STAGE_BASE_1 = 1;
+  localparam int unsigned STAGE_TAPS_1 = 2;
+  localparam int unsigned STAGE_ERROR_1 = 5;
+  localparam int unsigned STAGE_DECIDE_1 = 6;
+  localparam int unsigned STAGE_OUTPUT = 10;
+
+  if (STAGE_OUTPUT != LAT_MSDD) begin : g_latency_check
+    $error("pcr_msdd has %0d stages, LAT_MSDD is %0d", STAGE_OUTPUT, LAT_MSDD);
+  end
 
   typedef struct packed {
     logic [PHASE_W-1:0] phase;
     logic               diagonal;
     ring_e              ring;
   } anchor_entry_t;
-
-  typedef struct packed {
-    logic [PHASE_W-1:0] phase;
-    logic               nonzero;
-    ring_e              ring;
-  } decided_entry_t;
 
   typedef struct packed {
     logic [PHASE_W-1:0] psi;
@@ -57,29 +57,7 @@ module pcr_msdd
     logic             sat;
   } passed_t;
 
-  typedef struct packed {
-    logic [SCALE_W-1:0] sum;
-    logic [SCALE_W-1:0] carry;
-  } scaled_t;
-
   typedef logic [RING_BINS-1:0][THRESHOLD_W-1:0] threshold_table_t;
-
-  // env * factor as a carry-save pair, the final add is one stage later
-  function automatic scaled_t scale_env(input logic [ENV_W-1:0] env, input int unsigned factor);
-    scaled_t               acc;
-    logic    [SCALE_W-1:0] term;
-    acc = '0;
-    for (int bit_index = 0; bit_index < RING_FACTOR_W; bit_index++) begin
-      if (((factor >> bit_index) & 1) != 0) begin
-        term = SCALE_W'(env) << bit_index;
-        acc = '{
-            sum: acc.sum ^ acc.carry ^ term,
-            carry: ((acc.sum & acc.carry) | (acc.sum & term) | (acc.carry & term)) << 1
-        };
-      end
-    end
-    return acc;
-  endfunction
 
   // parallel prefix, each entry takes the latest diagonal phase at or before it
   function automatic logic [LANES:0][PHASE_W-1:0] select_anchor(
@@ -105,14 +83,6 @@ module pcr_msdd
     return limit;
   endfunction
 
-  function automatic logic [TOTAL_W-1:0] ring_weight(input ring_e ring);
-    unique case (ring)
-      RING_MIDDLE: return TOTAL_W'(4);
-      RING_OUTER:  return TOTAL_W'(8);
-      default:     return TOTAL_W'(1);
-    endcase
-  endfunction
-
   function automatic logic [TOTAL_W-1:0] count_taps(input logic [TAPS_1-1:0] taps);
     logic [TOTAL_W-1:0] count;
     count = '0;
@@ -120,95 +90,50 @@ module pcr_msdd
     return count;
   endfunction
 
-  // stage registers, numbered by the stage that loads them
-  logic                                                      valid_1_q;
-  logic                                                      valid_2_q;
-  logic                                                      valid_3_q;
-  logic                                                      valid_4_q;
-  logic                                                      valid_5_q;
-  logic                                                      valid_6_q;
-  logic                                                      valid_7_q;
-  logic                                                      valid_8_q;
-  logic                                                      valid_9_q;
-  logic                                                      valid_10_q;
-  sideband_t                                                 sb_1_q;
-  sideband_t                                                 sb_2_q;
-  sideband_t                                                 sb_3_q;
-  sideband_t                                                 sb_4_q;
-  sideband_t                                                 sb_5_q;
-  sideband_t                                                 sb_6_q;
-  sideband_t                                                 sb_7_q;
-  sideband_t                                                 sb_8_q;
-  sideband_t                                                 sb_9_q;
-  sideband_t                                                 sb_10_q;
-  symbol_t          [    LANES-1:0]                          symbol_1_q;
-  symbol_t          [    LANES-1:0]                          symbol_2_q;
-  symbol_t          [    LANES-1:0]                          symbol_3_q;
-  symbol_t          [    LANES-1:0]                          symbol_4_q;
-  symbol_t          [    LANES-1:0]                          symbol_5_q;
-  symbol_t          [    LANES-1:0]                          symbol_6_q;
-  passed_t          [    LANES-1:0]                          passed_7_q;
-  passed_t          [    LANES-1:0]                          passed_8_q;
-  passed_t          [    LANES-1:0]                          passed_9_q;
-  passed_t          [    LANES-1:0]                          passed_10_q;
+  // beat pipeline, entry n loaded by stage n
+  logic             [               STAGE_OUTPUT:1]                          valid_q;
+  sideband_t        [               STAGE_OUTPUT:1]                          sb_q;
+  symbol_t          [             STAGE_DECIDE_1:1][  LANES-1:0]             symbol_q;
+  passed_t          [STAGE_OUTPUT:STAGE_DECIDE_1+1][  LANES-1:0]             passed_q;
 
-  // cross-beat history
-  anchor_entry_t    [   TAPS_1-1:0]                          anchor_history_q;
-  logic             [  PHASE_W-1:0]                          anchor_d;
-  logic             [  PHASE_W-1:0]                          anchor_q;
-  decided_entry_t   [   TAPS_2-1:0]                          decided_history_q;
+  // cross-beat history of pass 1
+  anchor_entry_t    [                   TAPS_1-1:0]                          anchor_history_q;
+  logic             [                  PHASE_W-1:0]                          anchor_d;
+  logic             [                  PHASE_W-1:0]                          anchor_q;
 
   // pass 1
-  anchor_entry_t    [ WINDOW_1-1:0]                          anchor_window;
-  anchor_entry_t    [ WINDOW_1-1:0]                          window_1_q;
-  logic             [    LANES-1:0][PHASE_W-1:0]             base_1_d;
-  logic             [    LANES-1:0][PHASE_W-1:0]             base_1_q;
-  logic             [    LANES-1:0][ TAPS_1-1:0][DIFF_W-1:0] diff_2_d;
-  logic             [    LANES-1:0][ TAPS_1-1:0][DIFF_W-1:0] diff_2_q;
-  logic             [    LANES-1:0][ TAPS_1-1:0]             tap_2_d;
-  logic             [    LANES-1:0][ TAPS_1-1:0]             tap_2_q;
-  ring_e            [    LANES-1:0][ TAPS_1-1:0]             ring_2_d;
-  ring_e            [    LANES-1:0][ TAPS_1-1:0]             ring_2_q;
-  logic             [    LANES-1:0][TOTAL_W-1:0]             total_2_d;
-  logic             [    LANES-1:0][TOTAL_W-1:0]             total_2_q;
-  logic             [    LANES-1:0][PHASE_W-1:0]             offset_2_d;
-  logic             [    LANES-1:0][PHASE_W-1:0]             offset_2_q;
-  logic                                                      valid_norm_1;
-  logic             [    LANES-1:0][PHASE_W-1:0]             error_5_q;
-  scaled_t          [RING_BINS-1:0]                          inner_scaled_4_d;
-  scaled_t          [RING_BINS-1:0]                          inner_scaled_4_q;
-  scaled_t          [RING_BINS-1:0]                          outer_scaled_4_d;
-  scaled_t          [RING_BINS-1:0]                          outer_scaled_4_q;
-  threshold_table_t                                          inner_5_d;
-  threshold_table_t                                          inner_5_q;
-  threshold_table_t                                          outer_5_d;
-  threshold_table_t                                          outer_5_q;
-  logic             [    LANES-1:0][PHASE_W-1:0]             minus_5_d;
-  logic             [    LANES-1:0][PHASE_W-1:0]             minus_5_q;
-  logic             [    LANES-1:0][PHASE_W-1:0]             plus_5_d;
-  logic             [    LANES-1:0][PHASE_W-1:0]             plus_5_q;
+  anchor_entry_t    [                 WINDOW_1-1:0]                          anchor_window;
+  anchor_entry_t    [                 WINDOW_1-1:0]                          window_1_q;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             base_1_d;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             base_1_q;
+  logic             [                    LANES-1:0][ TAPS_1-1:0][DIFF_W-1:0] diff_2_d;
+  logic             [                    LANES-1:0][ TAPS_1-1:0][DIFF_W-1:0] diff_2_q;
+  logic             [                    LANES-1:0][ TAPS_1-1:0]             tap_2_d;
+  logic             [                    LANES-1:0][ TAPS_1-1:0]             tap_2_q;
+  ring_e            [                    LANES-1:0][ TAPS_1-1:0]             ring_2_d;
+  ring_e            [                    LANES-1:0][ TAPS_1-1:0]             ring_2_q;
+  logic             [                    LANES-1:0][TOTAL_W-1:0]             total_2_d;
+  logic             [                    LANES-1:0][TOTAL_W-1:0]             total_2_q;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             offset_2_d;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             offset_2_q;
+  logic                                                                      valid_norm_1;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             error_1;
+  threshold_table_t                                                          inner_table;
+  threshold_table_t                                                          outer_table;
 
   // pass-1 decisions
-  logic             [    LANES-1:0][PHASE_W-1:0]             x_6_d;
-  logic             [    LANES-1:0][PHASE_W-1:0]             x_6_q;
-  ring_e            [    LANES-1:0]                          ring_6_d;
-  ring_e            [    LANES-1:0]                          ring_6_q;
-  logic             [    LANES-1:0][PHASE_W-1:0]             error_6_q;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             psi_1;
+  logic             [                    LANES-1:0][  MAG_W-1:0]             mag_1;
+  logic             [                    LANES-1:0]                          zero_1;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             x_1;
+  ring_e            [                    LANES-1:0]                          ring_1;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             error_1_q;
 
   // pass 2
-  decided_entry_t   [ WINDOW_2-1:0]                          decided_window;
-  logic             [    LANES-1:0][ TAPS_2-1:0][DIFF_W-1:0] diff_7_d;
-  logic             [    LANES-1:0][ TAPS_2-1:0][DIFF_W-1:0] diff_7_q;
-  logic             [    LANES-1:0][ TAPS_2-1:0]             tap_7_d;
-  logic             [    LANES-1:0][ TAPS_2-1:0]             tap_7_q;
-  ring_e            [    LANES-1:0][ TAPS_2-1:0]             ring_7_d;
-  ring_e            [    LANES-1:0][ TAPS_2-1:0]             ring_7_q;
-  logic             [    LANES-1:0][TOTAL_W-1:0]             total_7_d;
-  logic             [    LANES-1:0][TOTAL_W-1:0]             total_7_q;
-  logic             [    LANES-1:0][PHASE_W-1:0]             offset_7_d;
-  logic             [    LANES-1:0][PHASE_W-1:0]             offset_7_q;
-  logic                                                      valid_norm_2;
-  logic             [    LANES-1:0][PHASE_W-1:0]             d_10_q;
+  logic             [                    LANES-1:0]                          nonzero_2;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             psi_2;
+  logic                                                                      valid_norm_2;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             d;
 
   // stage 1: pass-1 window and anchor prefix select
   always_comb begin
@@ -257,7 +182,7 @@ module pcr_msdd
       logic [TAPS_1-1:0] inner;
       logic [TAPS_1-1:0] outer;
 
-      offset_2_d[lane] = symbol_1_q[lane].psi - base_1_q[lane];
+      offset_2_d[lane] = symbol_q[1][lane].psi - base_1_q[lane];
       for (int tap = 0; tap < TAPS_1; tap++) begin
         anchor_entry_t entry;
         entry = window_1_q[TAPS_1+lane-tap-1];
@@ -278,156 +203,95 @@ module pcr_msdd
   ) u_norm_1 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i (valid_2_q),
+      .valid_i (valid_q[STAGE_TAPS_1]),
       .diff_i  (diff_2_q),
       .tap_i   (tap_2_q),
       .ring_i  (ring_2_q),
       .total_i (total_2_q),
       .offset_i(offset_2_q),
       .valid_o (valid_norm_1),
-      .phase_o (error_5_q)
+      .phase_o (error_1)
   );
 
-  // thresholds of the beat, ready for stage 6
-  always_comb begin
-    for (int bin = 0; bin < RING_BINS; bin++) begin
-      inner_scaled_4_d[bin] = scale_env(sb_3_q.env[POL], RING_CIN[bin]);
-      outer_scaled_4_d[bin] = scale_env(sb_3_q.env[POL], RING_COUT[bin]);
-      inner_5_d[bin] = THRESHOLD_W'((inner_scaled_4_q[bin].sum + inner_scaled_4_q[bin].carry)
-                                    >> SCALE_SHIFT);
-      outer_5_d[bin] = THRESHOLD_W'((outer_scaled_4_q[bin].sum + outer_scaled_4_q[bin].carry)
-                                    >> SCALE_SHIFT);
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      minus_5_d[lane] = symbol_4_q[lane].psi - OFFSET;
-      plus_5_d[lane]  = symbol_4_q[lane].psi + OFFSET;
-    end
-  end
+  // ring thresholds of the beat, ready for the pass-1 decisions
+  pcr_msdd_thresholds u_thresholds (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_q[STAGE_ERROR_1-2]),
+      .env_i  (sb_q[STAGE_ERROR_1-2].env[POL]),
+      .inner_o(inner_table),
+      .outer_o(outer_table)
+  );
 
   // stage 6: ring rule on the pass-1 error, sub-point offset removed
   always_comb begin
-    logic qpsk;
-    qpsk = sb_5_q.settings.modulation == MOD_QPSK;
     for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [     DIFF_W-1:0] folded;
-      logic        [      BIN_W-1:0] bin;
-      logic        [THRESHOLD_W-1:0] mag;
-
-      folded = fold8(error_5_q[lane]);
-      bin = angle_bin(folded);
-      mag = THRESHOLD_W'(symbol_5_q[lane].mag);
-
-      if (qpsk || symbol_5_q[lane].zero) ring_6_d[lane] = RING_INNER;
-      else if (mag < inner_5_q[bin]) ring_6_d[lane] = RING_INNER;
-      else if (mag >= outer_5_q[bin]) ring_6_d[lane] = RING_OUTER;
-      else ring_6_d[lane] = RING_MIDDLE;
-
-      if (ring_6_d[lane] != RING_MIDDLE) x_6_d[lane] = symbol_5_q[lane].psi;
-      else if (folded[7]) x_6_d[lane] = plus_5_q[lane];
-      else x_6_d[lane] = minus_5_q[lane];
+      psi_1[lane]  = symbol_q[STAGE_ERROR_1][lane].psi;
+      mag_1[lane]  = symbol_q[STAGE_ERROR_1][lane].mag;
+      zero_1[lane] = symbol_q[STAGE_ERROR_1][lane].zero;
     end
   end
 
-  // stage 7: pass-2 window, nearest non-zero tap as base, differences
+  pcr_msdd_decide #(
+      .LANES(LANES)
+  ) u_decide_1 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_q[STAGE_ERROR_1]),
+      .qpsk_i (sb_q[STAGE_ERROR_1].settings.modulation == MOD_QPSK),
+      .error_i(error_1),
+      .psi_i  (psi_1),
+      .mag_i  (mag_1),
+      .zero_i (zero_1),
+      .inner_i(inner_table),
+      .outer_i(outer_table),
+      .x_o    (x_1),
+      .ring_o (ring_1)
+  );
+
+  // stages 7 to 10: pass-2 window on the decided phases, d = psi - ref2
   always_comb begin
-    logic [TAPS_2-1:0] limit;
-    limit = tap_limit(sb_6_q.settings.lsel);
-
-    for (int tap = 0; tap < TAPS_2; tap++) begin
-      decided_window[tap] = sb_6_q.first ? '0 : decided_history_q[tap];
-    end
     for (int lane = 0; lane < LANES; lane++) begin
-      decided_window[TAPS_2+lane].phase = x_6_q[lane];
-      decided_window[TAPS_2+lane].nonzero = !symbol_6_q[lane].zero;
-      decided_window[TAPS_2+lane].ring = ring_6_q[lane];
-    end
-
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic               found;
-      logic [PHASE_W-1:0] base;
-
-      found = 1'b0;
-      base = '0;
-      total_7_d[lane] = '0;
-      for (int tap = TAPS_2 - 1; tap >= 0; tap--) begin
-        tap_7_d[lane][tap]  = decided_window[TAPS_2+lane-tap-1].nonzero && limit[tap];
-        ring_7_d[lane][tap] = decided_window[TAPS_2+lane-tap-1].ring;
-        if (tap_7_d[lane][tap]) begin
-          found = 1'b1;
-          base  = decided_window[TAPS_2+lane-tap-1].phase;
-          total_7_d[lane] += ring_weight(ring_7_d[lane][tap]);
-        end
-      end
-
-      for (int tap = 0; tap < TAPS_2; tap++) begin
-        diff_7_d[lane][tap] = DIFF_W'(decided_window[TAPS_2+lane-tap-1].phase - base);
-      end
-
-      // with no tap in the window ref2 falls back to ref1
-      offset_7_d[lane] = found ? symbol_6_q[lane].psi - base : error_6_q[lane];
+      nonzero_2[lane] = !symbol_q[STAGE_DECIDE_1][lane].zero;
+      psi_2[lane] = symbol_q[STAGE_DECIDE_1][lane].psi;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      decided_history_q <= '0;
-    end else if (valid_6_q) begin
-      decided_history_q <= decided_window[LANES+:TAPS_2];
-    end
-  end
-
-  // stages 8 to 10: weighted sum, scaling, d = psi - ref2
-  pcr_msdd_norm #(
+  pcr_msdd_refine #(
       .LANES(LANES),
       .TAPS (TAPS_2)
-  ) u_norm_2 (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (valid_7_q),
-      .diff_i  (diff_7_q),
-      .tap_i   (tap_7_q),
-      .ring_i  (ring_7_q),
-      .total_i (total_7_q),
-      .offset_i(offset_7_q),
-      .valid_o (valid_norm_2),
-      .phase_o (d_10_q)
+  ) u_refine_2 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (valid_q[STAGE_DECIDE_1]),
+      .clear_i   (sb_q[STAGE_DECIDE_1].first),
+      .limit_i   (tap_limit(sb_q[STAGE_DECIDE_1].settings.lsel)),
+      .x_i       (x_1),
+      .nonzero_i (nonzero_2),
+      .ring_i    (ring_1),
+      .psi_i     (psi_2),
+      .fallback_i(error_1_q),
+      .valid_o   (valid_norm_2),
+      .phase_o   (d)
   );
 
   // valid pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_1_q  <= 1'b0;
-      valid_2_q  <= 1'b0;
-      valid_3_q  <= 1'b0;
-      valid_4_q  <= 1'b0;
-      valid_5_q  <= 1'b0;
-      valid_6_q  <= 1'b0;
-      valid_7_q  <= 1'b0;
-      valid_8_q  <= 1'b0;
-      valid_9_q  <= 1'b0;
-      valid_10_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      valid_1_q  <= valid_i;
-      valid_2_q  <= valid_1_q;
-      valid_3_q  <= valid_2_q;
-      valid_4_q  <= valid_3_q;
-      valid_5_q  <= valid_4_q;
-      valid_6_q  <= valid_5_q;
-      valid_7_q  <= valid_6_q;
-      valid_8_q  <= valid_7_q;
-      valid_9_q  <= valid_8_q;
-      valid_10_q <= valid_9_q;
+      valid_q <= {valid_q[STAGE_OUTPUT-1:1], valid_i};
     end
   end
 
   // data pipeline, loaded on valid beats only
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      sb_1_q     <= sb_i;
+      sb_q[1]    <= sb_i;
       window_1_q <= anchor_window;
       base_1_q   <= base_1_d;
       for (int lane = 0; lane < LANES; lane++) begin
-        symbol_1_q[lane] <= '{
+        symbol_q[1][lane] <= '{
             psi: polar_i[lane].phase,
             mag: polar_i[lane].mag,
             zero: polar_i[lane].zero,
@@ -435,80 +299,45 @@ module pcr_msdd
         };
       end
     end
-    if (valid_1_q) begin
-      sb_2_q     <= sb_1_q;
-      symbol_2_q <= symbol_1_q;
+    if (valid_q[STAGE_BASE_1]) begin
       diff_2_q   <= diff_2_d;
       tap_2_q    <= tap_2_d;
       ring_2_q   <= ring_2_d;
       total_2_q  <= total_2_d;
       offset_2_q <= offset_2_d;
     end
-    if (valid_2_q) begin
-      sb_3_q     <= sb_2_q;
-      symbol_3_q <= symbol_2_q;
+    if (valid_q[STAGE_ERROR_1]) error_1_q <= error_1;
+    for (int stage = 2; stage <= STAGE_OUTPUT; stage++) begin
+      if (valid_q[stage-1]) sb_q[stage] <= sb_q[stage-1];
     end
-    if (valid_3_q) begin
-      sb_4_q           <= sb_3_q;
-      symbol_4_q       <= symbol_3_q;
-      inner_scaled_4_q <= inner_scaled_4_d;
-      outer_scaled_4_q <= outer_scaled_4_d;
+    for (int stage = 2; stage <= STAGE_DECIDE_1; stage++) begin
+      if (valid_q[stage-1]) symbol_q[stage] <= symbol_q[stage-1];
     end
-    if (valid_4_q) begin
-      sb_5_q     <= sb_4_q;
-      symbol_5_q <= symbol_4_q;
-      inner_5_q  <= inner_5_d;
-      outer_5_q  <= outer_5_d;
-      minus_5_q  <= minus_5_d;
-      plus_5_q   <= plus_5_d;
-    end
-    if (valid_5_q) begin
-      sb_6_q     <= sb_5_q;
-      symbol_6_q <= symbol_5_q;
-      x_6_q      <= x_6_d;
-      ring_6_q   <= ring_6_d;
-      error_6_q  <= error_5_q;
-    end
-    if (valid_6_q) begin
-      sb_7_q     <= sb_6_q;
-      diff_7_q   <= diff_7_d;
-      tap_7_q    <= tap_7_d;
-      ring_7_q   <= ring_7_d;
-      total_7_q  <= total_7_d;
-      offset_7_q <= offset_7_d;
+    if (valid_q[STAGE_DECIDE_1]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        passed_7_q[lane] <= '{
-            mag: symbol_6_q[lane].mag,
-            ring: ring_6_q[lane],
-            zero: symbol_6_q[lane].zero,
-            sat: symbol_6_q[lane].sat
+        passed_q[STAGE_DECIDE_1+1][lane] <= '{
+            mag: symbol_q[STAGE_DECIDE_1][lane].mag,
+            ring: ring_1[lane],
+            zero: symbol_q[STAGE_DECIDE_1][lane].zero,
+            sat: symbol_q[STAGE_DECIDE_1][lane].sat
         };
       end
     end
-    if (valid_7_q) begin
-      sb_8_q     <= sb_7_q;
-      passed_8_q <= passed_7_q;
-    end
-    if (valid_8_q) begin
-      sb_9_q     <= sb_8_q;
-      passed_9_q <= passed_8_q;
-    end
-    if (valid_9_q) begin
-      sb_10_q     <= sb_9_q;
-      passed_10_q <= passed_9_q;
+    for (int stage = STAGE_DECIDE_1 + 2; stage <= STAGE_OUTPUT; stage++) begin
+      if (valid_q[stage-1]) passed_q[stage] <= passed_q[stage-1];
     end
   end
 
-  assign valid_o = valid_10_q;
-  assign sb_o    = sb_10_q;
+  assign valid_o = valid_q[STAGE_OUTPUT];
+  assign sb_o    = sb_q[STAGE_OUTPUT];
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       polar_o[lane] = '{
-          phase: d_10_q[lane],
-          mag: passed_10_q[lane].mag,
-          ring: passed_10_q[lane].ring,
-          zero: passed_10_q[lane].zero,
-          sat: passed_10_q[lane].sat
+          phase: d[lane],
+          mag: passed_q[STAGE_OUTPUT][lane].mag,
+          ring: passed_q[STAGE_OUTPUT][lane].ring,
+          zero: passed_q[STAGE_OUTPUT][lane].zero,
+          sat: passed_q[STAGE_OUTPUT][lane].sat
       };
     end
   end
@@ -517,16 +346,8 @@ module pcr_msdd
   `PCR_ASSERT(InputKnown, valid_i |-> !$isunknown({polar_i, sb_i.first, sb_i.settings.modulation,
                                                    sb_i.settings.lsel, sb_i.env[POL]}))
   `PCR_ASSERT(AnchorHistoryHolds, !valid_i |=> $stable(anchor_history_q) && $stable(anchor_q))
-  `PCR_ASSERT(DecidedHistoryHolds, !valid_6_q |=> $stable(decided_history_q))
-  `PCR_ASSERT(NormOneAligned, valid_norm_1 == valid_5_q)
-  `PCR_ASSERT(NormTwoAligned, valid_norm_2 == valid_10_q)
+  `PCR_ASSERT(NormOneAligned, valid_norm_1 == valid_q[STAGE_ERROR_1])
+  `PCR_ASSERT(NormTwoAligned, valid_norm_2 == valid_q[STAGE_OUTPUT])
   `PCR_ASSERT(OutputKnown, valid_o |-> !$isunknown({polar_o, sb_o}))
-
-  for (genvar bin = 0; bin < RING_BINS; bin++) begin : gen_check
-    `PCR_ASSERT(InnerThresholdMatches,
-                valid_5_q |-> inner_5_q[bin] == threshold_inner(sb_5_q.env[POL], 3'(bin)))
-    `PCR_ASSERT(OuterThresholdMatches,
-                valid_5_q |-> outer_5_q[bin] == threshold_outer(sb_5_q.env[POL], 3'(bin)))
-  end
 
 endmodule

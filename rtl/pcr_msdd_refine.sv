@@ -1,0 +1,144 @@
+`include "pcr_assert.svh"
+
+module pcr_msdd_refine
+  import pcr_pkg::*;
+#(
+    parameter  int unsigned LANES   = 48,
+    parameter  int unsigned TAPS    = 8,
+    localparam int unsigned DIFF_W  = 8,
+    localparam int unsigned TOTAL_W = 8
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           valid_i,
+    input  logic                           clear_i,
+    input  logic  [ TAPS-1:0]              limit_i,
+    input  logic  [LANES-1:0][PHASE_W-1:0] x_i,
+    input  logic  [LANES-1:0]              nonzero_i,
+    input  ring_e [LANES-1:0]              ring_i,
+    input  logic  [LANES-1:0][PHASE_W-1:0] psi_i,
+    input  logic  [LANES-1:0][PHASE_W-1:0] fallback_i,
+    output logic                           valid_o,
+    output logic  [LANES-1:0][PHASE_W-1:0] phase_o
+);
+
+  localparam int unsigned WINDOW = TAPS + LANES;
+
+  typedef struct packed {
+    logic [PHASE_W-1:0] phase;
+    logic               nonzero;
+    ring_e              ring;
+  } decided_entry_t;
+
+  function automatic logic [TOTAL_W-1:0] ring_weight(input ring_e ring);
+    unique case (ring)
+      RING_MIDDLE: return TOTAL_W'(4);
+      RING_OUTER:  return TOTAL_W'(8);
+      default:     return TOTAL_W'(1);
+    endcase
+  endfunction
+
+  logic                                                 valid_q;
+  decided_entry_t [  TAPS-1:0]                          decided_history_q;
+  decided_entry_t [WINDOW-1:0]                          decided_window;
+  logic           [ LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_d;
+  logic           [ LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_q;
+  logic           [ LANES-1:0][   TAPS-1:0]             tap_d;
+  logic           [ LANES-1:0][   TAPS-1:0]             tap_q;
+  ring_e          [ LANES-1:0][   TAPS-1:0]             ring_d;
+  ring_e          [ LANES-1:0][   TAPS-1:0]             ring_q;
+  logic           [ LANES-1:0][TOTAL_W-1:0]             total_d;
+  logic           [ LANES-1:0][TOTAL_W-1:0]             total_q;
+  logic           [ LANES-1:0][PHASE_W-1:0]             offset_d;
+  logic           [ LANES-1:0][PHASE_W-1:0]             offset_q;
+
+  // window of the decided symbols, nearest enabled tap as base, differences
+  always_comb begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      decided_window[tap] = clear_i ? '0 : decided_history_q[tap];
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      decided_window[TAPS+lane].phase = x_i[lane];
+      decided_window[TAPS+lane].nonzero = nonzero_i[lane];
+      decided_window[TAPS+lane].ring = ring_i[lane];
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic               found;
+      logic [PHASE_W-1:0] base;
+
+      found = 1'b0;
+      base = '0;
+      total_d[lane] = '0;
+      for (int tap = TAPS - 1; tap >= 0; tap--) begin
+        tap_d[lane][tap]  = decided_window[TAPS+lane-tap-1].nonzero && limit_i[tap];
+        ring_d[lane][tap] = decided_window[TAPS+lane-tap-1].ring;
+        if (tap_d[lane][tap]) begin
+          found = 1'b1;
+          base  = decided_window[TAPS+lane-tap-1].phase;
+          total_d[lane] += ring_weight(ring_d[lane][tap]);
+        end
+      end
+
+      for (int tap = 0; tap < TAPS; tap++) begin
+        diff_d[lane][tap] = DIFF_W'(decided_window[TAPS+lane-tap-1].phase - base);
+      end
+
+      // with no tap in the window the reference is that of the pass before
+      offset_d[lane] = found ? psi_i[lane] - base : fallback_i[lane];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_history_q <= '0;
+    end else if (valid_i) begin
+      decided_history_q <= decided_window[LANES+:TAPS];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      diff_q   <= diff_d;
+      tap_q    <= tap_d;
+      ring_q   <= ring_d;
+      total_q  <= total_d;
+      offset_q <= offset_d;
+    end
+  end
+
+  // weighted sum, scaling and psi - ref in three stages
+  pcr_msdd_norm #(
+      .LANES(LANES),
+      .TAPS (TAPS)
+  ) u_norm (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (valid_q),
+      .diff_i  (diff_q),
+      .tap_i   (tap_q),
+      .ring_i  (ring_q),
+      .total_i (total_q),
+      .offset_i(offset_q),
+      .valid_o (valid_o),
+      .phase_o (phase_o)
+  );
+
+  `PCR_ASSERT(InputKnown, valid_i |-> !$isunknown({clear_i, limit_i, x_i, nonzero_i, ring_i, psi_i,
+                                                   fallback_i}))
+  `PCR_ASSERT(HistoryHolds, !valid_i |=> $stable(decided_history_q))
+
+  // history entries older than the clear beat must come out cleared
+  if (LANES < TAPS) begin : g_clear_check
+    `PCR_ASSERT(HistoryClears, valid_i && clear_i |=> decided_history_q[TAPS-LANES-1:0] == '0)
+  end
+
+endmodule
