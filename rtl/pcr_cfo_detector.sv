@@ -250,7 +250,8 @@ module pcr_cfo_detector
   assign count = tree_count_sum_q + tree_count_carry_q;
   assign reciprocal = recip(7'(count));
 
-  // e times m as three shifted terms, at most one of them negated
+  // e*m is up to three shifted terms of e, at most one of them negated, and each term
+  // takes the shift 12 - s as well, so the scale stage needs no shifter
   typedef struct packed {
     logic high_4;
     logic mid_1;
@@ -291,37 +292,60 @@ module pcr_cfo_detector
     endcase
   end
 
-  // terms are sign-extended to the eps width, so their sum is e*m without wrap
+  localparam int unsigned POSITIONS = SHIFT_MAX + 5;
+
+  logic [SHIFT_MAX:SHIFT_MIN] shift_select;
+  logic [POSITIONS-1:0] high_select;
+  logic [POSITIONS-1:0] mid_select;
+  logic [POSITIONS-1:0] low_select;
+
+  always_comb begin
+    for (int shift = SHIFT_MIN; shift <= SHIFT_MAX; shift++) begin
+      shift_select[shift] = 4'd12 - reciprocal.s == 4'(shift);
+    end
+    high_select = '0;
+    mid_select  = '0;
+    low_select  = '0;
+    for (int shift = SHIFT_MIN; shift <= SHIFT_MAX; shift++) begin
+      high_select[shift+4] |= shift_select[shift] && terms.high_4;
+      high_select[shift+3] |= shift_select[shift] && !terms.high_4;
+      mid_select[shift+2] |= shift_select[shift] && terms.mid_2;
+      mid_select[shift+1] |= shift_select[shift] && terms.mid_1;
+      low_select[shift] |= shift_select[shift] && terms.low;
+    end
+  end
+
+  // terms are sign-extended to the eps width, so their sum wraps as eps does
   logic [FREQ_W-1:0] total_wide;
   logic [FREQ_W-1:0] term_high;
   logic [FREQ_W-1:0] term_mid;
   logic [FREQ_W-1:0] term_low;
 
   assign total_wide = {{(FREQ_W - SUM_W) {total[SUM_W-1]}}, total};
-  assign term_high = terms.high_4 ? total_wide << 4 : total_wide << 3;
-  assign term_mid = ((terms.mid_1 ? total_wide << 1 : '0) | (terms.mid_2 ? total_wide << 2 : '0))
-      ^ {FREQ_W{terms.mid_negated}};
-  assign term_low = (terms.low ? total_wide : '0) ^ {FREQ_W{terms.low_negated}};
-
-  logic [SHIFT_MAX:SHIFT_MIN] shift_select;
 
   always_comb begin
-    for (int shift = SHIFT_MIN; shift <= SHIFT_MAX; shift++) begin
-      shift_select[shift] = 4'd12 - reciprocal.s == 4'(shift);
+    term_high = '0;
+    term_mid  = '0;
+    term_low  = '0;
+    for (int position = 0; position < POSITIONS; position++) begin
+      if (high_select[position]) term_high |= total_wide << position;
+      if (mid_select[position]) term_mid |= total_wide << position;
+      if (low_select[position]) term_low |= total_wide << position;
     end
+    term_mid ^= {FREQ_W{terms.mid_negated}};
+    term_low ^= {FREQ_W{terms.low_negated}};
   end
 
-  logic                       total_live_q;
-  logic [         FREQ_W-1:0] total_high_q;
-  logic [         FREQ_W-1:0] total_mid_q;
-  logic [         FREQ_W-1:0] total_low_q;
-  logic                       total_negated_q;
-  logic [SHIFT_MAX:SHIFT_MIN] total_shift_q;
-  logic                       total_nonzero_q;
-  logic [         FREQ_W-1:0] total_ndref_q;
-  logic [         FREQ_W-1:0] total_ref_next_q;
-  logic [                3:0] total_kw_q;
-  logic [                3:0] total_kr_q;
+  logic              total_live_q;
+  logic [FREQ_W-1:0] total_high_q;
+  logic [FREQ_W-1:0] total_mid_q;
+  logic [FREQ_W-1:0] total_low_q;
+  logic              total_negated_q;
+  logic              total_nonzero_q;
+  logic [FREQ_W-1:0] total_ndref_q;
+  logic [FREQ_W-1:0] total_ref_next_q;
+  logic [       3:0] total_kw_q;
+  logic [       3:0] total_kr_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
@@ -329,7 +353,6 @@ module pcr_cfo_detector
       total_mid_q      <= term_mid;
       total_low_q      <= term_low;
       total_negated_q  <= terms.mid_negated || terms.low_negated;
-      total_shift_q    <= shift_select;
       total_nonzero_q  <= count != '0;
       total_ndref_q    <= add_split(tree_ref_q, ~tree_ref_next_q, 1'b1);
       total_ref_next_q <= tree_ref_next_q;
@@ -338,7 +361,7 @@ module pcr_cfo_detector
     end
   end
 
-  // eps = (e*m) << (12 - s), with sum and carry shifted before the one adder
+  // eps = (e*m) << (12 - s), the +1 of a negated term is the carry in
   logic [FREQ_W-1:0] product_sum;
   logic [FREQ_W-1:0] product_carry;
   logic [FREQ_W-1:0] eps;
@@ -352,23 +375,7 @@ module pcr_cfo_detector
       .carry_o  (product_carry)
   );
 
-  // the shift is one-hot over the range of a nonzero count
-  // the +1 of the negated term takes the low carry bit, which a 3:2 level leaves zero
-  logic [FREQ_W-1:0] shifted_sum;
-  logic [FREQ_W-1:0] shifted_carry;
-
-  always_comb begin
-    shifted_sum   = '0;
-    shifted_carry = '0;
-    for (int shift = SHIFT_MIN; shift <= SHIFT_MAX; shift++) begin
-      if (total_shift_q[shift]) begin
-        shifted_sum |= product_sum << shift;
-        shifted_carry |= (product_carry | FREQ_W'(total_negated_q)) << shift;
-      end
-    end
-  end
-
-  assign eps = add_split(shifted_sum, shifted_carry, 1'b0);
+  assign eps = add_split(product_sum, product_carry, total_negated_q);
 
   logic                     scale_live_q;
   logic signed [FREQ_W-1:0] scale_eps_q;
@@ -498,7 +505,6 @@ module pcr_cfo_detector
   assign eps_w_next_o = eps_w_next;
 
   // checks
-  `PCR_ASSERT(carry_free_a, !product_carry[0])
   `PCR_ASSERT(select_kw_a, eps_w_next == (measure_next ? eps_w : '0))
   `PCR_ASSERT(select_hot_a, scale_kw_select_q == (measure_next ? GAINS'(1) << scale_kw_q : '0))
   `PCR_ASSERT(

@@ -88,7 +88,9 @@ module pcr_cfo_tracker
   logic [FREQ_W-1:0] rate_now;
 
   assign initial_ref = bypass_i ? '0 : {init_offset_i, W0_SHIFT'(0)};
-  assign ref_kept = bypass_i ? '0 : seed_pending_q ? seed_ref_q : ref_q;
+  // the bypass changes only with a clear, and a bypassed run keeps REF at zero, so the
+  // bypass stays off the path to the fold
+  assign ref_kept = seed_pending_q ? seed_ref_q : ref_q;
   assign ref_now = first_i ? initial_ref : ref_kept;
   assign rate_now = (first_i || bypass_i) ? '0 : seeded ? seed_rate_q : hold_rate_q;
   assign w_o = ref_now[FREQ_W-1:W0_SHIFT];
@@ -308,7 +310,7 @@ module pcr_cfo_tracker
                             && !loop_live_q && !w_live_q && ref_q == $past(seed_next_q))
   `PCR_ASSERT(seed_ramp_a, valid_i && !restart && !w_live_q && !bypass_i |=> ref_q == $past
                            (ref_ramp))
-  `PCR_ASSERT(bypass_zero_a, valid_i && bypass_i |-> ref_now == '0)
+  `PCR_ASSERT(bypass_zero_a, valid_i && bypass_i |-> ref_now == '0 && !seed_pending_q)
   `PCR_ASSERT(step_copy_a, detector_live |-> v_step_q == r_q + detector_ndref + detector_eps_w)
   `PCR_ASSERT(shift_w_copy_a, detector_live |-> v_shift_w_q == (detector_measure ? v_now_w : '0))
   `PCR_ASSERT(shift_r_copy_a, detector_live |-> v_shift_r_q == (detector_measure ? v_now_r : '0))

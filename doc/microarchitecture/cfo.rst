@@ -104,10 +104,10 @@ The tracker has eight register stages, each enabled by ``valid_i``. A stage hold
      - the rest of both carry-save trees, capture of ``REF(n+1)`` beside ``REF(n)``
    * - total
      - ``n+2``
-     - final adders of ``e(n)`` and ``N(n)``, ``recip(N)``, the three shifted terms of ``e*m`` selected by ``m``, the shift ``12 - s`` as a one-hot select, ``dref(n)`` negated
+     - final adders of ``e(n)`` and ``N(n)``, ``recip(N)``, the three terms of ``e*m`` selected by ``m`` and shifted left by ``12 - s`` as well, ``dref(n)`` negated
    * - scale
      - ``n+3``
-     - a 3:2 level of the three terms, sum and carry shifted left by ``12 - s``, one adder, which gives ``eps``
+     - a 3:2 level of the three terms and one adder, which gives ``eps``
    * - shift
      - ``n+4``
      - ``eps >>> kw`` and ``eps >>> kr``, zero when ``N = 0`` or the beat is not live
@@ -121,7 +121,7 @@ The tracker has eight register stages, each enabled by ``valid_i``. A stage hold
      - ``n+7``
      - ``REF(n+8) = W(n) + 7*R(n)``
 
-The fold and tree stages keep ``REF(n)``, and the total stage subtracts the ``REF(n+1)`` captured beside it. From the total stage on, every stage carries ``REF(n+1)``, the negated ``dref(n)``, the gain pair and a live bit beside the measurement. The terms of ``e*m`` are sign-extended to 28 bits, so their sum is ``e*m`` without wrap and shifting sum and carry before the adder gives the same ``eps`` as shifting the product. The shift is one-hot over 2 .. 8, the range of a nonzero count, and the measurement of a zero count is discarded anyway. The beat counter saturates at 65535, which gives the same gear for every ``GEAR_LEN`` because the field is 16 bits wide.
+The fold and tree stages keep ``REF(n)``, and the total stage subtracts the ``REF(n+1)`` captured beside it. From the total stage on, every stage carries ``REF(n+1)``, the negated ``dref(n)``, the gain pair and a live bit beside the measurement. ``m`` is written as at most three shifted copies of ``e`` (8, 16, 2, 4 and 1 times, with at most one copy subtracted), and each copy is shifted left by ``12 - s`` as well before the total register. Each copy is therefore a one-hot select of ``e`` over the bit positions 2 .. 12, whose decode depends on the count alone and runs beside the adder of ``e``. The terms are sign-extended to 28 bits and wrap exactly as ``eps`` does. A subtracted copy enters complemented, and its +1 is the carry into the adder of the scale stage. ``12 - s`` lies in 2 .. 8 for a nonzero count, and the measurement of a zero count is discarded anyway. The beat counter saturates at 65535, which gives the same gear for every ``GEAR_LEN`` because the field is 16 bits wide.
 
 The loop stage holds the only one-beat feedback of the unit. Beside ``V`` and ``R`` its registers hold three values formed for the beat that reaches the loop next: the step ``R - dref + (eps >>> kw)``, ``V >>> kw`` and ``V >>> kr``. That beat sits in the scale stage at this point, so its gains, ``dref`` and ``eps >>> kw`` are known. The scale stage registers the gains a second time as one-hot selects, cleared when the beat has no live measurement. A 16 bit select of ``kw`` forms the ``eps >>> kw`` that the step reads. For each gain two selects of four bits, one for ``k[3:2]`` and one for ``k[1:0]``, shift the copies of ``V`` after the adder in two steps, which keeps the fan-out of every ``V`` bit low. The copies are then already zero for a beat without a measurement, and the loop holds neither a binary shifter nor a gate. The copies are shifted from the adder output and from the held ``V`` separately, and the live bit picks one of them last.
 
@@ -226,7 +226,7 @@ A valid beat with ``sb.first`` clears the tracker as it passes the input. The cl
 * The beat counter restarts at 0, and lane 0 of beat 0 is paired with a predecessor that is treated as zero magnitude, so its pair is masked out.
 * The ramp selects ``B(0) = 0``.
 
-With ``sb.settings.bypass`` set, ``W0`` is 0, the input selects 0 as the reference of every beat, the REF register is loaded with 0 and the fold stage takes no beat as live. ``V`` and ``R`` keep their cleared value, ``w`` is 0 and the phase passes through unrotated.
+With ``sb.settings.bypass`` set, ``W0`` is 0, the REF register is loaded with 0 on every beat and the fold stage takes no beat as live. ``V`` and ``R`` keep their cleared value, ``w`` is 0 and the phase passes through unrotated. The bypass belongs to the active settings, which change only on a beat with ``sb.first``, so a bypassed beat without ``sb.first`` always finds 0 in the REF register and no pending seed. The input select of the reference therefore does not look at the bypass, which keeps it off the path into the fold stage.
 
 Seed
 ----
@@ -289,10 +289,7 @@ Checks
      - without a live W the reference advances by the held rate
    * - ``bypass_zero_a``
      - ``pcr_cfo_tracker``
-     - the reference of a bypassed beat is zero
-   * - ``carry_free_a``
-     - ``pcr_cfo_detector``
-     - the low carry bit that takes a +1 correction is zero
+     - the reference of a bypassed beat is zero and no seed is pending
    * - ``select_kw_a``, ``select_hot_a``, ``split_w_a``, ``split_r_a``
      - ``pcr_cfo_detector``
      - the one-hot selects match the gains of the scale stage, or are zero without a live measurement, and the ``eps >>> kw`` they form equals the plain shift
