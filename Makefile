@@ -22,7 +22,7 @@ RANDOM_INIT_SEED := 7
 
 include tools/tools.mk
 
-OPEN_TOOLS := verilator slang yosys gcc g++ python3 timeout shuf
+OPEN_TOOLS := verilator slang yosys sby gcc g++ python3 timeout shuf
 
 # test suites: top level, then the unit testbenches
 SUITES := top cfo msdd pream burst
@@ -177,6 +177,30 @@ plan: $(BUILD)/test/plan.tsv
 test: tools $(BUILD)/test/plan.tsv
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) sim-builds
 	scripts/run_tests.sh $(BUILD)/test/plan.tsv dv/known_failures.txt $(BUILD)/test/logs
+
+# formal proofs at LANES = 4, one .sby file each, any result but a pass fails
+
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal: tools
+	@test -n "$(FORMAL_PROOFS)" || { echo "error: no proofs in dv/formal" >&2; exit 1; }
+	@rm -rf $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+
+# abc hangs under a long TMPDIR
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@echo "formal $*"
+	@start=$$(date +%s); \
+	TMPDIR=/tmp sby -f --prefix $(abspath $(FORMAL_DIR))/$* dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; \
+	status=$$?; \
+	grep -E 'DONE|failed assertion|unreached cover|summary: +(reached|engine)' $(FORMAL_DIR)/$*.log; \
+	echo "formal $* exit $$status in $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # mutants
 

@@ -1,5 +1,6 @@
 --timescale 1ns/1ps
 -f rtl/pcr_cont.f
+-f dv/formal/pcr_checks.f
 dv/tb/pcr_tb_if.sv
 dv/tb/pcr_tb_pkg.sv
 dv/tb/pcr_tb.sv
