@@ -27,6 +27,7 @@ typedef struct {
   int weight[4];
   int pattern_length;
   int pattern;
+  int spoil;
 
   int noise;
   double esn0_db;
@@ -185,6 +186,7 @@ void* pcr_channel_new(int lanes, int seed) {
   c->lanes = lanes;
   for (i = 0; i < 4; i++) c->state[i] = splitmix64(&x);
   c->scale = 100.0;
+  c->spoil = 1;
   for (i = 0; i < 4; i++) c->weight[i] = 1;
   c->esn0_db = 100.0;
   c->force = (int*)malloc(sizeof(int) * NUM_POL * (size_t)lanes);
@@ -231,6 +233,8 @@ void pcr_channel_set_ring_pattern(void* h, int length, int pattern) {
   c->pattern_length = (length > 16) ? 16 : length;
   c->pattern = pattern;
 }
+
+void pcr_channel_set_spoil(void* h, int enable) { ((channel_t*)h)->spoil = enable != 0; }
 
 void pcr_channel_set_noise(void* h, int enable, double esn0_db) {
   channel_t* c = (channel_t*)h;
@@ -365,12 +369,12 @@ void pcr_channel_beat(void* h, svBitVecVal* tdata) {
           corner = fabs(remainder(corner, TWO_PI));
           if (corner > 10.0 * TWO_PI / 360.0) {
             nibble = PCR_NIBBLE_NONE;
-            c->spoil_base[pol] = 1;
+            c->spoil_base[pol] = c->spoil;
           }
         } else if (kind == PCR_FORCE_RAIL_I) {
           iq_i = (xr < 0.0) ? IQ_MIN : IQ_MAX;
           nibble = PCR_NIBBLE_NONE;
-          c->spoil_base[pol] = 1;
+          c->spoil_base[pol] = c->spoil;
         }
 
         /* decision of a receiver that knows the carrier phase */

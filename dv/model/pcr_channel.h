@@ -36,6 +36,9 @@ void pcr_channel_set_scale(void* h, double lsb_per_unit);
 void pcr_channel_set_ring_weights(void* h, int inner, int middle_plus, int middle_minus,
                                   int outer);
 void pcr_channel_set_ring_pattern(void* h, int length, int pattern);
+/* with spoiling off only a distorted symbol itself has no defined decision, not the symbols
+   whose reference it enters */
+void pcr_channel_set_spoil(void* h, int enable);
 
 /* channel */
 void pcr_channel_set_noise(void* h, int enable, double esn0_db);

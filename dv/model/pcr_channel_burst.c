@@ -37,6 +37,7 @@ typedef struct {
   double linewidth_ts;
   double chirp_rs2;
   int steady_step;
+  int weight[4];
 } segment_t;
 
 typedef struct {
@@ -53,6 +54,7 @@ typedef struct {
   double linewidth_ts;
   double chirp_rs2;
   double guard_rms;
+  int weight[4];
 
   segment_t* segments;
   int segment_count;
@@ -240,6 +242,15 @@ void pcr_burst_channel_set_chirp(void* h, double chirp_hz_per_s) {
 
 void pcr_burst_channel_set_guard(void* h, double rms_lsb) { ((channel_t*)h)->guard_rms = rms_lsb; }
 
+void pcr_burst_channel_set_ring_weights(void* h, int inner, int middle_plus, int middle_minus,
+                                        int outer) {
+  channel_t* c = (channel_t*)h;
+  c->weight[RING_INNER] = inner;
+  c->weight[RING_MIDDLE_PLUS] = middle_plus;
+  c->weight[RING_MIDDLE_MINUS] = middle_minus;
+  c->weight[RING_OUTER] = outer;
+}
+
 static segment_t* push_segment(channel_t* c, int kind, long long length, double offset_rs,
                                double power) {
   segment_t* s;
@@ -260,6 +271,7 @@ static segment_t* push_segment(channel_t* c, int kind, long long length, double 
   s->esn0_db = c->esn0_db;
   s->linewidth_ts = c->linewidth_ts;
   s->chirp_rs2 = c->chirp_rs2;
+  memcpy(s->weight, c->weight, sizeof s->weight);
   c->queued_end += length;
   return s;
 }
@@ -407,6 +419,12 @@ static void next_symbol(channel_t* c, int lane, int* iq) {
       } else if (s->kind == PCR_SEGMENT_STEADY) {
         step = 0;
         ring = RING_OUTER;
+      } else if (s->weight[0] + s->weight[1] + s->weight[2] + s->weight[3] > 0) {
+        int pick;
+        step = step_of_gray[below(c, 4)];
+        pick = below(c, s->weight[0] + s->weight[1] + s->weight[2] + s->weight[3]);
+        for (ring = RING_INNER; ring < RING_OUTER && pick >= s->weight[ring]; ring++)
+          pick -= s->weight[ring];
       } else {
         bits = below(c, 16);
         step = step_of_gray[bits & 3];

@@ -39,6 +39,11 @@ void pcr_burst_channel_set_noise(void* h, int enable, double esn0_db);
 void pcr_burst_channel_set_linewidth(void* h, double linewidth_ts);
 void pcr_burst_channel_set_chirp(void* h, double chirp_hz_per_s);
 
+/* relative frequencies of inner, middle+, middle- and outer in the payload, all zero for the
+   uniform draw */
+void pcr_burst_channel_set_ring_weights(void* h, int inner, int middle_plus, int middle_minus,
+                                        int outer);
+
 /* guard level, rms of each component in input LSB, 0 for zeros */
 void pcr_burst_channel_set_guard(void* h, double rms_lsb);
 
