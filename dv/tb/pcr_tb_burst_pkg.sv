@@ -5,7 +5,6 @@ package pcr_tb_burst_pkg;
 
   localparam int MAX_BURSTS = 64;
   localparam int OFFSET_TOLERANCE = 1 << 14;
-  localparam longint BURST_LATENCY = longint'(LATENCY_BURST);
 
   // register values of the burst tests
   localparam int GATE_OPEN_VALUE = 600;
@@ -47,6 +46,17 @@ package pcr_tb_burst_pkg;
   import "DPI-C" function void pcr_burst_channel_set_chirp(
     chandle h,
     real chirp_hz_per_s
+  );
+  import "DPI-C" function void pcr_burst_channel_set_ring_weights(
+    chandle h,
+    int inner,
+    int middle_plus,
+    int middle_minus,
+    int outer
+  );
+  import "DPI-C" function longint pcr_burst_channel_start(
+    chandle h,
+    int burst
   );
   import "DPI-C" function void pcr_burst_channel_set_guard(
     chandle h,
@@ -105,6 +115,7 @@ package pcr_tb_burst_pkg;
     int burst[TB_LANES];
     int payload[TB_LANES];
     int sent[2][TB_LANES];
+    bit sat[2][TB_LANES];
   endclass
 
   typedef struct {
@@ -124,6 +135,9 @@ package pcr_tb_burst_pkg;
     int payload_len[MAX_BURSTS];
     int next_payload[MAX_BURSTS];
     int delivered[MAX_BURSTS];
+    int accepted_payload[MAX_BURSTS];
+    // saturated symbols have reliability 0, checked where no lane alignment is set
+    bit check_sat;
     bit decode_exact;
     int kept_lanes;
     int truncated_beats;
@@ -141,17 +155,15 @@ package pcr_tb_burst_pkg;
       pcr_model_free(model);
       model = pcr_model_new(TB_LANES, 1);
       if (model == null) $fatal(1, "reference model did not start");
-      if (pcr_model_latency(model) != int'(LATENCY_BURST))
-        $fatal(
-            1,
-            "model latency %0d, package LATENCY_BURST %0d",
-            pcr_model_latency(
-                model
-            ),
-            LATENCY_BURST
-        );
+      latency = pcr_model_latency(model);
+      drain_clocks = latency + 2;
+      if (latency != int'(LATENCY_BURST))
+        error($sformatf(
+              "latency %0d of the specification, package LATENCY_BURST %0d", latency, LATENCY_BURST
+              ));
       decode_exact = 1;
-      active_from  = -1;
+      check_sat = 1;
+      active_from = -1;
       active_until = -1;
       foreach (payload_len[burst]) payload_len[burst] = -1;
     endfunction
@@ -207,9 +219,9 @@ package pcr_tb_burst_pkg;
     function void follow_enable(bit enable);
       bit active = active_from >= 0 && active_from <= edge_count + 1 &&
           (active_until < 0 || active_until >= edge_count + 1);
-      bit draining = active_until >= 0 && edge_count <= active_until + BURST_LATENCY + 2;
+      bit draining = active_until >= 0 && edge_count <= active_until + longint'(drain_clocks);
       if (enable && !active) begin
-        active_from  = draining ? active_until + BURST_LATENCY + 3 : edge_count + 1;
+        active_from  = draining ? active_until + longint'(drain_clocks) + 1 : edge_count + 1;
         active_until = -1;
       end else if (!enable && active) begin
         active_until = edge_count;
@@ -236,12 +248,18 @@ package pcr_tb_burst_pkg;
         bit [9:0] q_value = vif.s_tdata[index*20+10+:10];
         if (i_value == 0 && q_value == 0) zero++;
         if (i_value == 10'h200 || i_value == 10'h1FF || q_value == 10'h200 || q_value == 10'h1FF)
+        begin
           sat++;
+          info.sat[index/TB_LANES][index%TB_LANES] = 1;
+        end
       end
       if (active_from >= 0 && edge_count >= active_from &&
           (active_until < 0 || edge_count <= active_until)) begin
         counter_log.push_back('{edge_count, longint'(sat), longint'(zero)});
         accepted_beats++;
+        foreach (info.payload[lane])
+        if (info.payload[lane] >= 0 && info.burst[lane] >= 0 && info.burst[lane] < MAX_BURSTS)
+          accepted_payload[info.burst[lane]]++;
       end
     endfunction
 
@@ -322,7 +340,7 @@ package pcr_tb_burst_pkg;
         captured_keep.push_back(keep);
         captured_last.push_back(vif.m_tlast);
       end
-      check_payload(beat.edge_number - longint'(LATENCY_BURST), data, keep, user);
+      check_payload(beat.edge_number - longint'(latency), data, keep, user);
     endfunction
 
     // kept lanes against the payload the channel sent
@@ -336,6 +354,15 @@ package pcr_tb_burst_pkg;
         return;
       end
       info = burst_inputs[in_edge];
+      if (verbose)
+        note($sformatf(
+             "output of input edge %0d: keep %h last %b, lane 0 of burst %0d payload %0d",
+             in_edge,
+             keep,
+             vif.m_tlast,
+             info.burst[0],
+             info.payload[0]
+             ));
       foreach (burst_inputs[key]) if (key < in_edge) stale.push_back(key);
       foreach (stale[index]) burst_inputs.delete(stale[index]);
 
@@ -369,6 +396,17 @@ package pcr_tb_burst_pkg;
         for (int pol = 0; pol < 2; pol++) begin
           int sent = info.sent[pol][lane];
           int seen = int'(data[8*lane+4*pol+:4]);
+          if (check_sat && info.sat[pol][lane]) begin
+            rel_sat_checked++;
+            if (user[3*(2*lane+pol)+:3] != 0)
+              error($sformatf(
+                    "burst %0d payload symbol %0d pol %0d reliability %0d on a saturated symbol",
+                    burst,
+                    index,
+                    pol,
+                    user[3*(2*lane+pol)+:3]
+                    ));
+          end
           if (sent < 0 || !decode_exact) continue;
           nibbles_checked++;
           if (seen != sent)
@@ -409,6 +447,35 @@ package pcr_tb_burst_pkg;
       scoreboard = burst_scoreboard;
       apb = new(vif, burst_scoreboard, random);
       stream = new(vif, burst_scoreboard, random);
+      snoop_addresses = '{
+          ADDR_ID,
+          ADDR_BUILD,
+          ADDR_CTRL,
+          ADDR_ALIGN,
+          ADDR_GAIN,
+          ADDR_INIT_OFFSET,
+          ADDR_STATUS,
+          ADDR_W_EST,
+          ADDR_BEAT_COUNT,
+          ADDR_SAT_COUNT,
+          ADDR_ZERO_COUNT,
+          ADDR_GATE_OPEN,
+          ADDR_GATE_CLOSE,
+          ADDR_GATE_HOLD,
+          ADDR_PAYLOAD_LEN,
+          ADDR_PREAMBLE_TH,
+          ADDR_SYNC_TH,
+          ADDR_SYNC_TIMEOUT,
+          ADDR_BURST_COUNT,
+          ADDR_LOST_COUNT,
+          ADDR_NOSYNC_COUNT,
+          ADDR_IRQ_EN,
+          ADDR_IRQ_STATUS,
+          ADDR_REPORT_OFFSET,
+          ADDR_REPORT_LOCK,
+          ADDR_REPORT_SAT,
+          ADDR_REPORT_FLAGS
+      };
     endfunction
 
     function void new_burst_channel(int seed, bit qpsk);
@@ -462,8 +529,10 @@ package pcr_tb_burst_pkg;
       vif.s_tdata = data;
     endfunction
 
-    // every queued symbol, then guard beats
+    // every queued symbol, then guard beats, with register reads at random points until the
+    // output has left
     task send_queued(int bubble_percent = 0, int max_run = 4, int guard_beats = 4);
+      start_snoop();
       while (pcr_burst_channel_queued(burst_channel) > 0) send_beat(bubble_percent, max_run);
       repeat (guard_beats) send_beat(0, 0);
       stream.idle();
@@ -498,14 +567,15 @@ package pcr_tb_burst_pkg;
 
     task wait_burst_quiet();
       int waited = 0;
-      while (scoreboard.expected.size() > 0 && waited < LATENCY_BURST + 64) begin
+      while (scoreboard.expected.size() > 0 && waited < scoreboard.latency + 64) begin
         @(negedge vif.clk);
         waited++;
       end
       if (scoreboard.expected.size() > 0)
         scoreboard.error($sformatf("%0d expected beats never appeared", scoreboard.expected.size()
                          ));
-      repeat (LATENCY_BURST + 4) @(negedge vif.clk);
+      stop_snoop();
+      repeat (scoreboard.latency + 4) @(negedge vif.clk);
     endtask
 
     task read_value(bit [11:0] addr, output int value);
@@ -562,6 +632,13 @@ package pcr_tb_burst_pkg;
       require(flags == 0, $sformatf("report FIFO not empty, flags %0h", flags));
     endtask
 
+    // per-burst tallies start again with a new channel
+    function void forget_bursts();
+      burst_scoreboard.next_payload = '{default: 0};
+      burst_scoreboard.delivered = '{default: 0};
+      burst_scoreboard.accepted_payload = '{default: 0};
+    endfunction
+
     // every payload symbol of the burst delivered once and in order
     function void require_delivered(int burst, int count);
       require(burst_scoreboard.delivered[burst] == count, $sformatf(
@@ -578,12 +655,14 @@ package pcr_tb_burst_pkg;
     int seed;
     int min_beats;
     int min_nibbles;
+    int min_reads;
 
     function new(pcr_burst_env env, int seed);
       this.env = env;
       this.seed = seed;
       min_beats = 1;
       min_nibbles = 0;
+      min_reads = env.snoop_addresses.size();
     endfunction
 
     virtual task body();
@@ -591,6 +670,8 @@ package pcr_tb_burst_pkg;
 
     function void summary();
       pcr_burst_scoreboard sb = env.burst_scoreboard;
+      $display("register reads during traffic: %0d", env.snoop_total);
+      env.require_snooped(min_reads);
       $display("checks: %0d beats, %0d kept lanes, %0d nibbles, %0d apb accesses",
                sb.beats_checked, sb.kept_lanes, sb.nibbles_checked, sb.apb_checked);
       if (sb.beats_checked < min_beats)
@@ -612,8 +693,9 @@ package pcr_tb_burst_pkg;
     endfunction
 
     virtual task body();
-      real offsets[3] = '{0.05, -0.1, 0.15};
+      real offsets [3] = '{0.05, -0.1, 0.15};
       int  count;
+      int  checked;
       env.new_burst_channel(seed, 0);
       env.setup(0, 1, 0, 960);
       foreach (offsets[burst]) begin
@@ -633,10 +715,11 @@ package pcr_tb_burst_pkg;
       env.read_value(ADDR_NOSYNC_COUNT, count);
       env.require(count == 0, $sformatf("NOSYNC_COUNT %0d, expected 0", count));
       // input counters against the testbench's own tally
+      checked = env.burst_scoreboard.counter_checked;
       env.read_value(ADDR_BEAT_COUNT, count);
       env.read_value(ADDR_SAT_COUNT, count);
       env.read_value(ADDR_ZERO_COUNT, count);
-      env.require(env.burst_scoreboard.counter_checked == 3, "counter reads not checked");
+      env.require(env.burst_scoreboard.counter_checked == checked + 3, "counter reads not checked");
       env.require(env.burst_scoreboard.tlast_beats == 3, "m_tlast count");
       env.require(env.burst_scoreboard.start_beats == 3, "start marker count");
     endtask
@@ -756,6 +839,8 @@ package pcr_tb_burst_pkg;
     function new(pcr_burst_env env, int seed);
       super.new(env, seed);
       min_nibbles = 600 * 2;
+      // a short stretch of traffic, so a part of the register map
+      min_reads   = 12;
     endfunction
 
     virtual task body();
@@ -917,8 +1002,9 @@ package pcr_tb_burst_pkg;
       end
       env.guard_to_lane(0);
       env.send_queued();
+      env.stop_snoop();
       // the report of burst 18 is stored at the output edge of its last beat plus one
-      push_edge = env.last_edge[18] + BURST_LATENCY + 1;
+      push_edge = env.last_edge[18] + longint'(env.scoreboard.latency) + 1;
       while (env.burst_scoreboard.edge_count < push_edge - 3) @(negedge env.vif.clk);
       env.require(env.burst_scoreboard.edge_count == push_edge - 3, "pop write started late");
       begin
@@ -1100,6 +1186,153 @@ package pcr_tb_burst_pkg;
     endtask
   endclass
 
+  // noise-free payloads of ring subsets and QPSK at offsets up to 0.25 Rs, where the preamble
+  // fixes the envelope before the ring mix changes
+  class test_burst_ring_subsets extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = (5 + 3) * 3000 * 2;
+    endfunction
+
+    virtual task body();
+      // weights inner, middle+, middle-, outer of each 16-QAM burst
+      int weights[5][4] = '{
+          '{1, 1, 1, 0},
+          '{0, 1, 1, 0},
+          '{0, 0, 0, 1},
+          '{1, 0, 0, 0},
+          '{1, 1, 1, 0}
+      };
+      real offsets[5] = '{0.25, -0.25, 0.17, -0.22, -0.08};
+      for (int mode = 0; mode < 2; mode++) begin
+        int bursts = mode == 0 ? 5 : 3;
+        env.new_burst_channel(seed + mode, mode[0]);
+        env.forget_bursts();
+        env.setup(mode[0], mode == 0 ? 2 : 3, 0, 3000);
+        for (int burst = 0; burst < bursts; burst++) begin
+          env.guard_to_lane(env.random.range(0, TB_LANES - 1));
+          pcr_burst_channel_set_ring_weights(env.burst_channel, weights[burst][0],
+                                             weights[burst][1], weights[burst][2],
+                                             weights[burst][3]);
+          void'(env.add_burst(offsets[burst], 1.0, 3000));
+        end
+        env.guard_to_lane(0);
+        env.send_queued();
+        env.wait_burst_quiet();
+        for (int burst = 0; burst < bursts; burst++) begin
+          env.require_delivered(burst, 3000);
+          env.expect_report(burst);
+        end
+        env.expect_empty();
+      end
+    endtask
+  endclass
+
+  // a disable in the payload, in part A and in the sync search, each followed by a burst that
+  // starts after the block is enabled again
+  class test_burst_disable_cut extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 3 * 1200 * 2;
+    endfunction
+
+    virtual task body();
+      string where[3] = '{"payload", "part A", "sync search"};
+      // the last accepted beat starts 48 to 95 symbols after this burst symbol, which puts it
+      // in the payload, in part A, and between the seed window and the sync word
+      int cut_symbol[3] = '{256 + 600, -40, 90};
+      for (int scenario = 0; scenario < 3; scenario++) begin
+        report_read_t report;
+        int count;
+        int accepted;
+        longint start;
+        longint last_beat;
+        bit [31:0] ctrl = {26'd0, 1'b1, 1'b0, 2'd1, 1'b0, 1'b1};
+        env.new_burst_channel(seed + scenario, 0);
+        env.forget_bursts();
+        env.setup(0, 1, 1, 1200);
+        env.write_ok(ADDR_BURST_COUNT, 0);
+        env.write_ok(ADDR_NOSYNC_COUNT, 0);
+        // the cut burst sends more than PAYLOAD_LEN, so that it is still loud when the block runs
+        // again
+        env.guard_to_lane(11 + 9 * scenario);
+        void'(env.add_burst(0.13 - 0.1 * scenario, 1.0, 4000));
+        env.guard_to_lane(30, 600);
+        void'(env.add_burst(-0.06 + 0.07 * scenario, 1.0, 1200));
+        env.guard_to_lane(0);
+        start = pcr_burst_channel_start(env.burst_channel, 0);
+        fork
+          env.send_queued();
+          begin
+            bit [31:0] unused;
+            bit err;
+            // the write completes three edges after it starts, so the beat driven now is the
+            // second last one accepted
+            @(negedge env.vif.clk);
+            while (pcr_burst_channel_position(
+                env.burst_channel
+            ) < start + cut_symbol[scenario] - 144)
+            @(negedge env.vif.clk);
+            env.stop_snoop();
+            do begin
+              @(negedge env.vif.clk);
+              #1;
+            end while (pcr_burst_channel_position(
+                env.burst_channel
+            ) < start + cut_symbol[scenario]);
+            last_beat = pcr_burst_channel_position(env.burst_channel) + TB_LANES - start;
+            env.apb.access(1, ADDR_CTRL, ctrl & ~32'h1, 4'hF, unused, err, 1);
+            env.require(!err, "disable answered with pslverr");
+            accepted = env.burst_scoreboard.accepted_payload[0];
+            env.start_snoop();
+            env.clocks(env.burst_scoreboard.drain_clocks + env.random.range(1, 8));
+            env.write_ok(ADDR_CTRL, ctrl);
+          end
+        join
+        env.wait_burst_quiet();
+        env.scoreboard.note($sformatf(
+                            "disable in the %s, last beat from burst symbol %0d: %0d of burst 0 delivered, %0d accepted",
+                            where[scenario],
+                            last_beat,
+                            env.burst_scoreboard.delivered[0],
+                            accepted
+                            ));
+        env.pop_report(report);
+        if (scenario == 0) begin
+          env.require(accepted > 0 && env.burst_scoreboard.delivered[0] == accepted, $sformatf(
+                      "%0d payload symbols delivered, %0d accepted before the disable",
+                      env.burst_scoreboard.delivered[0],
+                      accepted
+                      ));
+          env.require(env.burst_scoreboard.truncated_beats == 1, $sformatf(
+                      "%0d closing beats, expected 1", env.burst_scoreboard.truncated_beats));
+          env.require(report.flags == 5 && report.lock == env.burst_lock[0], $sformatf(
+                      "cut in the payload: flags %0h lock %0d, expected 5 and %0d",
+                      report.flags,
+                      report.lock,
+                      env.burst_lock[0]
+                      ));
+        end else begin
+          env.require_delivered(0, 0);
+          env.require(report.flags == 3 && report.lock == 0, $sformatf(
+                      "cut in the %s: flags %0h lock %0d, expected a no-sync report",
+                      where[scenario],
+                      report.flags,
+                      report.lock
+                      ));
+        end
+        env.require_delivered(1, 1200);
+        env.expect_report(1);
+        env.expect_empty();
+        env.read_value(ADDR_BURST_COUNT, count);
+        env.require(count == 2, $sformatf("BURST_COUNT %0d, expected 2", count));
+        env.read_value(ADDR_NOSYNC_COUNT, count);
+        env.require(count == (scenario == 0 ? 0 : 1), $sformatf("NOSYNC_COUNT %0d", count));
+        env.burst_scoreboard.truncated_beats = 0;
+      end
+    endtask
+  endclass
+
   function automatic pcr_burst_test make_burst_test(string name, pcr_burst_env env, int seed);
     test_burst_basic basic;
     test_burst_lane47 lane47;
@@ -1113,6 +1346,8 @@ package pcr_tb_burst_pkg;
     test_burst_regs_midburst regs_midburst;
     test_burst_bubbles bubbles;
     test_burst_seed seed_test;
+    test_burst_ring_subsets ring_subsets;
+    test_burst_disable_cut disable_cut;
     case (name)
       "burst_basic": begin
         basic = new(env, seed);
@@ -1161,6 +1396,14 @@ package pcr_tb_burst_pkg;
       "burst_seed": begin
         seed_test = new(env, seed);
         return seed_test;
+      end
+      "burst_ring_subsets": begin
+        ring_subsets = new(env, seed);
+        return ring_subsets;
+      end
+      "burst_disable_cut": begin
+        disable_cut = new(env, seed);
+        return disable_cut;
       end
       default: return null;
     endcase

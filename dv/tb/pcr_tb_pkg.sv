@@ -79,6 +79,10 @@ package pcr_tb_pkg;
     int length,
     int pattern
   );
+  import "DPI-C" function void pcr_channel_set_spoil(
+    chandle h,
+    int enable
+  );
   import "DPI-C" function void pcr_channel_set_noise(
     chandle h,
     int enable,
@@ -204,6 +208,7 @@ package pcr_tb_pkg;
     int sent[2][TB_LANES];
     int cartesian[2][TB_LANES];
     bit rel_zero[2][TB_LANES];
+    bit rel_sat[2][TB_LANES];
     int source[2][TB_LANES];
   endclass
 
@@ -234,6 +239,7 @@ package pcr_tb_pkg;
     int rx_sent[2][$];
     int rx_cartesian[2][$];
     bit rx_zero[2][$];
+    bit rx_sat[2][$];
     bit [19:0] rx_sample[2][$];
 
     // decode checks: 0 off, 1 exact, 2 counted for error rates
@@ -249,6 +255,7 @@ package pcr_tb_pkg;
     int beats_checked;
     int nibbles_checked;
     int rel_zero_checked;
+    int rel_sat_checked;
     int apb_checked;
     int expected_total;
 
@@ -279,7 +286,8 @@ package pcr_tb_pkg;
     out_data_t captured_data[$];
     out_user_t captured_user[$];
 
-    // apb monitor
+    // apb monitor, the lock lets a background reader share the bus with the test
+    bit apb_busy;
     int access_clocks;
     bit apb_write;
     bit [11:0] apb_addr;
@@ -291,11 +299,17 @@ package pcr_tb_pkg;
     bit [31:0] model_rdata;
     bit model_err;
 
+    // latency and drain length of the specification, as the model has them
+    int latency;
+    int drain_clocks;
+
     function new(virtual pcr_tb_if vif);
       this.vif = vif;
       verbose = $test$plusargs("VERBOSE");
       model = pcr_model_new(TB_LANES, 0);
       if (model == null) $fatal(1, "reference model did not start");
+      latency = pcr_model_latency(model);
+      drain_clocks = latency + 2;
     endfunction
 
     function void error(string message);
@@ -387,7 +401,7 @@ package pcr_tb_pkg;
 
     // attach the channel's sent symbols and the zero-reliability rule to an expected beat
     function void annotate(pcr_expected beat);
-      longint in_edge = beat.edge_number - longint'(LATENCY_CONT);
+      longint in_edge = beat.edge_number - longint'(latency);
       pcr_input in_beat;
       longint stale[$];
 
@@ -410,7 +424,7 @@ package pcr_tb_pkg;
       accepted_zero += longint'(in_beat.zero_count);
 
       if (beat.tuser[USER_BITS-1]) begin
-        run_beat  = 0;
+        run_beat = 0;
         run_delay = armed_delay;
         run_qpsk = armed_qpsk;
         run_length = armed_length;
@@ -419,6 +433,7 @@ package pcr_tb_pkg;
           rx_sent[pol].delete();
           rx_cartesian[pol].delete();
           rx_zero[pol].delete();
+          rx_sat[pol].delete();
           rx_sample[pol].delete();
         end
       end else begin
@@ -437,6 +452,7 @@ package pcr_tb_pkg;
           rx_cartesian[pol].push_back(
               in_beat.info != null ? in_beat.info.cartesian[pol][lane] : NIBBLE_NONE);
           rx_zero[pol].push_back(in_beat.zero[pol][lane]);
+          rx_sat[pol].push_back(saturated(in_beat.sample[pol][lane]));
           rx_sample[pol].push_back(in_beat.sample[pol][lane]);
         end
       end
@@ -448,6 +464,7 @@ package pcr_tb_pkg;
           bit zero_here = (source < 0) ? 1'b1 : rx_zero[pol][source];
           bit zero_before = (symbol == 0 || source < 1) ? 1'b1 : rx_zero[pol][source-1];
           beat.rel_zero[pol][lane] = zero_here || zero_before;
+          beat.rel_sat[pol][lane]  = (source >= 0) ? rx_sat[pol][source] : 1'b0;
           beat.source[pol][lane]   = source;
           if (source >= 1 && run_beat >= decode_from_beat &&
               (run_qpsk || (first_diagonal[pol] >= 0 &&
@@ -460,6 +477,11 @@ package pcr_tb_pkg;
           end
         end
       end
+    endfunction
+
+    function bit saturated(bit [19:0] sample);
+      return sample[9:0] == 10'h200 || sample[9:0] == 10'h1FF || sample[19:10] == 10'h200 ||
+          sample[19:10] == 10'h1FF;
     endfunction
 
     function void check_output();
@@ -551,6 +573,17 @@ package pcr_tb_pkg;
             if (user[3*(2*lane+pol)+:3] != 0)
               error($sformatf(
                     "run beat %0d lane %0d pol %0d reliability %0d after zero magnitude",
+                    beat.run_beat,
+                    lane,
+                    pol,
+                    user[3*(2*lane+pol)+:3]
+                    ));
+          end
+          if (beat.rel_sat[pol][lane]) begin
+            rel_sat_checked++;
+            if (user[3*(2*lane+pol)+:3] != 0)
+              error($sformatf(
+                    "run beat %0d lane %0d pol %0d reliability %0d on a saturated symbol",
                     beat.run_beat,
                     lane,
                     pol,
@@ -746,6 +779,8 @@ package pcr_tb_pkg;
     task access (bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
                  output bit [31:0] rdata, output bit err, input bit no_gap = 0);
       int waited;
+      while (scoreboard.apb_busy) @(negedge vif.clk);
+      scoreboard.apb_busy = 1;
       if (!no_gap) repeat (random.range(0, max_gap)) @(negedge vif.clk);
       vif.psel = 1;
       vif.penable = 0;
@@ -767,6 +802,7 @@ package pcr_tb_pkg;
       rdata = scoreboard.apb_rdata;
       err   = scoreboard.apb_err;
       idle();
+      scoreboard.apb_busy = 0;
     endtask
   endclass
 
@@ -845,13 +881,38 @@ package pcr_tb_pkg;
     bit [31:0] gain;
     bit [31:0] init_offset;
 
+    // reads at random points of the traffic, with a generator of their own so that the test's
+    // stimulus does not depend on them
+    pcr_random snoop_random;
+    pcr_apb_driver snoop_apb;
+    bit snooping;
+    bit snoop_running;
+    bit [11:0] snoop_addresses[$];
+    int snoop_order[$];
+    int snoop_reads[int];
+    int snoop_total;
+
     function new(virtual pcr_tb_if vif, string test_name, int seed);
       this.vif = vif;
       this.test_name = test_name;
       random = new(seed);
+      snoop_random = new(seed ^ 32'h5A0F_3C96);
       scoreboard = new(vif);
       apb = new(vif, scoreboard, random);
       stream = new(vif, scoreboard, random);
+      snoop_addresses = '{
+          ADDR_ID,
+          ADDR_BUILD,
+          ADDR_CTRL,
+          ADDR_ALIGN,
+          ADDR_GAIN,
+          ADDR_INIT_OFFSET,
+          ADDR_STATUS,
+          ADDR_W_EST,
+          ADDR_BEAT_COUNT,
+          ADDR_SAT_COUNT,
+          ADDR_ZERO_COUNT
+      };
       ctrl = CTRL_RESET;
       align = 0;
       gain = GAIN_RESET;
@@ -923,17 +984,90 @@ package pcr_tb_pkg;
 
     task stop_run();
       write_ok(ADDR_CTRL, ctrl & ~32'h1);
-      repeat (DRAIN_CLOCKS + 2) @(negedge vif.clk);
+      repeat (scoreboard.drain_clocks + 2) @(negedge vif.clk);
     endtask
 
     task clocks(int count);
       repeat (count) @(negedge vif.clk);
     endtask
 
+    // every address in turn, in a new random order each round, until snooping drops
+    task snoop();
+      bit [31:0] data;
+      bit err;
+      if (snoop_apb == null) snoop_apb = new(vif, scoreboard, snoop_random);
+      while (snooping) begin
+        int gap = snoop_random.chance(60) ? 0 : snoop_random.range(1, 5);
+        while (snooping && gap > 0) begin
+          @(negedge vif.clk);
+          gap--;
+        end
+        if (!snooping) break;
+        if (vif.rst_n !== 1'b1) begin
+          @(negedge vif.clk);
+          continue;
+        end
+        if (snoop_order.size() == 0) begin
+          foreach (snoop_addresses[index]) snoop_order.push_back(index);
+          for (int index = snoop_order.size() - 1; index > 0; index--) begin
+            int other = snoop_random.below(index + 1);
+            int kept = snoop_order[index];
+            snoop_order[index] = snoop_order[other];
+            snoop_order[other] = kept;
+          end
+        end
+        begin
+          int pick = snoop_order.pop_front();
+          snoop_apb.access(0, snoop_addresses[pick], 0, 0, data, err, 1);
+          if (snoop_reads.exists(pick)) snoop_reads[pick]++;
+          else snoop_reads[pick] = 1;
+          snoop_total++;
+        end
+      end
+    endtask
+
+    task start_snoop();
+      if (snoop_running) return;
+      snooping = 1;
+      snoop_running = 1;
+      fork
+        begin
+          snoop();
+          snoop_running = 0;
+        end
+      join_none
+    endtask
+
+    task stop_snoop();
+      snooping = 0;
+      while (snoop_running) @(negedge vif.clk);
+    endtask
+
+    // a stream of beats with register reads at random points until its output has left
+    task send_snooped(chandle channel, int beats, int bubble_percent = 0, int max_run = 4);
+      start_snoop();
+      stream.send(channel, beats, bubble_percent, max_run);
+      wait_quiet();
+      stop_snoop();
+    endtask
+
+    // enough reads during traffic, and every address among them once there were enough for a
+    // whole round
+    function void require_snooped(int min_reads);
+      if (snoop_total < min_reads)
+        scoreboard.error($sformatf(
+                         "%0d register reads during traffic, %0d needed", snoop_total, min_reads));
+      if (snoop_total < snoop_addresses.size()) return;
+      foreach (snoop_addresses[index])
+      if (!snoop_reads.exists(index))
+        scoreboard.error($sformatf(
+                         "register 0x%03h never read during traffic", snoop_addresses[index]));
+    endfunction
+
     // cycle watchdog for beats still owed by the design
     task wait_quiet();
       int waited = 0;
-      while ((scoreboard.expected.size() > 0) && waited < LATENCY_CONT + 64) begin
+      while ((scoreboard.expected.size() > 0) && waited < scoreboard.latency + 64) begin
         @(negedge vif.clk);
         waited++;
       end
@@ -960,6 +1094,7 @@ package pcr_tb_pkg;
     int seed;
     int min_beats;
     int min_nibbles;
+    bit snoop_required;
 
     function new(pcr_env env, int seed);
       this.env = env;
@@ -982,15 +1117,35 @@ package pcr_tb_pkg;
       env.scoreboard.decode_mode = 1;
       env.scoreboard.decode_from_beat = settle;
       env.start_run();
-      env.stream.send(env.channel, beats, bubble_percent);
+      env.send_snooped(env.channel, beats, bubble_percent);
       env.wait_quiet();
+      env.stop_run();
+    endtask
+
+    // noise-free run whose rings are equally likely for a lead-in and then follow the weights
+    task mix_run(bit qpsk, int lsel, real init_rs, real offset_rs, int lead, int beats, int settle,
+                 int inner, int middle_plus, int middle_minus, int outer, int channel_seed,
+                 real phase0, real phase1);
+      env.new_channel(channel_seed, qpsk);
+      pcr_channel_set_phase(env.channel, phase0, phase1, 0.0);
+      pcr_channel_set_frequency(env.channel, offset_rs, 0.0);
+      env.configure(qpsk, lsel, 0, 0, 0, GAIN_RESET, init_rs);
+      env.scoreboard.decode_mode = 1;
+      env.scoreboard.decode_from_beat = settle;
+      env.start_run();
+      env.start_snoop();
+      env.stream.send(env.channel, lead);
+      pcr_channel_set_ring_weights(env.channel, inner, middle_plus, middle_minus, outer);
+      env.stream.send(env.channel, beats - lead);
+      env.wait_quiet();
+      env.stop_snoop();
       env.stop_run();
     endtask
 
     // the last beat of a run is at the disable edge, the next run starts after the drain
     function void check_handover(longint disable_edge, longint next_start);
       pcr_scoreboard sb = env.scoreboard;
-      longint earliest = disable_edge + longint'(LATENCY_CONT) + 3;
+      longint earliest = disable_edge + longint'(sb.latency) + 3;
       longint last_valid = -1;
       longint first_valid = -1;
       longint last_accepted = -1;
@@ -1017,9 +1172,9 @@ package pcr_tb_pkg;
     function void summary();
       pcr_scoreboard sb = env.scoreboard;
       $display(
-          "checks: %0d beats, %0d nibbles, %0d zero reliabilities, %0d apb accesses, %0d counter reads",
-          sb.beats_checked, sb.nibbles_checked, sb.rel_zero_checked, sb.apb_checked,
-          sb.counter_checked);
+          "checks: %0d beats, %0d nibbles, %0d zero reliabilities, %0d saturated reliabilities, %0d apb accesses, %0d counter reads",
+          sb.beats_checked, sb.nibbles_checked, sb.rel_zero_checked, sb.rel_sat_checked,
+          sb.apb_checked, sb.counter_checked);
       if (sb.beats_checked < min_beats)
         sb.error($sformatf("only %0d output beats compared, %0d needed", sb.beats_checked, min_beats
                  ));
@@ -1028,6 +1183,10 @@ package pcr_tb_pkg;
                  "only %0d decoded nibbles compared, %0d needed", sb.nibbles_checked, min_nibbles));
       if (sb.expected.size() != 0)
         sb.error($sformatf("%0d expected beats left over", sb.expected.size()));
+      if (snoop_required || env.snoop_total > 0) begin
+        $display("register reads during traffic: %0d", env.snoop_total);
+        env.require_snooped(snoop_required ? env.snoop_addresses.size() : 0);
+      end
     endfunction
   endclass
 
@@ -1479,7 +1638,7 @@ package pcr_tb_pkg;
           env.read_ok(ADDR_STATUS, data);
           env.require(data[1:0] == 2'b10, $sformatf("STATUS 0x%08h after enable in the drain", data
                       ));
-          env.clocks(DRAIN_CLOCKS + 4);
+          env.clocks(env.scoreboard.drain_clocks + 4);
           env.read_ok(ADDR_STATUS, data);
           env.require(data[1:0] == 2'b01, $sformatf("STATUS 0x%08h after the drain", data));
         end
@@ -1680,24 +1839,27 @@ package pcr_tb_pkg;
         @(negedge env.vif.clk);
       end
       env.stream.idle();
-      while (env.vif.m_tvalid !== 1'b1 && waited < 4 * LATENCY_CONT) begin
+      while (env.vif.m_tvalid !== 1'b1 && waited < 4 * env.scoreboard.latency) begin
         @(negedge env.vif.clk);
         waited++;
       end
       seen_edge = env.scoreboard.edge_count + 1;
-      env.require(seen_edge - sent_edge == longint'(LATENCY_CONT), $sformatf(
+      env.require(seen_edge - sent_edge == longint'(env.scoreboard.latency), $sformatf(
                   "beat sent at edge %0d appeared at edge %0d, latency %0d",
                   sent_edge,
                   seen_edge,
                   seen_edge - sent_edge
                   ));
       env.wait_quiet();
-      env.clocks(LATENCY_CONT);
+      env.clocks(env.scoreboard.latency);
     endtask
 
     virtual task body();
-      env.require(pcr_model_latency(env.scoreboard.model) == LATENCY_CONT,
-                  "model latency differs from LATENCY_CONT");
+      env.require(env.scoreboard.latency == int'(LATENCY_CONT), $sformatf(
+                  "latency %0d of the specification, package LATENCY_CONT %0d",
+                  env.scoreboard.latency,
+                  LATENCY_CONT
+                  ));
       env.new_channel(seed, 1);
       env.configure(1, 0, 0, 0, 0, GAIN_RESET, 0.0);
       env.start_run();
@@ -1987,7 +2149,7 @@ package pcr_tb_pkg;
         begin
           env.clocks(60);
           env.write_ok(ADDR_CTRL, env.ctrl & ~32'h1);
-          read_drain(DRAIN_CLOCKS / 2 + 4);
+          read_drain(env.scoreboard.drain_clocks / 2 + 4);
         end
       join
       env.wait_quiet();
@@ -2001,12 +2163,126 @@ package pcr_tb_pkg;
       read_drain(4);
       env.arm();
       env.write_ok(ADDR_CTRL, env.ctrl | 32'h1);
-      read_drain(DRAIN_CLOCKS / 2);
+      read_drain(env.scoreboard.drain_clocks / 2);
       env.stop_run();
       read_drain(2);
       $display("status reads in a drain: %0d", draining_reads);
-      env.require(draining_reads >= DRAIN_CLOCKS / 2, $sformatf(
+      env.require(draining_reads >= env.scoreboard.drain_clocks / 2, $sformatf(
                   "only %0d status reads fell into a drain", draining_reads));
+    endtask
+  endclass
+
+  // noise-free ring subsets after a lead-in of equally likely rings, which the blind envelope
+  // needs, at offsets across the pull-in range of INIT_OFFSET
+  class test_ring_subsets extends pcr_test;
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats = 8 * 200;
+      min_nibbles = 8 * 150 * 96;
+      snoop_required = 1;
+    endfunction
+
+    virtual task body();
+      // weights inner, middle+, middle-, outer
+      int weights[6][4] = '{
+          '{1, 1, 1, 0},
+          '{0, 0, 0, 1},
+          '{1, 0, 0, 0},
+          '{1, 1, 1, 0},
+          '{0, 0, 0, 1},
+          '{1, 0, 0, 0}
+      };
+      int lsel[8] = '{1, 3, 2, 0, 3, 2, 2, 0};
+      real init_rs[8] = '{0.3, -0.4, 0.45, 0.1, -0.2, 0.0, 0.2, -0.35};
+      real delta_rs[8] = '{0.0, 0.0, 0.0, 0.08, -0.09, -0.1, 0.1, 0.0};
+      for (int run = 0; run < 8; run++) begin
+        bit qpsk = run >= 6;
+        bit settled = delta_rs[run] != 0.0;
+        int ring = run % 6;
+        env.scoreboard.note($sformatf(
+                            "%s L=%0d INIT_OFFSET %f Rs, offset %f Rs, ring weights %0d %0d %0d %0d",
+                            qpsk ? "QPSK" : "16-QAM",
+                            1 << lsel[run],
+                            init_rs[run],
+                            init_rs[run] + delta_rs[run],
+                            weights[ring][0],
+                            weights[ring][1],
+                            weights[ring][2],
+                            weights[ring][3]
+                            ));
+        mix_run(qpsk, lsel[run], init_rs[run], wrap_rs(init_rs[run] + delta_rs[run]),
+                settled ? 96 : 8, settled ? 300 : 250, settled ? 96 : 1, weights[ring][0],
+                weights[ring][1], weights[ring][2], weights[ring][3], seed + run, 15.0 * run - 40.0,
+                70.0 - 25.0 * run);
+      end
+    endtask
+  endclass
+
+  // middle-ring symbols only after a lead-in, where the tracker has no pairs and pass 1 no
+  // diagonal anchor
+  class test_middle_only extends pcr_test;
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats = 3 * 250;
+      min_nibbles = 3 * 150 * 96;
+      snoop_required = 1;
+    endfunction
+
+    virtual task body();
+      mix_run(0, 3, 0.0, 0.0, 8, 250, 1, 0, 1, 1, 0, seed, 25.0, -60.0);
+      mix_run(0, 1, 0.3, 0.3, 8, 250, 1, 0, 1, 1, 0, seed + 1, -5.0, 40.0);
+      mix_run(0, 2, -0.1, -0.02, 96, 300, 96, 0, 1, 1, 0, seed + 2, 80.0, 10.0);
+    endtask
+  endclass
+
+  // clipped corners, clipped I rails and zero-magnitude symbols on both polarizations or on one:
+  // every symbol that keeps its phase decodes exactly and every saturated symbol has
+  // reliability 0
+  class test_saturation_exact extends pcr_test;
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats = 3 * 150;
+      min_nibbles = 3 * 120 * 90;
+      snoop_required = 1;
+    endfunction
+
+    task one_run(bit qpsk, int lsel, bit one_pol, int channel_seed);
+      env.new_channel(channel_seed, qpsk);
+      pcr_channel_set_spoil(env.channel, 0);
+      pcr_channel_set_phase(env.channel, 0.0, 0.0, 0.0);
+      env.configure(qpsk, lsel, 0, 0, 0, GAIN_RESET, 0.0);
+      env.scoreboard.decode_mode = 1;
+      env.scoreboard.decode_from_beat = 1;
+      env.start_run();
+      env.start_snoop();
+      for (int beat = 0; beat < 150; beat++) begin
+        for (int lane = env.random.range(0, 5); lane < TB_LANES; lane += env.random.range(2, 9))
+        pcr_channel_force(env.channel, one_pol ? 0 : env.random.below(2), lane, FORCE_CORNER);
+        for (int lane = 3; lane < TB_LANES; lane += env.random.range(8, 20))
+        pcr_channel_force(env.channel, env.random.below(2), lane, FORCE_ZERO);
+        if (beat % 10 == 5) pcr_channel_force(env.channel, 0, 20, FORCE_RAIL_I);
+        env.stream.drive(env.channel);
+        @(negedge env.vif.clk);
+      end
+      env.stream.idle();
+      env.wait_quiet();
+      env.stop_snoop();
+      env.stop_run();
+    endtask
+
+    virtual task body();
+      bit [31:0] data;
+      one_run(0, 1, 0, seed);
+      one_run(1, 3, 0, seed + 1);
+      one_run(0, 2, 1, seed + 2);
+      env.read_ok(ADDR_SAT_COUNT, data);
+      env.require(data == 32'(env.scoreboard.accepted_sat), $sformatf(
+                  "SAT_COUNT %0d, counted %0d", data, env.scoreboard.accepted_sat));
+      env.read_ok(ADDR_ZERO_COUNT, data);
+      env.require(data == 32'(env.scoreboard.accepted_zero), $sformatf(
+                  "ZERO_COUNT %0d, counted %0d", data, env.scoreboard.accepted_zero));
+      env.require(env.scoreboard.rel_sat_checked > 3000, "too few saturated symbols checked");
+      env.require(env.scoreboard.rel_zero_checked > 1000, "too few zero-magnitude symbols checked");
     endtask
   endclass
 
@@ -2031,6 +2307,9 @@ package pcr_tb_pkg;
     test_dr14 dr14;
     test_dr15 dr15;
     test_drain_status drain_status;
+    test_ring_subsets ring_subsets;
+    test_middle_only middle_only;
+    test_saturation_exact saturation_exact;
     case (name)
       "reg_reset": begin
         reg_reset = new(env, seed);
@@ -2111,6 +2390,18 @@ package pcr_tb_pkg;
       "drain_status": begin
         drain_status = new(env, seed);
         return drain_status;
+      end
+      "ring_subsets": begin
+        ring_subsets = new(env, seed);
+        return ring_subsets;
+      end
+      "middle_only": begin
+        middle_only = new(env, seed);
+        return middle_only;
+      end
+      "saturation_exact": begin
+        saturation_exact = new(env, seed);
+        return saturation_exact;
       end
       default: return null;
     endcase
