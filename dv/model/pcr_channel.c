@@ -36,6 +36,7 @@ typedef struct {
   double offset_rs;
   double chirp_rs2;
   int skew[NUM_POL];
+  double pol_gain[NUM_POL];
 
   long long time;
   double ramp;
@@ -187,6 +188,7 @@ void* pcr_channel_new(int lanes, int seed) {
   for (i = 0; i < 4; i++) c->state[i] = splitmix64(&x);
   c->scale = 100.0;
   c->spoil = 1;
+  c->pol_gain[0] = c->pol_gain[1] = 1.0;
   for (i = 0; i < 4; i++) c->weight[i] = 1;
   c->esn0_db = 100.0;
   c->force = (int*)malloc(sizeof(int) * NUM_POL * (size_t)lanes);
@@ -263,6 +265,12 @@ void pcr_channel_set_skew(void* h, int skew0, int skew1) {
   c->skew[1] = skew1;
 }
 
+void pcr_channel_set_pol_gain(void* h, double gain0, double gain1) {
+  channel_t* c = (channel_t*)h;
+  c->pol_gain[0] = gain0;
+  c->pol_gain[1] = gain1;
+}
+
 void pcr_channel_force(void* h, int pol, int lane, int kind) {
   channel_t* c = (channel_t*)h;
   if (pol < 0 || pol >= NUM_POL || lane < 0 || lane >= c->lanes) return;
@@ -337,8 +345,8 @@ void pcr_channel_beat(void* h, svBitVecVal* tdata) {
         angle = angle_common + c->carrier[pol];
         ca = cos(angle);
         sa = sin(angle);
-        xr = c->scale * (x * ca - y * sa);
-        yr = c->scale * (x * sa + y * ca);
+        xr = c->pol_gain[pol] * c->scale * (x * ca - y * sa);
+        yr = c->pol_gain[pol] * c->scale * (x * sa + y * ca);
         noise_i = sigma > 0.0 ? sigma * gaussian(c) : 0.0;
         noise_q = sigma > 0.0 ? sigma * gaussian(c) : 0.0;
         iq_i = quantize(xr + noise_i);
@@ -379,8 +387,8 @@ void pcr_channel_beat(void* h, svBitVecVal* tdata) {
 
         /* decision of a receiver that knows the carrier phase */
         {
-          double di = (iq_i * ca + iq_q * sa) / c->scale;
-          double dq = (-iq_i * sa + iq_q * ca) / c->scale;
+          double di = (iq_i * ca + iq_q * sa) / (c->pol_gain[pol] * c->scale);
+          double dq = (-iq_i * sa + iq_q * ca) / (c->pol_gain[pol] * c->scale);
           int point = cartesian_point(di, dq, c->qpsk);
           if (c->cartesian_valid[pol] && nibble != PCR_NIBBLE_NONE) {
             int delta = ((point >> 2) - (c->cartesian_previous[pol] >> 2)) & 3;

@@ -45,6 +45,8 @@ void pcr_channel_set_noise(void* h, int enable, double esn0_db);
 void pcr_channel_set_phase(void* h, double phase0_deg, double phase1_deg, double linewidth_ts);
 void pcr_channel_set_frequency(void* h, double offset_rs, double chirp_hz_per_s);
 void pcr_channel_set_skew(void* h, int skew0, int skew1);
+/* amplitude factor of each polarization, 1 by default; above 1.2 outer 16-QAM points clip */
+void pcr_channel_set_pol_gain(void* h, double gain0, double gain1);
 void pcr_channel_force(void* h, int pol, int lane, int kind);
 
 /* one beat of 2*lanes symbols, lanes*40 bits */

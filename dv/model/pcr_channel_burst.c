@@ -38,6 +38,7 @@ typedef struct {
   double chirp_rs2;
   int steady_step;
   int weight[4];
+  double pol_gain[NUM_POL];
 } segment_t;
 
 typedef struct {
@@ -55,6 +56,7 @@ typedef struct {
   double chirp_rs2;
   double guard_rms;
   int weight[4];
+  double pol_gain[NUM_POL];
 
   segment_t* segments;
   int segment_count;
@@ -192,6 +194,7 @@ void* pcr_burst_channel_new(int lanes, int seed) {
   c->scale = 100.0;
   c->esn0_db = 100.0;
   c->guard_rms = 3.0;
+  c->pol_gain[0] = c->pol_gain[1] = 1.0;
   c->current = -1;
   c->segments = (segment_t*)calloc(MAX_SEGMENTS, sizeof(segment_t));
   c->burst_of = (int*)malloc(sizeof(int) * (size_t)lanes);
@@ -242,6 +245,12 @@ void pcr_burst_channel_set_chirp(void* h, double chirp_hz_per_s) {
 
 void pcr_burst_channel_set_guard(void* h, double rms_lsb) { ((channel_t*)h)->guard_rms = rms_lsb; }
 
+void pcr_burst_channel_set_pol_gain(void* h, double gain0, double gain1) {
+  channel_t* c = (channel_t*)h;
+  c->pol_gain[0] = gain0;
+  c->pol_gain[1] = gain1;
+}
+
 void pcr_burst_channel_set_ring_weights(void* h, int inner, int middle_plus, int middle_minus,
                                         int outer) {
   channel_t* c = (channel_t*)h;
@@ -272,6 +281,7 @@ static segment_t* push_segment(channel_t* c, int kind, long long length, double 
   s->linewidth_ts = c->linewidth_ts;
   s->chirp_rs2 = c->chirp_rs2;
   memcpy(s->weight, c->weight, sizeof s->weight);
+  memcpy(s->pol_gain, c->pol_gain, sizeof s->pol_gain);
   c->queued_end += length;
   return s;
 }
@@ -439,9 +449,10 @@ static void next_symbol(channel_t* c, int lane, int* iq) {
       if (s->kind == PCR_SEGMENT_STEADY) angle += TWO_PI * s->steady_step * (double)index / 1024.0;
       ca = cos(angle);
       sa = sin(angle);
-      iq[2 * pol] = quantize(amplitude * (x * ca - y * sa) + (sigma > 0.0 ? sigma * gaussian(c) : 0.0));
-      iq[2 * pol + 1] =
-          quantize(amplitude * (x * sa + y * ca) + (sigma > 0.0 ? sigma * gaussian(c) : 0.0));
+      iq[2 * pol] = quantize(s->pol_gain[pol] * amplitude * (x * ca - y * sa) +
+                             (sigma > 0.0 ? sigma * gaussian(c) : 0.0));
+      iq[2 * pol + 1] = quantize(s->pol_gain[pol] * amplitude * (x * sa + y * ca) +
+                                 (sigma > 0.0 ? sigma * gaussian(c) : 0.0));
     }
 
     c->ramp = remainder(c->ramp + TWO_PI * c->frequency, TWO_PI);

@@ -44,6 +44,10 @@ void pcr_burst_channel_set_chirp(void* h, double chirp_hz_per_s);
 void pcr_burst_channel_set_ring_weights(void* h, int inner, int middle_plus, int middle_minus,
                                         int outer);
 
+/* amplitude factor of each polarization for the bursts queued afterwards, 1 by default; a
+   factor above 1.2 clips outer 16-QAM points */
+void pcr_burst_channel_set_pol_gain(void* h, double gain0, double gain1);
+
 /* guard level, rms of each component in input LSB, 0 for zeros */
 void pcr_burst_channel_set_guard(void* h, double rms_lsb);
 
