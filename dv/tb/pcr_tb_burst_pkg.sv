@@ -54,6 +54,11 @@ package pcr_tb_burst_pkg;
     int middle_minus,
     int outer
   );
+  import "DPI-C" function void pcr_burst_channel_set_pol_gain(
+    chandle h,
+    real gain0,
+    real gain1
+  );
   import "DPI-C" function longint pcr_burst_channel_start(
     chandle h,
     int burst
@@ -136,8 +141,10 @@ package pcr_tb_burst_pkg;
     int next_payload[MAX_BURSTS];
     int delivered[MAX_BURSTS];
     int accepted_payload[MAX_BURSTS];
-    // saturated symbols have reliability 0, checked where no lane alignment is set
+    // saturated symbols have reliability 0, checked where no lane alignment is set, and may be
+    // left out of the decode check
     bit check_sat;
+    bit skip_saturated;
     bit decode_exact;
     int kept_lanes;
     int truncated_beats;
@@ -407,7 +414,7 @@ package pcr_tb_burst_pkg;
                     user[3*(2*lane+pol)+:3]
                     ));
           end
-          if (sent < 0 || !decode_exact) continue;
+          if (sent < 0 || !decode_exact || (skip_saturated && info.sat[pol][lane])) continue;
           nibbles_checked++;
           if (seen != sent)
             error($sformatf(
@@ -1333,6 +1340,43 @@ package pcr_tb_burst_pkg;
     endtask
   endclass
 
+  // polarization 0 overdriven so that its outer points clip, in a burst at zero offset where
+  // every outer point of part A clips and in bursts at other offsets and phases: every payload
+  // symbol that is not saturated decodes exactly
+  class test_burst_clipped_pol extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 5 * 1200 * 2;
+    endfunction
+
+    virtual task body();
+      real offsets[3] = '{0.0, 0.2, -0.15};
+      real phases [3] = '{47.0, 10.0, 200.0};
+      env.burst_scoreboard.skip_saturated = 1;
+      for (int mode = 0; mode < 2; mode++) begin
+        int bursts = mode == 0 ? 3 : 2;
+        env.new_burst_channel(seed + mode, mode[0]);
+        env.forget_bursts();
+        pcr_burst_channel_set_pol_gain(env.burst_channel, mode == 0 ? 1.25 : 1.5, 1.0);
+        env.setup(mode[0], 1, 0, 1500);
+        for (int burst = 0; burst < bursts; burst++) begin
+          env.guard_to_lane(env.random.range(0, TB_LANES - 1));
+          void'(env.add_burst(offsets[burst], 1.0, 1500, BURST_FULL, phases[burst]));
+        end
+        env.guard_to_lane(0);
+        env.send_queued();
+        env.wait_burst_quiet();
+        for (int burst = 0; burst < bursts; burst++) begin
+          env.require_delivered(burst, 1500);
+          env.expect_report(burst);
+        end
+        env.expect_empty();
+      end
+      env.require(env.burst_scoreboard.rel_sat_checked > 500, $sformatf(
+                  "only %0d saturated payload symbols", env.burst_scoreboard.rel_sat_checked));
+    endtask
+  endclass
+
   function automatic pcr_burst_test make_burst_test(string name, pcr_burst_env env, int seed);
     test_burst_basic basic;
     test_burst_lane47 lane47;
@@ -1348,6 +1392,7 @@ package pcr_tb_burst_pkg;
     test_burst_seed seed_test;
     test_burst_ring_subsets ring_subsets;
     test_burst_disable_cut disable_cut;
+    test_burst_clipped_pol clipped_pol;
     case (name)
       "burst_basic": begin
         basic = new(env, seed);
@@ -1404,6 +1449,10 @@ package pcr_tb_burst_pkg;
       "burst_disable_cut": begin
         disable_cut = new(env, seed);
         return disable_cut;
+      end
+      "burst_clipped_pol": begin
+        clipped_pol = new(env, seed);
+        return clipped_pol;
       end
       default: return null;
     endcase

@@ -83,6 +83,11 @@ package pcr_tb_pkg;
     chandle h,
     int enable
   );
+  import "DPI-C" function void pcr_channel_set_pol_gain(
+    chandle h,
+    real gain0,
+    real gain1
+  );
   import "DPI-C" function void pcr_channel_set_noise(
     chandle h,
     int enable,
@@ -242,8 +247,10 @@ package pcr_tb_pkg;
     bit rx_sat[2][$];
     bit [19:0] rx_sample[2][$];
 
-    // decode checks: 0 off, 1 exact, 2 counted for error rates
+    // decode checks: 0 off, 1 exact, 2 counted for error rates, optionally without the symbols
+    // that are saturated themselves
     int decode_mode;
+    bit skip_saturated;
     int decode_from_beat;
     int symbols_compared;
     int symbol_errors;
@@ -467,6 +474,7 @@ package pcr_tb_pkg;
           beat.rel_sat[pol][lane]  = (source >= 0) ? rx_sat[pol][source] : 1'b0;
           beat.source[pol][lane]   = source;
           if (source >= 1 && run_beat >= decode_from_beat &&
+              !(skip_saturated && rx_sat[pol][source]) &&
               (run_qpsk || (first_diagonal[pol] >= 0 &&
                             source > first_diagonal[pol] + run_length))) begin
             beat.sent[pol][lane] = rx_sent[pol][source];
@@ -2286,6 +2294,39 @@ package pcr_tb_pkg;
     endtask
   endclass
 
+  // polarization 0 overdriven so that its outer points clip within 15 degrees of an axis, all
+  // of them at a carrier phase of 47 degrees and zero offset: every symbol that is not saturated
+  // decodes exactly and every saturated symbol has reliability 0
+  class test_overdriven_pol extends pcr_test;
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats = 3 * 150;
+      min_nibbles = 3 * 120 * 90;
+      snoop_required = 1;
+    endfunction
+
+    task overdriven_run(int lsel, real offset_rs, real phase0, int channel_seed);
+      env.new_channel(channel_seed, 0);
+      pcr_channel_set_pol_gain(env.channel, 1.25, 1.0);
+      pcr_channel_set_phase(env.channel, phase0, -35.0, 0.0);
+      pcr_channel_set_frequency(env.channel, offset_rs, 0.0);
+      env.configure(0, lsel, 0, 0, 0, GAIN_RESET, offset_rs);
+      env.scoreboard.decode_mode = 1;
+      env.scoreboard.decode_from_beat = 1;
+      env.start_run();
+      env.send_snooped(env.channel, 150);
+      env.stop_run();
+    endtask
+
+    virtual task body();
+      env.scoreboard.skip_saturated = 1;
+      overdriven_run(2, 0.0, 47.0, seed);
+      overdriven_run(1, 0.0, 133.0, seed + 1);
+      overdriven_run(3, 0.1, 20.0, seed + 2);
+      env.require(env.scoreboard.rel_sat_checked > 1000, "too few saturated symbols checked");
+    endtask
+  endclass
+
   function automatic pcr_test make_test(string name, pcr_env env, int seed);
     test_reg_reset reg_reset;
     test_static_offset static_offset;
@@ -2310,6 +2351,7 @@ package pcr_tb_pkg;
     test_ring_subsets ring_subsets;
     test_middle_only middle_only;
     test_saturation_exact saturation_exact;
+    test_overdriven_pol overdriven_pol;
     case (name)
       "reg_reset": begin
         reg_reset = new(env, seed);
@@ -2402,6 +2444,10 @@ package pcr_tb_pkg;
       "saturation_exact": begin
         saturation_exact = new(env, seed);
         return saturation_exact;
+      end
+      "overdriven_pol": begin
+        overdriven_pol = new(env, seed);
+        return overdriven_pol;
       end
       default: return null;
     endcase
