@@ -14,19 +14,19 @@ Structure
    * - class
      - function
    * - ``pcr_apb_driver``
-     - APB4 accesses with a random idle gap of 0 to 3 clocks and random ``pprot``
+     - APB4 accesses with a random idle gap of 0 to 3 clocks and random ``pprot``, one at a time under a lock shared by the test and the background reader
    * - ``pcr_stream_driver``
      - input beats from the channel model, with random bubbles where a test asks for them
    * - ``pcr_scoreboard``
      - reference model calls, output and APB comparison, decode and reliability checks
    * - ``pcr_env``
-     - register shadows, run start and stop, reset and the end-of-test watchdog
+     - register shadows, run start and stop, reset, the background register reader and the end-of-test watchdog
    * - ``pcr_test`` and its subclasses
      - one class per test, selected by ``+TEST``
 
 Drivers change the inputs at the falling clock edge. The scoreboard samples every port at each rising edge from an ``always`` block in ``tb``, before any register of the design updates. It counts rising edges from time 0, and this count is the edge number passed to the reference model. At each edge it calls ``pcr_model_beat_in`` for a valid input beat outside reset, then the APB function for an access that completes at that edge, and then collects every beat that ``pcr_model_beat_out`` returns.
 
-Each expected beat carries the edge at which it must be sampled. The input beat that produced it is found at that edge minus ``LATENCY_CONT``, and a missing input beat is an error. The run of each beat follows the start marker of the expected beat, and the ``ALIGN`` delays of the run are those written before the enable.
+Each expected beat carries the edge at which it must be sampled. The input beat that produced it is found at that edge minus the latency that the reference model gives, which is the latency of the interface chapter, and a missing input beat is an error. Every other latency and drain length in the tests is taken from the model as well, and ``latency`` compares it with ``LATENCY_CONT`` of the package. The run of each beat follows the start marker of the expected beat, and the ``ALIGN`` delays of the run are those written before the enable.
 
 Checks
 ------
@@ -46,13 +46,15 @@ Checks
      - interface chapter
    * - reliability 0 for a zero-magnitude symbol, its successor and symbol 0 of a run
      - algorithm chapter, from the sampled input and the run's delays
+   * - reliability 0 for a saturated symbol
+     - algorithm chapter, from the sampled input and the run's delays
    * - decoded nibble equals sent nibble, where the test asks for exact decoding
      - channel model
    * - ``pready`` low in the first clock of the access phase and high in the second
      - interface chapter
    * - ``prdata`` and ``pslverr`` zero while ``pready`` is low
      - interface chapter
-   * - ``prdata`` of reads and ``pslverr`` of every access
+   * - ``prdata`` of reads and ``pslverr`` of every access, including the reads that the background reader makes during traffic
      - reference model
    * - ``m_tvalid``, ``pready`` and ``irq`` low in reset
      - interface chapter
@@ -60,6 +62,8 @@ Checks
      - the testbench's own tally of accepted input beats, with the edges of the counter rule
 
 The counter tally adds a beat accepted at edge *t* from edge *t* + 3 on, lets a read that completes at edge *E* see the counts held after edge *E* - 2, and drops the beats whose increment falls at or before the edge of a clearing write. Which beats were accepted is taken from the reference model, and the counts of saturated and zero-magnitude symbols from the sampled input.
+
+Where a test asks for it, a background reader reads the register map during traffic, from the first beat of a run until its last output beat has left. It takes every readable address once per round in a random order, with a gap of 0 clocks (60 %) or 1 to 5 clocks before each read, and it draws its gaps and order from a generator of its own, so that the stimulus of the test is the same with or without it. Each read is compared with the reference model like any other. A test that uses it requires at least one read of every address during traffic.
 
 A test fails when any check fails, when fewer output beats or decoded nibbles were compared than the test requires, or when expected beats are still owed. The end of each test waits at most ``LATENCY_CONT`` + 64 clocks for owed beats, and a cycle watchdog stops any test after 400,000 clocks (``+CLOCKS`` changes it). Each run ends with the line ``TEST <name> PASSED`` or ``TEST <name> FAILED``, and a failed run exits with a non-zero status through ``$fatal``. The line covers the testbench's own checks. A failed assertion inside the design is reported by the simulator, which then exits with a non-zero status (Verilator stops at it), so the run fails even where the line says ``PASSED``.
 
@@ -80,7 +84,9 @@ The channel model (``dv/model/pcr_channel.c``) is deterministic for a given seed
    * - ``pcr_channel_set_scale``
      - amplitude in input LSB per unit, 100 for 16-QAM and 250 for QPSK by default
    * - ``pcr_channel_set_ring_weights``, ``pcr_channel_set_ring_pattern``
-     - random rings with given weights, or a fixed ring sequence of up to 16 symbols
+     - random rings with given weights, or a fixed ring sequence of up to 16 symbols, from the next beat on
+   * - ``pcr_channel_set_spoil``
+     - whether a distorted symbol also marks the symbols after it as not compared (on by default)
    * - ``pcr_channel_set_noise``
      - AWGN at a given Es/N0
    * - ``pcr_channel_set_phase``
@@ -89,6 +95,8 @@ The channel model (``dv/model/pcr_channel.c``) is deterministic for a given seed
      - static offset in Rs and linear chirp in Hz/s at Rs = 28.8 GBd
    * - ``pcr_channel_set_skew``
      - delay of each polarization in symbols, with zero samples ahead of the data
+   * - ``pcr_channel_set_pol_gain``
+     - amplitude factor of each polarization, so that one polarization can clip
    * - ``pcr_channel_force``
      - forces one symbol of the next beat (see below)
    * - ``pcr_channel_beat``
@@ -96,7 +104,7 @@ The channel model (``dv/model/pcr_channel.c``) is deterministic for a given seed
    * - ``pcr_channel_sent``, ``pcr_channel_cartesian``
      - the sent nibble of each symbol of that beat, and the decision of a receiver that knows the carrier phase
 
-Both polarizations share the frequency offset and the laser phase noise. A forced zero is an erasure at the transmitter, so the precoder holds its quadrant and the successor still carries its own data. For 16-QAM the symbol ahead of a forced zero in the same beat is sent on the outer ring, so that pass 1 of the detector has a diagonal reference next to the erasure. A forced corner sends an outer point and replaces it with the full-scale corner of its quadrant (511 or -512 in I and Q). It is compared only when the corner lies within 10 degrees of the point. A forced rail sets I to full scale and leaves Q. A rail, and a corner away from its point, mark the symbols of that polarization as not compared up to the next inner or outer symbol and for eight symbols after it, because the distorted symbol can serve as the pass-1 base until then. A forced outer symbol is sent on the outer ring without distortion.
+Both polarizations share the frequency offset and the laser phase noise. A forced zero is an erasure at the transmitter, so the precoder holds its quadrant and the successor still carries its own data. For 16-QAM the symbol ahead of a forced zero in the same beat is sent on the outer ring, so that pass 1 of the detector has a diagonal reference next to the erasure. A forced corner sends an outer point and replaces it with the full-scale corner of its quadrant (511 or -512 in I and Q). It is compared only when the corner lies within 10 degrees of the point. A forced rail sets I to full scale and leaves Q. A rail, and a corner away from its point, mark the symbols of that polarization as not compared up to the next inner or outer symbol and for eight symbols after it, because the distorted symbol can serve as the pass-1 base until then. With spoiling switched off only the distorted symbol itself is left out. A forced outer symbol is sent on the outer ring without distortion.
 
 Tests
 -----
@@ -184,6 +192,26 @@ Tests
      - 38
      - no noise, carrier phase 0, both modulations, full-scale corners on every 2 to 9 lanes and a rail in I every tenth beat
      - exact decoding around the corners
+   * - ``drain_status``
+     - 39
+     - ``STATUS`` read back to back from the clock after a disable write, once while beats arrive and once after the stream stops, with an enable inside the drain
+     - ``STATUS`` draining for half the drain or more
+   * - ``ring_subsets``
+     - 61
+     - no noise, a lead-in of equally likely rings (8 beats, or 96 beats where the offset differs from ``INIT_OFFSET``), then 16-QAM of inner and middle, outer only and inner only, each at zero offset from ``INIT_OFFSET`` of 0.3, -0.4 and 0.45 Rs and at +0.08, -0.09 and -0.1 Rs from 0.1, -0.2 and 0 Rs, and QPSK at +0.1 Rs from 0.2 Rs and at -0.35 Rs
+     - exact decoding from beat 1, or from beat 96 after a 96-beat lead-in, register reads during traffic
+   * - ``middle_only``
+     - 62
+     - as ``ring_subsets`` with middle-ring symbols only after the lead-in, at 0 Rs, at 0.3 Rs and at +0.08 Rs from -0.1 Rs
+     - exact decoding, register reads during traffic
+   * - ``saturation_exact``
+     - 63
+     - no noise, carrier phase 0, corners on every 2 to 9 lanes of either polarization or of polarization 0 only, zeros every 8 to 20 lanes and a rail in I every tenth beat, spoiling off, 16-QAM at L = 2 and 4 and QPSK at L = 8
+     - exact decoding of every symbol that keeps its phase, reliability 0 on every saturated symbol, ``SAT_COUNT`` and ``ZERO_COUNT`` against the testbench's tally, register reads during traffic
+   * - ``overdriven_pol``
+     - 64, 66
+     - no noise, polarization 0 at 1.25 times the amplitude, so that its outer points clip within 15 degrees of an axis: 16-QAM at carrier phases of 47 and 133 degrees with zero offset, where every outer point of polarization 0 clips, and at 20 degrees with 0.1 Rs
+     - exact decoding of every symbol that is not saturated, reliability 0 on every saturated symbol, register reads during traffic
 
 The first test of the list also runs from a random initial state of ``pcr_top``.
 
@@ -229,9 +257,9 @@ A rail in I (one component clipped, the other not) is classed as an outer symbol
 Burst testbench
 ===============
 
-The burst testbench drives ``pcr_top`` at 48 lanes with ``BURST`` = 1. It is the module ``tb_burst`` in ``dv/tb/pcr_tb_burst.sv``, with its classes in the package ``pcr_tb_burst_pkg`` (``dv/tb/pcr_tb_burst_pkg.sv``). It reuses the port bundle, the random generator, the APB and stream drivers and the environment of the continuous testbench. Its scoreboard extends ``pcr_scoreboard`` with the burst build of the reference model (``pcr_model_new(48, 1)``) and takes over the APB monitor, the idle-bus check and the counter tally. The model's latency must equal ``LATENCY_BURST`` of the package, or the run stops.
+The burst testbench drives ``pcr_top`` at 48 lanes with ``BURST`` = 1. It is the module ``tb_burst`` in ``dv/tb/pcr_tb_burst.sv``, with its classes in the package ``pcr_tb_burst_pkg`` (``dv/tb/pcr_tb_burst_pkg.sv``). It reuses the port bundle, the random generator, the APB and stream drivers and the environment of the continuous testbench. Its scoreboard extends ``pcr_scoreboard`` with the burst build of the reference model (``pcr_model_new(48, 1)``) and takes over the APB monitor, the idle-bus check and the counter tally. A model latency that differs from ``LATENCY_BURST`` of the package is reported as an error, and every check is timed by the model's latency.
 
-At every rising edge the scoreboard compares ``irq_o`` with ``pcr_model_irq`` of the previous edge, compares the output ports with the next expected beat of the model, passes a valid input beat to the model and then the APB access that completes at that edge. Every delivered beat and every read is compared with the model, as in the continuous testbench.
+At every rising edge the scoreboard compares ``irq_o`` with ``pcr_model_irq`` of the previous edge, compares the output ports with the next expected beat of the model, passes a valid input beat to the model and then the APB access that completes at that edge. Every delivered beat and every read is compared with the model, as in the continuous testbench. The background reader runs in every burst test, from the first queued beat until the last expected beat has left, over the whole register map of the burst build (27 addresses), and each test requires a read of every address during traffic, except ``burst_reset_mid``, whose short traffic requires 12 reads.
 
 Checks against the channel
 --------------------------
@@ -249,6 +277,8 @@ The burst channel records, for each lane of each driven beat, the burst it belon
      - equal to the sent nibble from payload symbol 0 on, for every noise-free payload symbol that was sent before a cut
    * - start marker
      - set exactly on the beats that hold payload symbol 0
+   * - reliability
+     - 0 on every delivered symbol that was saturated at the input
    * - ``m_tlast_o``
      - set on the beat that holds the last payload symbol, and on every beat without kept lanes
    * - delivered count
@@ -274,6 +304,10 @@ The burst channel (``dv/model/pcr_channel_burst.c``) queues bursts and segments 
      - AWGN at a given Es/N0, Wiener phase noise and a linear chirp, for the bursts queued afterwards
    * - ``pcr_burst_channel_set_guard``
      - guard noise in LSB rms per component, 0 for zeros
+   * - ``pcr_burst_channel_set_ring_weights``
+     - relative frequencies of the rings in the payload of the bursts queued afterwards, all zero for the uniform draw
+   * - ``pcr_burst_channel_set_pol_gain``
+     - amplitude factor of each polarization for the bursts queued afterwards
    * - ``pcr_burst_channel_add_burst``
      - a burst with its offset, carrier phase and power: the full format, part A followed by data where the sync word should be, or part A followed by data
    * - ``pcr_burst_channel_cut``
@@ -347,6 +381,18 @@ Tests
      - 52
      - two bursts at +0.2 Rs with ``INIT_OFFSET`` 0, 16-QAM with the rate seed and QPSK without
      - exact decoding from payload symbol 0, ``W_EST`` in the payload and ``REPORT_OFFSET`` within 2^14 of 0.2 Rs
+   * - ``burst_ring_subsets``
+     - 53
+     - noise-free 16-QAM payloads of 3000 symbols with inner and middle, middle only, outer only, inner only and all rings at 0.25, -0.25, 0.17, -0.22 and -0.08 Rs, then three QPSK bursts at the first three offsets
+     - exact decoding from payload symbol 0, reports with lock and offset
+   * - ``burst_disable_cut``
+     - 54
+     - a disable whose last accepted beat lies in the payload, in part A and between the seed window and the sync word, each time with the enable set again after the drain while the cut burst is still loud, then a normal burst
+     - payload cut: every accepted payload symbol delivered, one empty closing beat, a truncated report with its lock. Preamble and sync search: nothing delivered, a no-sync report. The rest of the cut burst ignored, the next burst exact, ``BURST_COUNT`` 2
+   * - ``burst_clipped_pol``
+     - 55
+     - polarization 0 at 1.25 times the amplitude in three noise-free 16-QAM bursts (0 Rs at 47 degrees, where every outer point of part A clips, 0.2 Rs and -0.15 Rs), then at 1.5 times in two QPSK bursts
+     - exact decoding of every payload symbol that is not saturated, reliability 0 on every saturated one, reports
 
 A test fails when a check fails, when fewer output beats or nibbles were compared than it requires, or when expected beats are still owed after ``LATENCY_BURST`` + 64 clocks.
 
