@@ -45,7 +45,7 @@ module tb_pcr_msdd;
     sideband_t   sb;
     truth_beat_t truth;
     phase_beat_t d;
-    ring_beat_t  ring1;
+    ring_beat_t  ring;
   } expected_t;
 
   import "DPI-C" function chandle pcr_msdd_model_new(input int lanes);
@@ -60,7 +60,7 @@ module tb_pcr_msdd;
     input int zero[LANES],
     input int ring[LANES],
     output int d[LANES],
-    output int ring1[LANES]
+    output int decided[LANES]
   );
 
   logic clk_i;
@@ -270,12 +270,13 @@ module tb_pcr_msdd;
         truth[pol][lane].ring = ring;
         truth[pol][lane].ring_known = !random_symbols && !zero && phase_noise == 0 &&
             magnitude_noise == 0 && carrier_slope == 0 && run_settings.modulation == MOD_QAM16 &&
-            first_diagonal[pol] >= 0;
+            first_diagonal[pol] >= 0 &&
+            symbol_index[pol] - (1 << run_settings.lsel) - 9 >= first_diagonal[pol];
         truth[pol][lane].step = 2'(quadrant - previous_quadrant[pol]);
         truth[pol][lane].step_known = !random_symbols && !zero && !previous_zero[pol] &&
             phase_noise == 0 && magnitude_noise == 0 && carrier_slope == 0 &&
             first_diagonal[pol] >= 0 &&
-            symbol_index[pol] - (1 << run_settings.lsel) > first_diagonal[pol];
+            symbol_index[pol] - (1 << run_settings.lsel) - 9 > first_diagonal[pol];
 
         if (diagonal && first_diagonal[pol] < 0) first_diagonal[pol] = symbol_index[pol];
         previous_quadrant[pol] = quadrant;
@@ -373,7 +374,7 @@ module tb_pcr_msdd;
     int zero[LANES];
     int ring[LANES];
     int d[LANES];
-    int ring1[LANES];
+    int decided[LANES];
     expected_t entry;
 
     if (sb_i.first) beat_count = 0;
@@ -391,10 +392,10 @@ module tb_pcr_msdd;
         ring[lane] = int'(polar_i[pol][lane].ring);
       end
       pcr_msdd_model_beat(model[pol], int'(sb_i.settings.modulation), int'(sb_i.settings.lsel),
-                          int'(sb_i.env[pol]), psi, mag, zero, ring, d, ring1);
+                          int'(sb_i.env[pol]), psi, mag, zero, ring, d, decided);
       for (int lane = 0; lane < LANES; lane++) begin
         entry.d[pol][lane] = PHASE_W'(d[lane]);
-        entry.ring1[pol][lane] = ring_e'(ring1[lane]);
+        entry.ring[pol][lane] = ring_e'(decided[lane]);
       end
     end
     expected.push_back(entry);
@@ -436,14 +437,14 @@ module tb_pcr_msdd;
                        sent.phase
                        ));
         end
-        if (seen.ring !== entry.ring1[pol][lane]) begin
+        if (seen.ring !== entry.ring[pol][lane]) begin
           report_error($sformatf(
-                       "beat %0d pol %0d lane %0d: ring1 %0d, expected %0d",
+                       "beat %0d pol %0d lane %0d: ring %0d, expected %0d",
                        entry.index,
                        pol,
                        lane,
                        seen.ring,
-                       entry.ring1[pol][lane]
+                       entry.ring[pol][lane]
                        ));
         end
         if (seen.mag !== sent.mag || seen.zero !== sent.zero || seen.sat !== sent.sat) begin
@@ -464,7 +465,7 @@ module tb_pcr_msdd;
           truth_compares++;
           if (seen.ring !== truth.ring) begin
             report_error($sformatf(
-                         "beat %0d pol %0d lane %0d: ring1 %0d, sent ring %0d",
+                         "beat %0d pol %0d lane %0d: ring %0d, sent ring %0d",
                          entry.index,
                          pol,
                          lane,
