@@ -134,7 +134,7 @@ Reference and applied frequency
 
     REF(n) = W(n-8) + 7*R(n-8)       (wrap28)
 
-  with ``W(m) = W0`` and ``R(m) = R0`` for ``m < 0``. After a clear in the continuous build ``W0 = INIT_OFFSET << 4`` and ``R0 = 0``. The applied frequency is ``w(n) = REF(n) >>> 4``. With the bypass set, ``REF(n) = 0`` for every beat and the state below stays at zero.
+  with ``W(m) = W0`` and ``R(m) = R0`` for ``m < 0``. After a clear in the continuous build ``W0 = INIT_OFFSET << 4`` and ``R0 = 0``. The applied frequency is ``w(n) = REF(n) >>> 4`` and the ramp rate is ``u(n) = R(n-8) >>> 10`` (18 bit), taken from the same beat of the state as the reference. With the bypass set, ``REF(n) = 0`` and ``u(n) = 0`` for every beat and the state below stays at zero.
 
 Detector
   A pair is the symbol ``k`` and its predecessor on one polarization, so a beat has ``2*LANES`` pairs. A pair is masked in when both symbols are diagonal. Each masked pair contributes::
@@ -159,16 +159,34 @@ Update
         V(n) = V(n-1) - dref(n) + R(n-1)
     W(n) = REF(n+1) + V(n)
 
-  All sums wrap at 28 bits, and ``V(-1) = 0``. This is the alpha-beta (type 2) recursion ``W(n) = W(n-1) + R(n-1) + 2^-kw * (REF(n) + eps(n) - W(n-1))``, written so that the only quantities in the one-beat loop are small. The gain pair is the acquisition pair ``(ACQ_KW, ACQ_KR)`` for ``n < GEAR_LEN`` and the tracking pair ``(TRK_KW, TRK_KR)`` afterwards. Measurements of beats before a clear are never valid after it.
+  All sums wrap at 28 bits, and ``V(-1) = 0``. This is the alpha-beta (type 2) recursion ``W(n) = W(n-1) + R(n-1) + 2^-kw * (REF(n) + eps(n) - W(n-1))``, written so that the only quantities in the one-beat loop are small. Measurements of beats before a clear are never valid after it.
+
+Gear
+  The gain pair narrows in steps from the acquisition pair ``(ACQ_KW, ACQ_KR)`` to the tracking pair ``(TRK_KW, TRK_KR)``. With ``c(n) = min(n, 65535)``, the gear ``g(n)`` is the number of ``i`` in 0 .. 14 for which ``c(n) >= GEAR_LEN << i``, and::
+
+    kw = min(ACQ_KW + g(n), TRK_KW)
+    kr = min(ACQ_KR + 2*g(n), TRK_KR)
+
+  Gear 0 is the acquisition pair for ``n < GEAR_LEN``, and every doubling of the beat index after that adds one to ``kw`` and two to ``kr``, which keeps the damping of the loop while the noise bandwidth halves. With the reset value of ``GAIN`` the pairs are (2, 6) up to beat 63, then (3, 8), (4, 10), (5, 12) and (6, 14) from beats 64, 128, 256 and 512, and (7, 15) from beat 1024 on. With ``GEAR_LEN`` = 0 the tracking pair applies from beat 0. A seed restarts ``n`` like a clear.
 
 Ramp and derotation
-  ``B(0) = 0`` and ``B(n+1) = uwrap24(B(n) + LANES*w(n))``. Lane ``j`` of beat ``n`` is derotated by::
+  The ramp is of second order within a beat. ``w(n)`` applies to the middle of the beat's pairs and ``u(n)`` moves it by one beat of rate across the beat. ``B(0) = 0`` and::
 
-    theta(n, j) = uwrap24(B(n) + j*w(n))
+    B(n+1)      = uwrap24(B(n) + LANES*w(n) + (u(n) << 6))
+    theta(n, j) = uwrap24(B(n) + j*w(n) + G[j]*u(n))
     rot(n, j)   = uwrap10((theta(n, j) + 8192) >> 14)
     psi(k)      = wrap10(phase(k) - rot(n, j))
 
-  The ramp carries no rate term within a beat. The magnitude, flags and class pass through untouched.
+  ``G[j]`` is the integer nearest to ``32*j*(j - LANES + 2) / LANES``, rounded upward on a tie, which is 64 times the phase that a rate of one unit per beat adds at lane ``j`` about a frequency held at the centre of the pairs. ``G[LANES]`` = 64, so the ramp register advances by the same rule. For LANES = 4 the table is 0, -8, 0, 24. For LANES = 48 it is, from lane 0:
+
+  .. code-block:: text
+
+      0  -30  -59  -86 -112 -137 -160 -182 -203 -222 -240 -257
+   -272 -286 -299 -310 -320 -329 -336 -342 -347 -350 -352 -353
+   -352 -350 -347 -342 -336 -329 -320 -310 -299 -286 -272 -257
+   -240 -222 -203 -182 -160 -137 -112  -86  -59  -30    0   31
+
+  The magnitude, flags and class pass through untouched.
 
 MSDD
 ----

@@ -63,7 +63,7 @@ Offset seed
   ``w_seed`` is the mean step deviation in ``w`` units, which is unambiguous over ±Rs/2 because ``z`` is a full-circle phase. ``r_seed`` is the difference of the two half means per 32 symbols, scaled to a beat of 48 symbols and to the units of ``R``.
 
 Seed binding
-  The seed window ends in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat the tracker behaves as after a clear whose initial state is the seed: ``REF(n) = (w_seed << 4) + (n - m - 1) r_seed`` for ``m + 1 <= n <= m + 8``, every measurement of a beat before ``m + 1`` that is still in flight is discarded, ``V`` is 0, ``R`` is ``r_seed``, and the acquisition gains restart at beat ``m + 1``. The fold stage therefore never compares a beat on or after the seed with a reference formed before it, and the stale folds that would pull the tracker to an alias Rs/4 away cannot occur. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
+  The seed window ends in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat the tracker behaves as after a clear whose initial state is the seed: ``REF(n) = (w_seed << 4) + (n - m - 1) r_seed`` and ``u(n) = r_seed >>> 10`` for ``m + 1 <= n <= m + 8``, every measurement of a beat before ``m + 1`` that is still in flight is discarded, ``V`` is 0, ``R`` is ``r_seed``, and the acquisition gains restart at beat ``m + 1``. The fold stage therefore never compares a beat on or after the seed with a reference formed before it, and the stale folds that would pull the tracker to an alias Rs/4 away cannot occur. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
 
 Sync search
   From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_seed >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.

@@ -4,6 +4,11 @@
 #include "pcr_model_int.h"
 
 #define FREQ_BITS 28
+/* ramp rate u = R >>> 10, so that G_LANES = 64 gives one beat of rate */
+#define RATE_SHIFT 10
+/* the acquisition pair has reached any 4 bit tracking pair by gear 15 */
+#define GEAR_MAX 15
+#define BEAT_LIMIT 65535
 
 typedef struct {
   int lanes;
@@ -58,6 +63,21 @@ void pcr_cfo_model_clear(void* h, int bypass, int init_offset, int acq_kw, int a
   st->beat = 0;
 }
 
+/* gear g holds from beat GEAR_LEN << (g - 1) until beat GEAR_LEN << g, on the saturating count */
+static int gear_of(long long beat, long long gear_len) {
+  long long count = beat < BEAT_LIMIT ? beat : BEAT_LIMIT;
+  int gear = 0;
+  while (gear < GEAR_MAX && count >= (gear_len << gear)) gear++;
+  return gear;
+}
+
+/* nearest integer to 32 j (j - lanes + 2) / lanes, ties upward */
+static int ramp_weight(int lane, int lanes) {
+  long long twice = 2LL * lanes;
+  long long scaled = 64LL * lane * (lane - lanes + 2) + lanes;
+  return (int)(scaled >= 0 ? scaled / twice : -((-scaled + twice - 1) / twice));
+}
+
 static int is_diagonal(int mod, int zero, int ring) {
   if (zero) return 0;
   return mod == PCR_MOD_QPSK || ring != PCR_RING_MIDDLE;
@@ -69,15 +89,16 @@ void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* z
   int lanes = st->lanes;
   int slot_now = (int)(st->beat & (PCR_TRACK_LAG - 1));
   int slot_next = (int)((st->beat + 1) & (PCR_TRACK_LAG - 1));
-  int64_t ref = 0, ref_next = 0, w;
+  int64_t ref = 0, ref_next = 0, rate = 0, w;
   int64_t error_sum = 0;
   int pairs = 0;
   int pol, lane;
 
-  /* reference and applied frequency */
+  /* reference, applied frequency and ramp rate */
   if (!st->bypass) {
     ref = pcr_wrap(st->w_state[slot_now] + 7 * st->r_state[slot_now], FREQ_BITS);
     ref_next = pcr_wrap(st->w_state[slot_next] + 7 * st->r_state[slot_next], FREQ_BITS);
+    rate = pcr_asr(st->r_state[slot_now], RATE_SHIFT);
   }
   w = pcr_asr(ref, 4);
 
@@ -100,8 +121,9 @@ void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* z
 
   /* update */
   if (!st->bypass) {
-    int kw = st->beat < st->gear_len ? st->acq_kw : st->trk_kw;
-    int kr = st->beat < st->gear_len ? st->acq_kr : st->trk_kr;
+    int gear = gear_of(st->beat, st->gear_len);
+    int kw = st->acq_kw + gear < st->trk_kw ? st->acq_kw + gear : st->trk_kw;
+    int kr = st->acq_kr + 2 * gear < st->trk_kr ? st->acq_kr + 2 * gear : st->trk_kr;
     int64_t dref = pcr_wrap(ref_next - ref, FREQ_BITS);
     int64_t v_prev = st->v_last;
     int64_t r_prev = st->r_last;
@@ -124,14 +146,14 @@ void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* z
 
   /* ramp and derotation */
   for (lane = 0; lane < lanes; lane++) {
-    int64_t theta = pcr_uwrap(st->ramp + lane * w, 24);
+    int64_t theta = pcr_uwrap(st->ramp + lane * w + ramp_weight(lane, lanes) * rate, 24);
     int rot = (int)pcr_uwrap((theta + 8192) >> 14, 10);
     for (pol = 0; pol < PCR_NUM_POL; pol++) {
       int index = pol * lanes + lane;
       psi_out[index] = (int)pcr_uwrap(phase[index] - rot, 10);
     }
   }
-  st->ramp = pcr_uwrap(st->ramp + lanes * w, 24);
+  st->ramp = pcr_uwrap(st->ramp + lanes * w + (rate << 6), 24);
 
   *w_out = (int)w;
   st->beat++;

@@ -14,7 +14,7 @@
 #define ADDR_GAIN 0x010
 #define ADDR_INIT_OFFSET 0x014
 #define ADDR_W_EST 0x01C
-#define GAIN_RESET 0x0040B562u
+#define GAIN_RESET 0x0040F762u
 
 typedef struct {
   int qpsk;
