@@ -167,7 +167,7 @@ Register map
    * - 0x010
      - ``GAIN``
      - RW
-     - 0x0040_B562
+     - 0x0040_F762
      - both
    * - 0x014
      - ``INIT_OFFSET``
@@ -350,7 +350,7 @@ Fields
    * - ``GAIN``
      - 31:16
      - ``GEAR_LEN``
-     - beats run with the acquisition gains
+     - beats run with the acquisition gains, after which the gains narrow by one step at every doubling of the beat index
    * - ``INIT_OFFSET``
      - 23:0
      - ``W0``

@@ -39,7 +39,7 @@
 #define PCR_BUILD_RESET_BURST    0x00003001u
 #define PCR_CTRL_RESET           0x0000000Cu
 #define PCR_ALIGN_RESET          0x00000000u
-#define PCR_GAIN_RESET           0x0040B562u
+#define PCR_GAIN_RESET           0x0040F762u
 #define PCR_INIT_OFFSET_RESET    0x00000000u
 #define PCR_STATUS_RESET         0x00000000u
 #define PCR_W_EST_RESET          0x00000000u

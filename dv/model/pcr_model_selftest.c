@@ -638,7 +638,7 @@ static void test_registers(void) {
     int addr;
     unsigned value;
   } resets[] = {{0x000, 0x50435201u}, {0x004, 48u << 8}, {0x008, 0xCu}, {0x00C, 0},
-                {0x010, 0x0040B562u}, {0x014, 0},        {0x018, 0},    {0x01C, 0},
+                {0x010, 0x0040F762u}, {0x014, 0},        {0x018, 0},    {0x01C, 0},
                 {0x020, 0},           {0x024, 0},        {0x028, 0}};
   static const int bad_addr[] = {0x001, 0x00A, 0x02C, 0x03C, 0x040, 0x058, 0x074, 0x090, 0xFFC};
   size_t index;
@@ -671,13 +671,13 @@ static void test_registers(void) {
   check(data == 0xFFFFFFu, "INIT_OFFSET keeps 24 bits");
   bench_write(&bench, 0x010, 0xAABBCCDDu, 0x5);
   bench_read(&bench, 0x010, &data);
-  check(data == 0x00BBB5DDu, "GAIN honours byte strobes");
+  check(data == 0x00BBF7DDu, "GAIN honours byte strobes");
   bench_write(&bench, 0x008, 0xFFFFFFC0u, 0xF);
   bench_read(&bench, 0x008, &data);
   check(data == 0, "CTRL unlisted bits read zero");
   bench_write(&bench, 0x014, 0, 0xF);
   bench_write(&bench, 0x00C, 0, 0xF);
-  bench_write(&bench, 0x010, 0x0040B562u, 0xF);
+  bench_write(&bench, 0x010, 0x0040F762u, 0xF);
 
   /* activation: the beat at the enabling edge is dropped */
   memset(tdata, 0, sizeof tdata);
