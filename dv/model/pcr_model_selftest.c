@@ -1979,6 +1979,213 @@ static void test_burst_envelope(void) {
   }
 }
 
+/* ramp weights of a 48-lane beat, as tabled in the algorithm chapter */
+static const int ramp_table[LANES] = {
+    0,    -30,  -59,  -86,  -112, -137, -160, -182, -203, -222, -240, -257,
+    -272, -286, -299, -310, -320, -329, -336, -342, -347, -350, -352, -353,
+    -352, -350, -347, -342, -336, -329, -320, -310, -299, -286, -272, -257,
+    -240, -222, -203, -182, -160, -137, -112, -86,  -59,  -30,  0,    31};
+
+static int64_t wrap_bits(int64_t value, int bits) {
+  int64_t size = (int64_t)1 << bits;
+  value %= size;
+  if (value < 0) value += size;
+  return value >= size / 2 ? value - size : value;
+}
+
+static int64_t floor_shift(int64_t value, int shift) {
+  return value >= 0 ? value / ((int64_t)1 << shift)
+                    : -((-value + ((int64_t)1 << shift) - 1) / ((int64_t)1 << shift));
+}
+
+/* derotation of every lane from the ramp, w and u of one beat */
+static int ramp_mismatches(const int* phase, const int* psi, int64_t ramp, int64_t w, int64_t u) {
+  int lane, pol, bad = 0;
+  for (lane = 0; lane < LANES; lane++) {
+    int64_t theta = wrap_bits(ramp + lane * w + ramp_table[lane] * u, 24) & 0xFFFFFF;
+    int rot = (int)(((theta + 8192) >> 14) & 1023);
+    for (pol = 0; pol < PCR_NUM_POL; pol++) {
+      int index = pol * LANES + lane;
+      if (psi[index] != ((phase[index] - rot) & 1023)) bad++;
+    }
+  }
+  return bad;
+}
+
+/* a seeded tracker without any pair follows the seed's ramp of second order */
+static void test_tracker_ramp(void) {
+  static int phase[PCR_NUM_POL * LANES], dphi[PCR_NUM_POL * LANES];
+  static int zero[PCR_NUM_POL * LANES], ring[PCR_NUM_POL * LANES], psi[PCR_NUM_POL * LANES];
+  static const int seeds[][2] = {{0, 1 << 20}, {0x012345, -(4771 << 10) - 77}, {-0x300000, 9999}};
+  char name[160];
+  int index, beat, w, run;
+
+  for (index = 0; index < PCR_NUM_POL * LANES; index++) {
+    zero[index] = 1;
+    ring[index] = PCR_RING_INNER;
+  }
+
+  /* worked by hand: rate 2^20 gives u = 1024, lane 23 turns by -353 * 1024 */
+  {
+    void* h = pcr_cfo_model_new(LANES);
+    memset(phase, 0, sizeof phase);
+    pcr_cfo_model_clear(h, 0, 0, 2, 6, 7, 15, 64);
+    pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QPSK, psi, &w);
+    pcr_cfo_model_seed(h, 0, 1 << 20);
+    pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QPSK, psi, &w);
+    check(w == 0 && psi[0] == 0 && psi[23] == 22 && psi[47] == 1022 && psi[LANES + 23] == 22,
+          "first beat after a seed of rate 2^20: lanes 0, 23 and 47 turned by 0, 1002 and 2");
+    pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QPSK, psi, &w);
+    check(w == 65536 && psi[0] == 1020 && psi[47] == 830,
+          "second beat after a seed of rate 2^20: w 2^16, lanes 0 and 47 turned by 4 and 194");
+    pcr_cfo_model_free(h);
+  }
+
+  for (run = 0; run < 3; run++) {
+    void* h = pcr_cfo_model_new(LANES);
+    int64_t w_seed = seeds[run][0], r_seed = seeds[run][1];
+    int64_t ramp = 0, u = floor_shift(r_seed, 10);
+    int bad_w = 0, bad_psi = 0;
+    pcr_cfo_model_clear(h, 0, 0x000400, 2, 6, 7, 15, 64);
+    for (index = 0; index < PCR_NUM_POL * LANES; index++) phase[index] = (int)(rng() & 1023);
+    pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QAM16, psi, &w);
+    bad_w += w != 0x000400;
+    bad_psi += ramp_mismatches(phase, psi, 0, 0x000400, 0);
+    ramp = wrap_bits(LANES * 0x000400, 24);
+    pcr_cfo_model_seed(h, (int)w_seed, (int)r_seed);
+    for (beat = 0; beat < 40; beat++) {
+      int64_t ref = wrap_bits((w_seed << 4) + beat * r_seed, 28);
+      int64_t expected_w = floor_shift(ref, 4);
+      for (index = 0; index < PCR_NUM_POL * LANES; index++) phase[index] = (int)(rng() & 1023);
+      pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QAM16, psi, &w);
+      bad_w += w != expected_w;
+      bad_psi += ramp_mismatches(phase, psi, ramp, expected_w, u);
+      ramp = wrap_bits(ramp + LANES * expected_w + 64 * u, 24);
+    }
+    snprintf(name, sizeof name,
+             "seed w %lld r %lld without pairs: %d w and %d psi mismatches over 40 beats",
+             (long long)w_seed, (long long)r_seed, bad_w, bad_psi);
+    check(bad_w == 0 && bad_psi == 0, name);
+    pcr_cfo_model_free(h);
+  }
+}
+
+/* the tracker recursion and its gears, written again from the algorithm chapter */
+typedef struct {
+  int64_t w_slot[8], r_slot[8];
+  int64_t v, r, ramp;
+  int acq_kw, acq_kr, trk_kw, trk_kr, gear_len;
+  int previous[PCR_NUM_POL];
+  long long beat;
+} tracker_copy_t;
+
+static int copy_gear(long long beat, int gear_len) {
+  long long count = beat < 65535 ? beat : 65535;
+  int gear = 0, i;
+  for (i = 0; i < 15; i++)
+    if (count >= ((long long)gear_len << i)) gear++;
+  return gear;
+}
+
+static int64_t copy_beat(tracker_copy_t* t, const int* dphi, const int* zero, int64_t* u_out) {
+  int slot = (int)(t->beat % 8), next = (int)((t->beat + 1) % 8);
+  int64_t ref = wrap_bits(t->w_slot[slot] + 7 * t->r_slot[slot], 28);
+  int64_t ref_next = wrap_bits(t->w_slot[next] + 7 * t->r_slot[next], 28);
+  int64_t sum = 0, v_old = t->v, r_old = t->r;
+  int pairs = 0, pol, lane, gear, kw, kr;
+
+  *u_out = floor_shift(t->r_slot[slot], 10);
+  for (pol = 0; pol < PCR_NUM_POL; pol++) {
+    for (lane = 0; lane < LANES; lane++) {
+      int now = !zero[pol * LANES + lane];
+      if (now && t->previous[pol]) {
+        int64_t value = ((int64_t)wrap_bits(dphi[pol * LANES + lane], 10) * 64) - floor_shift(ref, 12);
+        sum += wrap_bits(value, 14);
+        pairs++;
+      }
+      t->previous[pol] = now;
+    }
+  }
+
+  gear = copy_gear(t->beat, t->gear_len);
+  kw = t->acq_kw + gear < t->trk_kw ? t->acq_kw + gear : t->trk_kw;
+  kr = t->acq_kr + 2 * gear < t->trk_kr ? t->acq_kr + 2 * gear : t->trk_kr;
+  t->v = wrap_bits(v_old - wrap_bits(ref_next - ref, 28) + r_old, 28);
+  if (pairs > 0) {
+    int s = 0, m;
+    int64_t eps;
+    while ((2 << s) <= pairs) s++;
+    s += 4;
+    m = ((1 << (s + 1)) + pairs) / (2 * pairs);
+    eps = wrap_bits(sum * m * ((int64_t)1 << 12) / ((int64_t)1 << s), 28);
+    t->r = wrap_bits(r_old + floor_shift(eps, kr) - floor_shift(v_old, kr), 28);
+    t->v = wrap_bits(t->v + floor_shift(eps, kw) - floor_shift(v_old, kw), 28);
+  }
+  t->w_slot[slot] = wrap_bits(ref_next + t->v, 28);
+  t->r_slot[slot] = t->r;
+  t->beat++;
+  return floor_shift(ref, 4);
+}
+
+/* a noisy sweep through every gear, the copy and the model beat for beat */
+static void test_tracker_gears(void) {
+  static const int gains[][5] = {
+      {1, 3, 9, 15, 5}, {2, 6, 7, 15, 64}, {6, 10, 3, 5, 7}, {0, 0, 4, 9, 0}, {0, 1, 15, 15, 4}};
+  /* the last run passes beat 65535, where the saturating count holds gear 14 */
+  static const int run_beats[] = {1400, 1400, 1400, 1400, 70000};
+  static int phase[PCR_NUM_POL * LANES], dphi[PCR_NUM_POL * LANES];
+  static int zero[PCR_NUM_POL * LANES], ring[PCR_NUM_POL * LANES], psi[PCR_NUM_POL * LANES];
+  char name[160];
+  int run, index;
+
+  for (run = 0; run < 5; run++) {
+    void* h = pcr_cfo_model_new(LANES);
+    tracker_copy_t t;
+    double frequency = 0.03 - 0.02 * run, sweep = (run & 1) ? -2e-6 : 3e-6;
+    int bad_w = 0, bad_psi = 0, beat, w;
+    memset(&t, 0, sizeof t);
+    t.acq_kw = gains[run][0];
+    t.acq_kr = gains[run][1];
+    t.trk_kw = gains[run][2];
+    t.trk_kr = gains[run][3];
+    t.gear_len = gains[run][4];
+    for (index = 0; index < 8; index++) t.w_slot[index] = 0;
+    pcr_cfo_model_clear(h, 0, 0, t.acq_kw, t.acq_kr, t.trk_kw, t.trk_kr, t.gear_len);
+    for (beat = 0; beat < run_beats[run]; beat++) {
+      int64_t expected_w, u;
+      for (index = 0; index < PCR_NUM_POL * LANES; index++) {
+        int noise = (int)(rng() % 61) - 30;
+        dphi[index] = (int)(lround(frequency * 1024.0) + noise + 256 * (int)(rng() & 3)) & 1023;
+        zero[index] = (rng() % 16) == 0;
+        ring[index] = PCR_RING_INNER;
+        phase[index] = (int)(rng() & 1023);
+      }
+      frequency += sweep * LANES;
+      expected_w = copy_beat(&t, dphi, zero, &u);
+      pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QPSK, psi, &w);
+      bad_w += w != expected_w;
+      bad_psi += ramp_mismatches(phase, psi, t.ramp, expected_w, u);
+      t.ramp = wrap_bits(t.ramp + LANES * expected_w + 64 * u, 24);
+    }
+    snprintf(name, sizeof name,
+             "tracker gains (%d, %d) to (%d, %d), GEAR_LEN %d: %d w and %d psi mismatches over "
+             "%d beats",
+             t.acq_kw, t.acq_kr, t.trk_kw, t.trk_kr, t.gear_len, bad_w, bad_psi, run_beats[run]);
+    check(bad_w == 0 && bad_psi == 0, name);
+    pcr_cfo_model_free(h);
+  }
+
+  /* gear of the reset GAIN, worked from the rule: the count saturates at 65535, short of 64 << 10 */
+  {
+    static const long long beats[] = {0, 63, 64, 127, 128, 255, 256, 511, 512, 1023, 1024, 70000};
+    static const int expected_gear[] = {0, 0, 1, 1, 2, 2, 3, 3, 4, 4, 5, 10};
+    int bad = 0;
+    for (index = 0; index < 12; index++) bad += copy_gear(beats[index], 64) != expected_gear[index];
+    bad += copy_gear(0, 0) != 15 || copy_gear(65535, 4) != 14 || copy_gear(70000, 4) != 14;
+    check(bad == 0, "gear rule of the copy against values worked by hand");
+  }
+}
+
 int main(int argc, char** argv) {
   if (argc > 1 && strcmp(argv[1], "envelope") == 0) {
     make_sync_bits();
@@ -1988,6 +2195,8 @@ int main(int argc, char** argv) {
   }
   test_converter();
   test_recip();
+  test_tracker_ramp();
+  test_tracker_gears();
   test_envelope();
   test_envelope_rules();
   test_registers();
