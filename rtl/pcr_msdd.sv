@@ -18,20 +18,34 @@ module pcr_msdd
 
   localparam int unsigned TAPS_1 = 16;
   localparam int unsigned TAPS_2 = 8;
+  localparam int unsigned TAPS_3 = 8;
   localparam int unsigned DIFF_W = 8;
   localparam int unsigned TOTAL_W = 8;
   localparam int unsigned WINDOW_1 = TAPS_1 + LANES;
+  localparam int unsigned WINDOW_OUT = TAPS_3 + LANES;
   localparam int unsigned PREFIX_LEVELS = $clog2(LANES + 1);
   localparam int unsigned LSEL_W = 2;
   localparam int unsigned THRESHOLD_W = 13;
-  localparam int unsigned OUTER_WEIGHT_SHIFT = 3;
+  localparam int unsigned QUADRANT_W = 2;
+  localparam logic [PHASE_W-1:0] HALF_QUADRANT = PHASE_W'(128);
+
+  // tap weights by ring, tentative classes in pass 1 and decided rings after it
+  localparam int unsigned WEIGHT_1[NUM_RINGS] = '{1, 4, 8};
+  localparam int unsigned WEIGHT[NUM_RINGS] = '{1, 5, 9};
+
+  // no pass-1 tap is middle, so its total is the inner count plus the shifted outer count
+  localparam int unsigned OUTER_WEIGHT_SHIFT = $clog2(WEIGHT_1[RING_OUTER]);
 
   // stage that loads each result, counted from the input register
   localparam int unsigned STAGE_BASE_1 = 1;
   localparam int unsigned STAGE_TAPS_1 = 2;
   localparam int unsigned STAGE_ERROR_1 = 5;
   localparam int unsigned STAGE_DECIDE_1 = 6;
-  localparam int unsigned STAGE_OUTPUT = 10;
+  localparam int unsigned STAGE_ERROR_2 = 10;
+  localparam int unsigned STAGE_DECIDE_2 = 11;
+  localparam int unsigned STAGE_ERROR_3 = 15;
+  localparam int unsigned STAGE_DECIDE_3 = 16;
+  localparam int unsigned STAGE_OUTPUT = 17;
 
   if (STAGE_OUTPUT != LAT_MSDD) begin : g_latency_check
     $error("pcr_msdd has %0d stages, LAT_MSDD is %0d", STAGE_OUTPUT, LAT_MSDD);
@@ -49,6 +63,11 @@ module pcr_msdd
     logic               zero;
     logic               sat;
   } symbol_t;
+
+  typedef struct packed {
+    logic [PHASE_W-1:0] phase;
+    logic               nonzero;
+  } output_entry_t;
 
   typedef struct packed {
     logic [MAG_W-1:0] mag;
@@ -77,9 +96,9 @@ module pcr_msdd
     return phase;
   endfunction
 
-  function automatic logic [TAPS_2-1:0] tap_limit(input logic [LSEL_W-1:0] lsel);
-    logic [TAPS_2-1:0] limit;
-    for (int tap = 0; tap < TAPS_2; tap++) limit[tap] = tap < (1 << lsel);
+  function automatic logic [TAPS_3-1:0] tap_limit(input logic [LSEL_W-1:0] lsel);
+    logic [TAPS_3-1:0] limit;
+    for (int tap = 0; tap < TAPS_3; tap++) limit[tap] = tap < (1 << lsel);
     return limit;
   endfunction
 
@@ -93,8 +112,11 @@ module pcr_msdd
   // beat pipeline, entry n loaded by stage n
   logic             [               STAGE_OUTPUT:1]                          valid_q;
   sideband_t        [               STAGE_OUTPUT:1]                          sb_q;
-  symbol_t          [             STAGE_DECIDE_1:1][  LANES-1:0]             symbol_q;
-  passed_t          [STAGE_OUTPUT:STAGE_DECIDE_1+1][  LANES-1:0]             passed_q;
+  symbol_t          [             STAGE_DECIDE_3:1][  LANES-1:0]             symbol_q;
+  threshold_table_t                                                          inner_table;
+  threshold_table_t                                                          outer_table;
+  threshold_table_t [STAGE_ERROR_3:STAGE_ERROR_1+1]                          inner_table_q;
+  threshold_table_t [STAGE_ERROR_3:STAGE_ERROR_1+1]                          outer_table_q;
 
   // cross-beat history of pass 1
   anchor_entry_t    [                   TAPS_1-1:0]                          anchor_history_q;
@@ -118,22 +140,47 @@ module pcr_msdd
   logic             [                    LANES-1:0][PHASE_W-1:0]             offset_2_q;
   logic                                                                      valid_norm_1;
   logic             [                    LANES-1:0][PHASE_W-1:0]             error_1;
-  threshold_table_t                                                          inner_table;
-  threshold_table_t                                                          outer_table;
-
-  // pass-1 decisions
-  logic             [                    LANES-1:0][PHASE_W-1:0]             psi_1;
-  logic             [                    LANES-1:0][  MAG_W-1:0]             mag_1;
-  logic             [                    LANES-1:0]                          zero_1;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             error_1_q;
   logic             [                    LANES-1:0][PHASE_W-1:0]             x_1;
   ring_e            [                    LANES-1:0]                          ring_1;
-  logic             [                    LANES-1:0][PHASE_W-1:0]             error_1_q;
 
   // pass 2
-  logic             [                    LANES-1:0]                          nonzero_2;
-  logic             [                    LANES-1:0][PHASE_W-1:0]             psi_2;
   logic                                                                      valid_norm_2;
-  logic             [                    LANES-1:0][PHASE_W-1:0]             d;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             error_2;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             error_2_q;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             x_2;
+  ring_e            [                    LANES-1:0]                          ring_2;
+
+  // pass 3
+  logic                                                                      valid_norm_3;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             error_3;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             error_3_q;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             x_3;
+  ring_e            [                    LANES-1:0]                          ring_3;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             quadrant_base_d;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             quadrant_base_q;
+
+  // symbol fields at the inputs of each pass
+  logic             [                    LANES-1:0][PHASE_W-1:0]             psi_decide_1;
+  logic             [                    LANES-1:0][  MAG_W-1:0]             mag_decide_1;
+  logic             [                    LANES-1:0]                          zero_decide_1;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             psi_decide_2;
+  logic             [                    LANES-1:0][  MAG_W-1:0]             mag_decide_2;
+  logic             [                    LANES-1:0]                          zero_decide_2;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             psi_decide_3;
+  logic             [                    LANES-1:0][  MAG_W-1:0]             mag_decide_3;
+  logic             [                    LANES-1:0]                          zero_decide_3;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             psi_refine_2;
+  logic             [                    LANES-1:0]                          nonzero_refine_2;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             psi_refine_3;
+  logic             [                    LANES-1:0]                          nonzero_refine_3;
+
+  // output stage
+  output_entry_t    [                   TAPS_3-1:0]                          output_history_q;
+  output_entry_t    [               WINDOW_OUT-1:0]                          output_window;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             d_d;
+  logic             [                    LANES-1:0][PHASE_W-1:0]             d_q;
+  passed_t          [                    LANES-1:0]                          passed_q;
 
   // stage 1: pass-1 window and anchor prefix select
   always_comb begin
@@ -198,8 +245,9 @@ module pcr_msdd
 
   // stages 3 to 5: weighted sum, scaling, pass-1 error psi - ref1
   pcr_msdd_norm #(
-      .LANES(LANES),
-      .TAPS (TAPS_1)
+      .LANES (LANES),
+      .TAPS  (TAPS_1),
+      .WEIGHT(WEIGHT_1)
   ) u_norm_1 (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -223,15 +271,25 @@ module pcr_msdd
       .outer_o(outer_table)
   );
 
-  // stage 6: ring rule on the pass-1 error, sub-point offset removed
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      psi_1[lane]  = symbol_q[STAGE_ERROR_1][lane].psi;
-      mag_1[lane]  = symbol_q[STAGE_ERROR_1][lane].mag;
-      zero_1[lane] = symbol_q[STAGE_ERROR_1][lane].zero;
+      psi_decide_1[lane] = symbol_q[STAGE_ERROR_1][lane].psi;
+      mag_decide_1[lane] = symbol_q[STAGE_ERROR_1][lane].mag;
+      zero_decide_1[lane] = symbol_q[STAGE_ERROR_1][lane].zero;
+      psi_refine_2[lane] = symbol_q[STAGE_DECIDE_1][lane].psi;
+      nonzero_refine_2[lane] = !symbol_q[STAGE_DECIDE_1][lane].zero;
+      psi_decide_2[lane] = symbol_q[STAGE_ERROR_2][lane].psi;
+      mag_decide_2[lane] = symbol_q[STAGE_ERROR_2][lane].mag;
+      zero_decide_2[lane] = symbol_q[STAGE_ERROR_2][lane].zero;
+      psi_refine_3[lane] = symbol_q[STAGE_DECIDE_2][lane].psi;
+      nonzero_refine_3[lane] = !symbol_q[STAGE_DECIDE_2][lane].zero;
+      psi_decide_3[lane] = symbol_q[STAGE_ERROR_3][lane].psi;
+      mag_decide_3[lane] = symbol_q[STAGE_ERROR_3][lane].mag;
+      zero_decide_3[lane] = symbol_q[STAGE_ERROR_3][lane].zero;
     end
   end
 
+  // stage 6: pass-1 decisions
   pcr_msdd_decide #(
       .LANES(LANES)
   ) u_decide_1 (
@@ -240,40 +298,138 @@ module pcr_msdd
       .valid_i(valid_q[STAGE_ERROR_1]),
       .qpsk_i (sb_q[STAGE_ERROR_1].settings.modulation == MOD_QPSK),
       .error_i(error_1),
-      .psi_i  (psi_1),
-      .mag_i  (mag_1),
-      .zero_i (zero_1),
+      .psi_i  (psi_decide_1),
+      .mag_i  (mag_decide_1),
+      .zero_i (zero_decide_1),
       .inner_i(inner_table),
       .outer_i(outer_table),
       .x_o    (x_1),
       .ring_o (ring_1)
   );
 
-  // stages 7 to 10: pass-2 window on the decided phases, d = psi - ref2
+  // stages 7 to 10: pass 2 over eight decided taps whatever L
+  pcr_msdd_refine #(
+      .LANES (LANES),
+      .TAPS  (TAPS_2),
+      .WEIGHT(WEIGHT)
+  ) u_refine_2 (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (valid_q[STAGE_DECIDE_1]),
+      .clear_i  (sb_q[STAGE_DECIDE_1].first),
+      .limit_i  ('1),
+      .x_i      (x_1),
+      .nonzero_i(nonzero_refine_2),
+      .ring_i   (ring_1),
+      .psi_i    (psi_refine_2),
+      .error_i  (error_1_q),
+      .valid_o  (valid_norm_2),
+      .phase_o  (error_2)
+  );
+
+  // stage 11: pass-2 decisions
+  pcr_msdd_decide #(
+      .LANES(LANES)
+  ) u_decide_2 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_q[STAGE_ERROR_2]),
+      .qpsk_i (sb_q[STAGE_ERROR_2].settings.modulation == MOD_QPSK),
+      .error_i(error_2),
+      .psi_i  (psi_decide_2),
+      .mag_i  (mag_decide_2),
+      .zero_i (zero_decide_2),
+      .inner_i(inner_table_q[STAGE_ERROR_2]),
+      .outer_i(outer_table_q[STAGE_ERROR_2]),
+      .x_o    (x_2),
+      .ring_o (ring_2)
+  );
+
+  // stages 12 to 15: pass 3 over L decided taps
+  pcr_msdd_refine #(
+      .LANES (LANES),
+      .TAPS  (TAPS_3),
+      .WEIGHT(WEIGHT)
+  ) u_refine_3 (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (valid_q[STAGE_DECIDE_2]),
+      .clear_i  (sb_q[STAGE_DECIDE_2].first),
+      .limit_i  (tap_limit(sb_q[STAGE_DECIDE_2].settings.lsel)),
+      .x_i      (x_2),
+      .nonzero_i(nonzero_refine_3),
+      .ring_i   (ring_2),
+      .psi_i    (psi_refine_3),
+      .error_i  (error_2_q),
+      .valid_o  (valid_norm_3),
+      .phase_o  (error_3)
+  );
+
+  // stage 16: pass-3 decisions, and psi - e3 + 128 = C3 + 128 for the quadrant
+  pcr_msdd_decide #(
+      .LANES(LANES)
+  ) u_decide_3 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_q[STAGE_ERROR_3]),
+      .qpsk_i (sb_q[STAGE_ERROR_3].settings.modulation == MOD_QPSK),
+      .error_i(error_3),
+      .psi_i  (psi_decide_3),
+      .mag_i  (mag_decide_3),
+      .zero_i (zero_decide_3),
+      .inner_i(inner_table_q[STAGE_ERROR_3]),
+      .outer_i(outer_table_q[STAGE_ERROR_3]),
+      .x_o    (x_3),
+      .ring_o (ring_3)
+  );
+
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      nonzero_2[lane] = !symbol_q[STAGE_DECIDE_1][lane].zero;
-      psi_2[lane] = symbol_q[STAGE_DECIDE_1][lane].psi;
+      quadrant_base_d[lane] = psi_decide_3[lane] - error_3[lane] + HALF_QUADRANT;
     end
   end
 
-  pcr_msdd_refine #(
-      .LANES(LANES),
-      .TAPS (TAPS_2)
-  ) u_refine_2 (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (valid_q[STAGE_DECIDE_1]),
-      .clear_i   (sb_q[STAGE_DECIDE_1].first),
-      .limit_i   (tap_limit(sb_q[STAGE_DECIDE_1].settings.lsel)),
-      .x_i       (x_1),
-      .nonzero_i (nonzero_2),
-      .ring_i    (ring_1),
-      .psi_i     (psi_2),
-      .fallback_i(error_1_q),
-      .valid_o   (valid_norm_2),
-      .phase_o   (d)
-  );
+  // stage 17: quadrant of the nearest non-zero predecessor within L, d = psi - ref
+  always_comb begin
+    logic [TAPS_3-1:0] limit;
+    limit = tap_limit(sb_q[STAGE_DECIDE_3].settings.lsel);
+
+    for (int tap = 0; tap < TAPS_3; tap++) begin
+      output_window[tap] = sb_q[STAGE_DECIDE_3].first ? '0 : output_history_q[tap];
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      output_window[TAPS_3+lane].phase   = x_3[lane];
+      output_window[TAPS_3+lane].nonzero = !symbol_q[STAGE_DECIDE_3][lane].zero;
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic                  found;
+      logic [   PHASE_W-1:0] nearest;
+      logic [QUADRANT_W-1:0] quadrant;
+
+      found   = 1'b0;
+      nearest = '0;
+      for (int tap = TAPS_3 - 1; tap >= 0; tap--) begin
+        if (output_window[TAPS_3+lane-tap-1].nonzero && limit[tap]) begin
+          found   = 1'b1;
+          nearest = output_window[TAPS_3+lane-tap-1].phase;
+        end
+      end
+
+      // ref = a + fold8(C3 - a) = C3 - 256 q with q the top bits of C3 - a + 128
+      quadrant = found ? QUADRANT_W'(PHASE_W'(quadrant_base_q[lane] - nearest)
+                                     >> (PHASE_W - QUADRANT_W)) : '0;
+      d_d[lane] = error_3_q[lane] + {quadrant, (PHASE_W - QUADRANT_W)'(0)};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      output_history_q <= '0;
+    end else if (valid_q[STAGE_DECIDE_3]) begin
+      output_history_q <= output_window[LANES+:TAPS_3];
+    end
+  end
 
   // valid pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -306,25 +462,38 @@ module pcr_msdd
       total_2_q  <= total_2_d;
       offset_2_q <= offset_2_d;
     end
-    if (valid_q[STAGE_ERROR_1]) error_1_q <= error_1;
     for (int stage = 2; stage <= STAGE_OUTPUT; stage++) begin
       if (valid_q[stage-1]) sb_q[stage] <= sb_q[stage-1];
     end
-    for (int stage = 2; stage <= STAGE_DECIDE_1; stage++) begin
+    for (int stage = 2; stage <= STAGE_DECIDE_3; stage++) begin
       if (valid_q[stage-1]) symbol_q[stage] <= symbol_q[stage-1];
     end
-    if (valid_q[STAGE_DECIDE_1]) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        passed_q[STAGE_DECIDE_1+1][lane] <= '{
-            mag: symbol_q[STAGE_DECIDE_1][lane].mag,
-            ring: ring_1[lane],
-            zero: symbol_q[STAGE_DECIDE_1][lane].zero,
-            sat: symbol_q[STAGE_DECIDE_1][lane].sat
-        };
+    if (valid_q[STAGE_ERROR_1]) begin
+      inner_table_q[STAGE_ERROR_1+1] <= inner_table;
+      outer_table_q[STAGE_ERROR_1+1] <= outer_table;
+    end
+    for (int stage = STAGE_ERROR_1 + 2; stage <= STAGE_ERROR_3; stage++) begin
+      if (valid_q[stage-1]) begin
+        inner_table_q[stage] <= inner_table_q[stage-1];
+        outer_table_q[stage] <= outer_table_q[stage-1];
       end
     end
-    for (int stage = STAGE_DECIDE_1 + 2; stage <= STAGE_OUTPUT; stage++) begin
-      if (valid_q[stage-1]) passed_q[stage] <= passed_q[stage-1];
+    if (valid_q[STAGE_ERROR_1]) error_1_q <= error_1;
+    if (valid_q[STAGE_ERROR_2]) error_2_q <= error_2;
+    if (valid_q[STAGE_ERROR_3]) begin
+      error_3_q <= error_3;
+      quadrant_base_q <= quadrant_base_d;
+    end
+    if (valid_q[STAGE_DECIDE_3]) begin
+      d_q <= d_d;
+      for (int lane = 0; lane < LANES; lane++) begin
+        passed_q[lane] <= '{
+            mag: symbol_q[STAGE_DECIDE_3][lane].mag,
+            ring: ring_3[lane],
+            zero: symbol_q[STAGE_DECIDE_3][lane].zero,
+            sat: symbol_q[STAGE_DECIDE_3][lane].sat
+        };
+      end
     end
   end
 
@@ -333,11 +502,11 @@ module pcr_msdd
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       polar_o[lane] = '{
-          phase: d[lane],
-          mag: passed_q[STAGE_OUTPUT][lane].mag,
-          ring: passed_q[STAGE_OUTPUT][lane].ring,
-          zero: passed_q[STAGE_OUTPUT][lane].zero,
-          sat: passed_q[STAGE_OUTPUT][lane].sat
+          phase: d_q[lane],
+          mag: passed_q[lane].mag,
+          ring: passed_q[lane].ring,
+          zero: passed_q[lane].zero,
+          sat: passed_q[lane].sat
       };
     end
   end
@@ -347,7 +516,8 @@ module pcr_msdd
                                                    sb_i.settings.lsel, sb_i.env[POL]}))
   `PCR_ASSERT(AnchorHistoryHolds, !valid_i |=> $stable(anchor_history_q) && $stable(anchor_q))
   `PCR_ASSERT(NormOneAligned, valid_norm_1 == valid_q[STAGE_ERROR_1])
-  `PCR_ASSERT(NormTwoAligned, valid_norm_2 == valid_q[STAGE_OUTPUT])
+  `PCR_ASSERT(NormTwoAligned, valid_norm_2 == valid_q[STAGE_ERROR_2])
+  `PCR_ASSERT(NormThreeAligned, valid_norm_3 == valid_q[STAGE_ERROR_3])
   `PCR_ASSERT(OutputKnown, valid_o |-> !$isunknown({polar_o, sb_o}))
 
 endmodule

@@ -3,10 +3,11 @@
 module pcr_msdd_norm
   import pcr_pkg::*;
 #(
-    parameter  int unsigned LANES   = 48,
-    parameter  int unsigned TAPS    = 8,
-    localparam int unsigned DIFF_W  = 8,
-    localparam int unsigned TOTAL_W = 8
+    parameter  int unsigned LANES              = 48,
+    parameter  int unsigned TAPS               = 8,
+    parameter  int unsigned WEIGHT [NUM_RINGS] = '{1, 4, 8},
+    localparam int unsigned DIFF_W             = 8,
+    localparam int unsigned TOTAL_W            = 8
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -20,8 +21,36 @@ module pcr_msdd_norm
     output logic  [LANES-1:0][PHASE_W-1:0]             phase_o
 );
 
-  localparam int unsigned MAX_WEIGHT = 8;
+  function automatic int unsigned max_weight();
+    int unsigned result;
+    result = 0;
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      if (WEIGHT[ring] > result) result = WEIGHT[ring];
+    end
+    return result;
+  endfunction
+
+  function automatic int unsigned count_ones(input int unsigned value);
+    int unsigned count;
+    count = 0;
+    for (int position = 0; position < 32; position++) count += (value >> position) & 1;
+    return count;
+  endfunction
+
+  // shifted copies of a tap term that make up its weight, the most of any ring
+  function automatic int unsigned max_parts();
+    int unsigned result;
+    result = 0;
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      if (count_ones(WEIGHT[ring]) > result) result = count_ones(WEIGHT[ring]);
+    end
+    return result;
+  endfunction
+
+  localparam int unsigned WEIGHT_W = 4;
   localparam int unsigned MAX_BIASED = 255;
+  localparam int unsigned MAX_WEIGHT = max_weight();
+  localparam int unsigned PARTS = max_parts();
   localparam int unsigned SUM_W = $clog2(TAPS * MAX_WEIGHT * MAX_BIASED + 1);
   localparam int unsigned MAX_SHIFT = 11;
   localparam int unsigned PROD_W = MAX_SHIFT + PHASE_W;
@@ -81,17 +110,40 @@ module pcr_msdd_norm
 
   localparam scale_t [TABLE_SIZE-1:0] SCALE_TABLE = scale_table();
 
+  // part of a weight, the term shifted to the given set bit of the weight or zero
+  function automatic logic [SUM_W-1:0] weight_part(
+      input logic [SUM_W-1:0] term, input int unsigned weight, input int unsigned part);
+    logic        [SUM_W-1:0] result;
+    int unsigned             seen;
+    result = '0;
+    seen   = 0;
+    for (int position = 0; position < WEIGHT_W; position++) begin
+      if (((weight >> position) & 1) != 0) begin
+        if (seen == part) result = term << position;
+        seen++;
+      end
+    end
+    return result;
+  endfunction
+
   // 127 - diff, so every term of the weighted sum is positive
   function automatic logic [SUM_W-1:0] weighted_term(input logic [DIFF_W-1:0] diff,
-                                                     input ring_e ring);
+                                                     input ring_e ring, input int unsigned part);
     logic [SUM_W-1:0] term;
     term = SUM_W'({diff[DIFF_W-1], ~diff[DIFF_W-2:0]});
     unique case (ring)
-      RING_MIDDLE: term = term << 2;
-      RING_OUTER:  term = term << 3;
-      default:     ;
+      RING_MIDDLE: return weight_part(term, WEIGHT[RING_MIDDLE], part);
+      RING_OUTER:  return weight_part(term, WEIGHT[RING_OUTER], part);
+      default:     return weight_part(term, WEIGHT[RING_INNER], part);
     endcase
-    return term;
+  endfunction
+
+  function automatic int unsigned ring_weight(input ring_e ring);
+    unique case (ring)
+      RING_MIDDLE: return WEIGHT[RING_MIDDLE];
+      RING_OUTER:  return WEIGHT[RING_OUTER];
+      default:     return WEIGHT[RING_INNER];
+    endcase
   endfunction
 
   // correction of the algorithm, written out plainly for the checks
@@ -104,11 +156,9 @@ module pcr_msdd_norm
     weighted = 0;
     for (int index = 0; index < TAPS; index++) begin
       if (tap[index]) begin
-        unique case (ring[index])
-          RING_MIDDLE: weighted += 32'($signed(diff[index])) <<< 2;
-          RING_OUTER:  weighted += 32'($signed(diff[index])) <<< 3;
-          default:     weighted += 32'($signed(diff[index]));
-        endcase
+        for (int count = 0; count < ring_weight(ring[index]); count++) begin
+          weighted += 32'($signed(diff[index]));
+        end
       end
     end
     m = SCALE_TABLE[total].m;
@@ -121,13 +171,7 @@ module pcr_msdd_norm
     logic [TOTAL_W-1:0] total;
     total = '0;
     for (int index = 0; index < TAPS; index++) begin
-      if (tap[index]) begin
-        unique case (ring[index])
-          RING_MIDDLE: total += TOTAL_W'(4);
-          RING_OUTER:  total += TOTAL_W'(8);
-          default:     total += TOTAL_W'(1);
-        endcase
-      end
+      if (tap[index]) total += TOTAL_W'(ring_weight(ring[index]));
     end
     return total;
   endfunction
@@ -148,19 +192,22 @@ module pcr_msdd_norm
   logic   [LANES-1:0][PHASE_W-1:0] phase_d;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic  [      TAPS-1:0][SUM_W-1:0] tap_term;
+    logic  [TAPS*PARTS-1:0][SUM_W-1:0] tap_term;
     wide_t [PROD_TERMS-1:0]            prod_term;
     wide_t                             product;
 
     // weighted taps
     always_comb begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        tap_term[tap] = tap_i[lane][tap] ? weighted_term(diff_i[lane][tap], ring_i[lane][tap]) : '0;
+        for (int part = 0; part < PARTS; part++) begin
+          tap_term[PARTS*tap+part] = tap_i[lane][tap] ?
+              weighted_term(diff_i[lane][tap], ring_i[lane][tap], part) : '0;
+        end
       end
     end
 
     pcr_cfo_csa #(
-        .OPERANDS(TAPS),
+        .OPERANDS(TAPS * PARTS),
         .WIDTH   (SUM_W)
     ) u_tap_tree (
         .operand_i(tap_term),

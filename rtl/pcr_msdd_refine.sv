@@ -3,10 +3,11 @@
 module pcr_msdd_refine
   import pcr_pkg::*;
 #(
-    parameter  int unsigned LANES   = 48,
-    parameter  int unsigned TAPS    = 8,
-    localparam int unsigned DIFF_W  = 8,
-    localparam int unsigned TOTAL_W = 8
+    parameter  int unsigned LANES              = 48,
+    parameter  int unsigned TAPS               = 8,
+    parameter  int unsigned WEIGHT [NUM_RINGS] = '{1, 5, 9},
+    localparam int unsigned DIFF_W             = 8,
+    localparam int unsigned TOTAL_W            = 8
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -17,7 +18,7 @@ module pcr_msdd_refine
     input  logic  [LANES-1:0]              nonzero_i,
     input  ring_e [LANES-1:0]              ring_i,
     input  logic  [LANES-1:0][PHASE_W-1:0] psi_i,
-    input  logic  [LANES-1:0][PHASE_W-1:0] fallback_i,
+    input  logic  [LANES-1:0][PHASE_W-1:0] error_i,
     output logic                           valid_o,
     output logic  [LANES-1:0][PHASE_W-1:0] phase_o
 );
@@ -32,9 +33,9 @@ module pcr_msdd_refine
 
   function automatic logic [TOTAL_W-1:0] ring_weight(input ring_e ring);
     unique case (ring)
-      RING_MIDDLE: return TOTAL_W'(4);
-      RING_OUTER:  return TOTAL_W'(8);
-      default:     return TOTAL_W'(1);
+      RING_MIDDLE: return TOTAL_W'(WEIGHT[RING_MIDDLE]);
+      RING_OUTER:  return TOTAL_W'(WEIGHT[RING_OUTER]);
+      default:     return TOTAL_W'(WEIGHT[RING_INNER]);
     endcase
   endfunction
 
@@ -52,7 +53,7 @@ module pcr_msdd_refine
   logic           [ LANES-1:0][PHASE_W-1:0]             offset_d;
   logic           [ LANES-1:0][PHASE_W-1:0]             offset_q;
 
-  // window of the decided symbols, nearest enabled tap as base, differences
+  // window of the decided symbols, each tap folded about the lane's own estimate
   always_comb begin
     for (int tap = 0; tap < TAPS; tap++) begin
       decided_window[tap] = clear_i ? '0 : decided_history_q[tap];
@@ -64,28 +65,20 @@ module pcr_msdd_refine
     end
 
     for (int lane = 0; lane < LANES; lane++) begin
-      logic               found;
-      logic [PHASE_W-1:0] base;
+      logic [DIFF_W-1:0] estimate_offset;
 
-      found = 1'b0;
-      base = '0;
-      total_d[lane] = '0;
-      for (int tap = TAPS - 1; tap >= 0; tap--) begin
-        tap_d[lane][tap]  = decided_window[TAPS+lane-tap-1].nonzero && limit_i[tap];
-        ring_d[lane][tap] = decided_window[TAPS+lane-tap-1].ring;
-        if (tap_d[lane][tap]) begin
-          found = 1'b1;
-          base  = decided_window[TAPS+lane-tap-1].phase;
-          total_d[lane] += ring_weight(ring_d[lane][tap]);
-        end
-      end
-
+      // x - C = x - psi + e, and only the low eight bits reach fold8
+      estimate_offset = DIFF_W'(error_i[lane]) - DIFF_W'(psi_i[lane]);
+      total_d[lane]   = '0;
       for (int tap = 0; tap < TAPS; tap++) begin
-        diff_d[lane][tap] = DIFF_W'(decided_window[TAPS+lane-tap-1].phase - base);
+        decided_entry_t entry;
+        entry = decided_window[TAPS+lane-tap-1];
+        tap_d[lane][tap] = entry.nonzero && limit_i[tap];
+        ring_d[lane][tap] = entry.ring;
+        diff_d[lane][tap] = DIFF_W'(entry.phase) + estimate_offset;
+        if (tap_d[lane][tap]) total_d[lane] += ring_weight(entry.ring);
       end
-
-      // with no tap in the window the reference is that of the pass before
-      offset_d[lane] = found ? psi_i[lane] - base : fallback_i[lane];
+      offset_d[lane] = error_i[lane];
     end
   end
 
@@ -115,10 +108,11 @@ module pcr_msdd_refine
     end
   end
 
-  // weighted sum, scaling and psi - ref in three stages
+  // weighted sum, scaling and e - corr in three stages
   pcr_msdd_norm #(
-      .LANES(LANES),
-      .TAPS (TAPS)
+      .LANES (LANES),
+      .TAPS  (TAPS),
+      .WEIGHT(WEIGHT)
   ) u_norm (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -133,7 +127,7 @@ module pcr_msdd_refine
   );
 
   `PCR_ASSERT(InputKnown, valid_i |-> !$isunknown({clear_i, limit_i, x_i, nonzero_i, ring_i, psi_i,
-                                                   fallback_i}))
+                                                   error_i}))
   `PCR_ASSERT(HistoryHolds, !valid_i |=> $stable(decided_history_q))
 
   // history entries older than the clear beat must come out cleared

@@ -19,7 +19,7 @@ package pcr_pkg;
   localparam int unsigned LAT_INGRESS = 5;
   localparam int unsigned LAT_CORDIC = 13;
   localparam int unsigned LAT_CFO = 3;
-  localparam int unsigned LAT_MSDD = 10;
+  localparam int unsigned LAT_MSDD = 17;
   localparam int unsigned LAT_SLICE = 4;
   localparam int unsigned LAT_EGRESS = 1;
   localparam int unsigned LATENCY_CONT = LAT_INGRESS + LAT_CORDIC + LAT_CFO + LAT_MSDD + LAT_SLICE
@@ -39,6 +39,8 @@ package pcr_pkg;
     RING_MIDDLE = 2'd1,
     RING_OUTER  = 2'd2
   } ring_e;
+
+  localparam int unsigned NUM_RINGS = 3;
 
   typedef enum logic {
     MOD_QAM16 = 1'b0,
