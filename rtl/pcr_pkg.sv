@@ -32,6 +32,8 @@ package pcr_pkg;
   // tracker
   localparam int unsigned TRACK_LAG = 8;
   localparam int unsigned FOLD_W = 14;
+  localparam int unsigned RATE_SHIFT = 10;
+  localparam int unsigned U_W = FREQ_W - RATE_SHIFT;
   localparam int signed MIDDLE_OFFSET = 76;
 
   typedef enum logic [1:0] {
@@ -156,7 +158,7 @@ package pcr_pkg;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5043_5201;
   localparam logic [APB_DATA_W-1:0] CTRL_RESET = 32'h0000_000C;
-  localparam logic [APB_DATA_W-1:0] GAIN_RESET = 32'h0040_B562;
+  localparam logic [APB_DATA_W-1:0] GAIN_RESET = 32'h0040_F762;
 
   localparam int unsigned CTRL_ENABLE_BIT = 0;
   localparam int unsigned CTRL_MOD_BIT = 1;
