@@ -32,8 +32,8 @@ package pcr_pkg;
   // tracker
   localparam int unsigned TRACK_LAG = 8;
   localparam int unsigned FOLD_W = 14;
-  localparam int unsigned RATE_SHIFT = 10;
-  localparam int unsigned U_W = FREQ_W - RATE_SHIFT;
+  localparam int unsigned RAMP_RATE_SHIFT = 10;
+  localparam int unsigned RAMP_RATE_W = FREQ_W - RAMP_RATE_SHIFT;
   localparam int signed MIDDLE_OFFSET = 76;
 
   typedef enum logic [1:0] {
