@@ -9,7 +9,7 @@
 #define PCR_MAX_LANES 48
 #define PCR_MAX_ALIGN 47
 /* register stages of each unit, as rtl/pcr_pkg.sv */
-#define PCR_LAT_INGRESS 8
+#define PCR_LAT_INGRESS 5
 #define PCR_LAT_CORDIC 13
 #define PCR_LAT_CFO 3
 #define PCR_LAT_MSDD 17

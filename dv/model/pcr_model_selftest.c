@@ -373,8 +373,8 @@ typedef struct {
 /* beats skipped after a frequency step, the acquisition gear of the reset GAIN */
 #define SKIP_BEATS_OFFSET 64
 
-/* a W_EST read at E in the burst build returns w of the beat accepted at E - 32 */
-#define W_EST_DELAY_BURST 32
+/* a W_EST read at E in the burst build returns w of the beat accepted at E - 29 */
+#define W_EST_DELAY_BURST 29
 
 /* one phase LSB per symbol */
 #define W_EST_TOLERANCE (1 << 14)
@@ -693,7 +693,7 @@ static void test_registers(void) {
   pcr_model_beat_in(bench.model, bench.edge, tdata);
   first_edge = bench.edge;
   check(pcr_model_beat_out(bench.model, out_data, out_keep, out_user, &tlast, &out_edge) == 1 &&
-            out_edge == first_edge + 46 && get_field(out_user, 6 * LANES, 1) == 1,
+            out_edge == first_edge + PCR_LATENCY_CONT && get_field(out_user, 6 * LANES, 1) == 1,
         "first beat at the edge after enabling, marked, 46 clocks");
 
   /* counters: visible five edges after acceptance */
@@ -719,7 +719,7 @@ static void test_registers(void) {
   check(data == 1, "STATUS shows active");
   bench.edge += 3;
 
-  /* deactivation: last beat at the clearing edge, drain of 48 clocks */
+  /* deactivation: last beat at the clearing edge, drain of the latency plus two clocks */
   bench_write(&bench, 0x008, 0x0u, 0xF);
   disable_edge = bench.edge;
   pcr_model_beat_in(bench.model, disable_edge, tdata);
@@ -727,20 +727,21 @@ static void test_registers(void) {
   pcr_model_apb_write(bench.model, disable_edge + 3, 0x008, 0x1u, 0xF);
   pcr_model_apb_read(bench.model, disable_edge + 6, 0x018, &data);
   check(data == 2, "STATUS shows draining");
-  pcr_model_beat_in(bench.model, disable_edge + 48, tdata);
-  pcr_model_beat_in(bench.model, disable_edge + 49, tdata);
-  pcr_model_beat_in(bench.model, disable_edge + 50, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + PCR_LATENCY_CONT + 2, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + PCR_LATENCY_CONT + 3, tdata);
+  pcr_model_beat_in(bench.model, disable_edge + PCR_LATENCY_CONT + 4, tdata);
   index = 0;
   lane = 0;
   while (pcr_model_beat_out(bench.model, out_data, out_keep, out_user, &tlast, &out_edge)) {
-    if (out_edge == disable_edge + 46) index |= 1;
-    if (out_edge == disable_edge + 47 || out_edge == disable_edge + 94) index |= 2;
-    if (out_edge == disable_edge + 95 && get_field(out_user, 6 * LANES, 1) == 1) index |= 4;
-    if (out_edge == disable_edge + 96 && get_field(out_user, 6 * LANES, 1) == 0) index |= 8;
+    long long after = out_edge - disable_edge;
+    if (after == PCR_LATENCY_CONT) index |= 1;
+    if (after == PCR_LATENCY_CONT + 1 || after == 2 * PCR_LATENCY_CONT + 2) index |= 2;
+    if (after == 2 * PCR_LATENCY_CONT + 3 && get_field(out_user, 6 * LANES, 1) == 1) index |= 4;
+    if (after == 2 * PCR_LATENCY_CONT + 4 && get_field(out_user, 6 * LANES, 1) == 0) index |= 8;
     lane++;
   }
   check(index == (1 | 4 | 8), "drain drops beats and the next run starts after it");
-  pcr_model_apb_read(bench.model, disable_edge + 52, 0x018, &data);
+  pcr_model_apb_read(bench.model, disable_edge + PCR_LATENCY_CONT + 6, 0x018, &data);
   check(data == 1, "STATUS active again after the drain");
 
   /* settings are copied at activation */
@@ -1299,7 +1300,10 @@ static void test_burst_registers(void) {
   char name[96];
 
   bench_open_build(&bench, LANES, 1);
-  check(pcr_model_latency(bench.model) == 54, "burst build latency is 54");
+  check(pcr_model_latency(bench.model) == PCR_LATENCY_BURST,
+        "burst build latency is the continuous one plus the delay line");
+  check(PCR_LATENCY_CONT == 43 && PCR_LATENCY_BURST == 51,
+        "latency 43 and 51 from unit latencies of 5, 13, 3, 17, 4 and 1 clocks and a delay of 8");
   bench_read(&bench, 0x004, &data);
   check(data == ((48u << 8) | 1u), "BUILD of the burst build");
   for (index = 0; index < sizeof zero_at_reset / sizeof zero_at_reset[0]; index++) {
@@ -1324,17 +1328,18 @@ static void test_burst_registers(void) {
   }
   check(pcr_model_irq(bench.model, bench.edge) == 0, "irq low with an empty FIFO");
 
-  /* the drain of the burst build covers edges E + 1 .. E + 56 */
+  /* the drain of the burst build covers edges E + 1 .. E + latency + 2 */
   {
     unsigned draining, idle;
     long long disable_edge;
     bench_write(&bench, 0x008, 1u, 0xF);
     bench_write(&bench, 0x008, 0u, 0xF);
     disable_edge = bench.edge;
-    pcr_model_apb_read(bench.model, disable_edge + 57, 0x018, &draining);
-    pcr_model_apb_read(bench.model, disable_edge + 58, 0x018, &idle);
-    bench.edge = disable_edge + 58;
-    snprintf(name, sizeof name, "burst build drains 56 clocks: STATUS %u then %u", draining, idle);
+    pcr_model_apb_read(bench.model, disable_edge + PCR_LATENCY_BURST + 3, 0x018, &draining);
+    pcr_model_apb_read(bench.model, disable_edge + PCR_LATENCY_BURST + 4, 0x018, &idle);
+    bench.edge = disable_edge + PCR_LATENCY_BURST + 4;
+    snprintf(name, sizeof name, "burst build drains %d clocks: STATUS %u then %u",
+             PCR_LATENCY_BURST + 2, draining, idle);
     check(draining == 2 && idle == 0, name);
   }
   pcr_model_free(bench.model);
@@ -1749,7 +1754,7 @@ static void test_burst_disable(void) {
       accepted = (enable.disable_beat + 1) * LANES - sc.place[0].payload_start;
       ok = ok && burst_out[0].count == accepted && burst_out[0].has_last &&
            burst_out[0].truncated_beats == 1 && burst_out[0].edge_errors == 0 &&
-           burst_out[0].closing_edge == disable_edge + 1 + 54 &&
+           burst_out[0].closing_edge == disable_edge + 1 + PCR_LATENCY_BURST &&
            report_is(cut, expected_lock(&sc.place[0]), 0, 1) && offset_error <= W_EST_TOLERANCE;
       snprintf(name, sizeof name,
                "disable in the %s: %d of %lld accepted symbols delivered, closing beat at E + "
