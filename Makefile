@@ -249,9 +249,9 @@ synth: tools $(RTL_F) $(SYN_SDC)
 
 PERF_DIR := $(BUILD)/perf
 PERF_DRIVER := $(PERF_DIR)/pcr_perf
-PERF_TARGETS := theory penalty capture chirp lookahead review genie
+PERF_TARGETS := theory penalty capture chirp lookahead review genie acquisition burst_capture burst_chirp
 # targets with a stated limit also run in make test
-PERF_TESTS := theory penalty capture chirp review
+PERF_TESTS := theory penalty capture chirp review acquisition burst_capture burst_chirp
 
 .PHONY: perf $(PERF_TARGETS)
 

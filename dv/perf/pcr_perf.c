@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "pcr_channel.h"
+#include "pcr_channel_burst.h"
 #include "pcr_model.h"
 
 #define NUM_POL 2
@@ -15,7 +16,25 @@
 #define ADDR_INIT_OFFSET 0x014
 #define ADDR_W_EST 0x01C
 #define GAIN_RESET 0x0040F762u
+#define ADDR_GATE_OPEN 0x040
+#define ADDR_GATE_CLOSE 0x044
+#define ADDR_GATE_HOLD 0x048
+#define ADDR_PAYLOAD_LEN 0x04C
+#define ADDR_PREAMBLE_TH 0x050
+#define ADDR_SYNC_TH 0x054
+#define ADDR_SYNC_TIMEOUT 0x058
+#define CTRL_RATE_SEED 0x20u
 
+/* burst settings of the measurements */
+#define GATE_OPEN 600
+#define GATE_CLOSE 400
+#define GATE_HOLD 47
+#define PREAMBLE_TH 100
+#define SYNC_TH 110
+#define SYNC_TIMEOUT 400
+#define LEAD_GUARD 480
+#define MAX_BURSTS 4096
+#define OFFSET_PATTERN 4
 typedef struct {
   int qpsk;
   int lsel;
@@ -31,6 +50,12 @@ typedef struct {
   long long run_from;
   int seed;
   unsigned gain;
+  int burst;
+  int bursts;
+  int payload;
+  int guard;
+  double step_rs;
+  int rate_seed;
 } options_t;
 
 typedef struct {
@@ -45,7 +70,10 @@ static void usage(void) {
   fprintf(stderr,
           "usage: pcr_perf [-m qam16|qpsk] [-l lsel] [-b] [-e esn0_db] [-f offset_rs]\n"
           "                [-i init_offset_rs] [-c chirp_hz_per_s] [-w linewidth_hz] [-p phase_deg]\n"
-          "                [-n beats] [-s skip_beats] [-r run_from_beat] [-g gain] [-S seed]\n");
+          "                [-n beats] [-s skip_beats] [-r run_from_beat] [-g gain] [-S seed]\n"
+          "       pcr_perf -B [-m qam16|qpsk] [-l lsel] [-e esn0_db] [-f offset_rs] [-d step_rs]\n"
+          "                [-N bursts] [-P payload] [-G guard] [-c chirp_hz_per_s] [-w linewidth_hz]\n"
+          "                [-R] [-g gain] [-S seed]\n");
   exit(2);
 }
 
@@ -66,11 +94,22 @@ static void parse(int argc, char** argv, options_t* opt) {
   opt->run_from = 1;
   opt->seed = 1;
   opt->gain = GAIN_RESET;
+  opt->bursts = 64;
+  opt->payload = 4096;
+  opt->guard = 192;
   for (index = 1; index < argc; index++) {
     const char* flag = argv[index];
     const char* value = (index + 1 < argc) ? argv[index + 1] : NULL;
     if (strcmp(flag, "-b") == 0) {
       opt->bypass = 1;
+      continue;
+    }
+    if (strcmp(flag, "-B") == 0) {
+      opt->burst = 1;
+      continue;
+    }
+    if (strcmp(flag, "-R") == 0) {
+      opt->rate_seed = 1;
       continue;
     }
     if (value == NULL || flag[0] != '-' || strlen(flag) != 2) usage();
@@ -121,11 +160,26 @@ static void parse(int argc, char** argv, options_t* opt) {
       case 'S':
         opt->seed = (int)number(value);
         break;
+      case 'N':
+        opt->bursts = (int)number(value);
+        break;
+      case 'P':
+        opt->payload = (int)number(value);
+        break;
+      case 'G':
+        opt->guard = (int)number(value);
+        break;
+      case 'd':
+        opt->step_rs = number(value);
+        break;
       default:
         usage();
     }
   }
   if (opt->beats < 1 || opt->skip < 0 || opt->skip >= opt->beats || opt->run_from < 0) usage();
+  if (opt->bursts < 1 || opt->bursts > MAX_BURSTS || opt->payload < 1 || opt->payload > 0xFFFFF ||
+      opt->guard < 192)
+    usage();
 }
 
 static unsigned get_bits(const svBitVecVal* words, int lsb, int width) {
@@ -147,6 +201,171 @@ static void fail(const char* message) {
   exit(1);
 }
 
+/* bursts separated by guards, each burst's payload compared from its symbol 0 */
+#define HEAD_SYMBOLS 1024
+
+static int run_burst(const options_t* opt) {
+  static const int pattern[OFFSET_PATTERN] = {0, 1, 0, -1};
+  const int lanes = MAX_LANES;
+  svBitVecVal tdata[MAX_LANES * 40 / 32 + 1];
+  svBitVecVal out_data[MAX_LANES * 8 / 32 + 1];
+  svBitVecVal out_keep[MAX_LANES / 32 + 1];
+  svBitVecVal out_user[(MAX_LANES * 6 + 1) / 32 + 1];
+  tally_t counted = {0, 0, 0, 0, 0}, head = {0, 0, 0, 0, 0};
+  long long run_length[NUM_POL] = {0, 0}, longest_run = 0, longest_run_index = -1;
+  long long edge, first_beat_edge, beat, beats, out_edge, latency;
+  long long* payload_start;
+  int* delivered;
+  signed char* sent;
+  int bits_per_symbol = opt->qpsk ? 2 : 4, mask = opt->qpsk ? 3 : 15;
+  int missed = 0, stray = 0, current = -1, longest_run_burst = -1, tlast, burst, pol, lane;
+  long long count = 0;
+  unsigned ctrl;
+  void* model;
+  void* channel;
+
+  if ((long long)opt->bursts * opt->payload > (1LL << 24)) fail("too many payload symbols");
+  model = pcr_model_new(lanes, 1);
+  channel = pcr_burst_channel_new(lanes, opt->seed);
+  sent = (signed char*)malloc((size_t)opt->bursts * (size_t)opt->payload * NUM_POL);
+  delivered = (int*)calloc((size_t)opt->bursts, sizeof *delivered);
+  payload_start = (long long*)malloc((size_t)opt->bursts * sizeof *payload_start);
+  if (model == NULL || channel == NULL || sent == NULL || delivered == NULL || payload_start == NULL)
+    fail("cannot create the model, the channel or the tallies");
+  memset(sent, -1, (size_t)opt->bursts * (size_t)opt->payload * NUM_POL);
+  pcr_model_reset(model);
+
+  /* bursts, with the offset stepping by step_rs in the cycle 0, +1, 0, -1 */
+  pcr_burst_channel_set_modulation(channel, opt->qpsk);
+  pcr_burst_channel_set_noise(channel, 1, opt->esn0_db);
+  pcr_burst_channel_set_linewidth(channel, opt->linewidth_hz / SYMBOL_RATE);
+  pcr_burst_channel_set_chirp(channel, opt->chirp_hz_per_s);
+  pcr_burst_channel_add_segment(channel, PCR_SEGMENT_GUARD, LEAD_GUARD, 0.0, 0.0);
+  for (burst = 0; burst < opt->bursts; burst++) {
+    double offset = opt->offset_rs + opt->step_rs * pattern[burst % OFFSET_PATTERN];
+    double phase = fmod(97.3 * burst + 41.0 * opt->seed, 360.0);
+    if (pcr_burst_channel_add_burst(channel, offset, phase, 1.0, opt->payload, PCR_BURST_FULL) !=
+        burst)
+      fail("cannot queue a burst");
+    pcr_burst_channel_add_segment(channel, PCR_SEGMENT_GUARD, opt->guard, 0.0, 0.0);
+    payload_start[burst] = pcr_burst_channel_payload_start(channel, burst);
+  }
+
+  /* settings, then enable */
+  edge = 2;
+  {
+    static const int addresses[] = {ADDR_GAIN,      ADDR_GATE_OPEN,   ADDR_GATE_CLOSE,
+                                    ADDR_GATE_HOLD, ADDR_PAYLOAD_LEN, ADDR_PREAMBLE_TH,
+                                    ADDR_SYNC_TH,   ADDR_SYNC_TIMEOUT};
+    unsigned values[8];
+    int index;
+    values[0] = opt->gain;
+    values[1] = GATE_OPEN;
+    values[2] = GATE_CLOSE;
+    values[3] = GATE_HOLD;
+    values[4] = (unsigned)opt->payload;
+    values[5] = PREAMBLE_TH;
+    values[6] = SYNC_TH;
+    values[7] = SYNC_TIMEOUT;
+    for (index = 0; index < 8; index++, edge += 2)
+      if (pcr_model_apb_write(model, edge, addresses[index], values[index], 0xF))
+        fail("register write failed");
+  }
+  ctrl = 1u | ((unsigned)opt->qpsk << 1) | ((unsigned)opt->lsel << 2) |
+         ((unsigned)opt->bypass << 4) | (opt->rate_seed ? CTRL_RATE_SEED : 0u);
+  if (pcr_model_apb_write(model, edge, ADDR_CTRL, ctrl, 0xF)) fail("CTRL write failed");
+  first_beat_edge = edge + 1;
+  latency = pcr_model_latency(model);
+  beats = (pcr_burst_channel_queued(channel) + lanes - 1) / lanes + latency + 4;
+
+  for (beat = 0; beat < beats; beat++) {
+    edge = first_beat_edge + beat;
+    pcr_burst_channel_beat(channel, tdata);
+    for (lane = 0; lane < lanes; lane++) {
+      int index = pcr_burst_channel_payload_index(channel, lane);
+      int owner = pcr_burst_channel_burst(channel, lane);
+      if (index < 0 || owner < 0 || owner >= opt->bursts) continue;
+      for (pol = 0; pol < NUM_POL; pol++)
+        sent[((size_t)owner * opt->payload + index) * NUM_POL + pol] =
+            (signed char)pcr_burst_channel_sent(channel, pol, lane);
+    }
+    pcr_model_beat_in(model, edge, tdata);
+
+    /* payload lanes in order, each burst found by the lane of its start marker */
+    while (pcr_model_beat_out(model, out_data, out_keep, out_user, &tlast, &out_edge)) {
+      long long in_beat = out_edge - latency - first_beat_edge;
+      int first_lane = -1;
+      for (lane = 0; lane < lanes && first_lane < 0; lane++)
+        if (get_bits(out_keep, lane, 1)) first_lane = lane;
+      if (get_bits(out_user, 6 * lanes, 1) && first_lane >= 0) {
+        long long symbol = in_beat * lanes + first_lane;
+        current = -1;
+        for (burst = 0; burst < opt->bursts; burst++)
+          if (payload_start[burst] == symbol && delivered[burst] == 0) current = burst;
+        if (current < 0) stray++;
+        count = 0;
+        run_length[0] = run_length[1] = 0;
+      }
+      for (lane = 0; lane < lanes; lane++) {
+        if (!get_bits(out_keep, lane, 1)) continue;
+        if (current < 0 || count >= opt->payload) {
+          stray++;
+          continue;
+        }
+        for (pol = 0; pol < NUM_POL; pol++) {
+          int expected = sent[((size_t)current * opt->payload + count) * NUM_POL + pol];
+          unsigned difference;
+          int wrong;
+          if (expected < 0) fail("payload symbol without a sent nibble");
+          difference = (get_bits(out_data, 8 * lane + 4 * pol, 4) ^ (unsigned)expected) & (unsigned)mask;
+          wrong = difference != 0;
+          counted.bits += bits_per_symbol;
+          counted.bit_errors += popcount4(difference);
+          counted.symbols++;
+          counted.symbol_errors += wrong;
+          counted.ring_bit_errors += popcount4(difference & 12u);
+          if (count < HEAD_SYMBOLS) {
+            head.bits += bits_per_symbol;
+            head.bit_errors += popcount4(difference);
+          }
+          run_length[pol] = wrong ? run_length[pol] + 1 : 0;
+          if (run_length[pol] > longest_run) {
+            longest_run = run_length[pol];
+            longest_run_burst = current;
+            longest_run_index = count;
+          }
+        }
+        count++;
+      }
+      if (tlast && current >= 0) {
+        delivered[current] = (int)count;
+        current = -1;
+      }
+    }
+  }
+  for (burst = 0; burst < opt->bursts; burst++) missed += delivered[burst] != opt->payload;
+  if (counted.bits == 0) fail("no bits counted");
+
+  printf("mod=%s burst=1 lsel=%d esn0_db=%.4f offset_rs=%.6f step_rs=%.6f chirp_hz_per_s=%.6g "
+         "linewidth_hz=%.6g bypass=%d rate_seed=%d seed=%d bursts=%d payload=%d guard=%d bits=%lld "
+         "bit_errors=%lld ring_bit_errors=%lld ber=%.6e symbols=%lld symbol_errors=%lld "
+         "head_bits=%lld head_bit_errors=%lld head_ber=%.6e longest_run=%lld longest_run_burst=%d "
+         "longest_run_index=%lld missed=%d stray=%d\n",
+         opt->qpsk ? "qpsk" : "qam16", opt->lsel, opt->esn0_db, opt->offset_rs, opt->step_rs,
+         opt->chirp_hz_per_s, opt->linewidth_hz, opt->bypass, opt->rate_seed, opt->seed, opt->bursts, opt->payload,
+         opt->guard, counted.bits, counted.bit_errors, counted.ring_bit_errors,
+         (double)counted.bit_errors / (double)counted.bits, counted.symbols, counted.symbol_errors,
+         head.bits, head.bit_errors, head.bits ? (double)head.bit_errors / (double)head.bits : 0.0,
+         longest_run, longest_run_burst, longest_run_index, missed, stray);
+
+  free(sent);
+  free(delivered);
+  free(payload_start);
+  pcr_model_free(model);
+  pcr_burst_channel_free(channel);
+  return 0;
+}
+
 int main(int argc, char** argv) {
   options_t opt;
   const int lanes = MAX_LANES;
@@ -166,6 +385,7 @@ int main(int argc, char** argv) {
   void* channel;
 
   parse(argc, argv, &opt);
+  if (opt.burst) return run_burst(&opt);
   bits_per_symbol = opt.qpsk ? 2 : 4;
   mask = opt.qpsk ? 3 : 15;
 

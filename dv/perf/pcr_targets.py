@@ -37,9 +37,22 @@ CHIRP_HZ_PER_S = 80e9 / 1e-6
 CHIRP_SYMBOLS = 1 << 20
 CHIRP_LINEWIDTH_HZ = 100e3
 CHIRP_RUN_LIMIT = 16
-CHIRP_SEEDS = (7, 8, 9, 10)
+CHIRP_SEEDS = tuple(range(7, 15))
 REVIEW_BER = 2e-3
 SEED = 7
+
+# burst build: payload of every burst from its symbol 0, offsets in the cycle 0, +step, 0, -step
+BURST_PAYLOAD = 4096
+BURST_GUARD = 192
+BURST_GAIN = 0x0000F762
+ACQUISITION_BER = 2e-3
+ACQUISITION_STEP_RS = 0.2
+ACQUISITION_BURSTS = 128
+ACQUISITION_SEEDS = (7, 8)
+BURST_CAPTURE_OFFSETS = [round(0.05 * step, 2) for step in range(-5, 6)]
+BURST_CAPTURE_BURSTS = 32
+BURST_CHIRP_PAYLOAD = (1 << 20) - 1
+BURST_CHIRP_SEEDS = tuple(range(7, 15))
 
 
 class Miss(Exception):
@@ -73,6 +86,45 @@ def run_driver(driver, modulation, esn0_db, beats, seed=SEED, lsel=3, bypass=Fal
     if fields["bits"] <= 0:
         raise RuntimeError("driver counted no bits")
     return fields
+
+
+def run_burst(driver, modulation, esn0_db, bursts, seed=SEED, offset=0.0, step=0.0, payload=BURST_PAYLOAD,
+              chirp=0.0, linewidth=0.0, rate_seed=False):
+    command = [driver, "-B", "-m", modulation, "-e", f"{esn0_db:.4f}", "-f", repr(offset), "-d", repr(step),
+               "-N", str(bursts), "-P", str(payload), "-G", str(BURST_GUARD), "-c", repr(chirp), "-w",
+               repr(linewidth), "-g", hex(BURST_GAIN), "-S", str(seed)]
+    if rate_seed:
+        command.append("-R")
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"{' '.join(command)} exited with {result.returncode}: {result.stderr.strip()}")
+    lines = result.stdout.strip().splitlines()
+    if len(lines) != 1:
+        raise RuntimeError(f"unexpected driver output: {result.stdout!r}")
+    fields = {}
+    for item in lines[0].split():
+        key, separator, value = item.partition("=")
+        if not separator:
+            raise RuntimeError(f"unparsed driver field {item!r}")
+        fields[key] = value
+    for key in ("bits", "bit_errors", "head_bits", "head_bit_errors", "longest_run", "longest_run_burst",
+                "longest_run_index", "missed", "stray"):
+        fields[key] = int(fields[key])
+    for key in ("ber", "head_ber"):
+        fields[key] = float(fields[key])
+    if fields["bits"] <= 0:
+        raise RuntimeError("driver counted no bits")
+    return fields
+
+
+def burst_faults(fields):
+    """Bursts that did not deliver their whole payload, and payload lanes that matched no burst."""
+    faults = []
+    if fields["missed"]:
+        faults.append(f"{fields['missed']} bursts without their whole payload")
+    if fields["stray"]:
+        faults.append(f"{fields['stray']} payload symbols outside any burst")
+    return faults
 
 
 def interpolate(points):
@@ -311,6 +363,72 @@ def target_review(driver):
     return []
 
 
+def target_acquisition(driver):
+    misses = []
+    print(f"burst payload BER from payload symbol 0 at SNR_ref, {ACQUISITION_BURSTS} bursts of {BURST_PAYLOAD} "
+          f"symbols per seed, guard {BURST_GUARD}, offsets 0, +{ACQUISITION_STEP_RS}, 0, -{ACQUISITION_STEP_RS} Rs "
+          f"in turn, L = 8, GAIN {BURST_GAIN:#010x}")
+    print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'BER':>10} {'first 1024':>11} {'limit':>8} {'missed':>6} "
+          f"{'bits':>9}")
+    for modulation in MODULATIONS:
+        esn0 = snr_ref(modulation)
+        for seed in ACQUISITION_SEEDS:
+            fields = run_burst(driver, modulation, esn0, ACQUISITION_BURSTS, seed=seed, step=ACQUISITION_STEP_RS)
+            print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {fields['ber']:10.3e} {fields['head_ber']:11.3e} "
+                  f"{ACQUISITION_BER:8.1e} {fields['missed']:6d} {fields['bits']:9d}")
+            faults = burst_faults(fields)
+            if fields["ber"] > ACQUISITION_BER:
+                faults.append(f"BER {fields['ber']:.3e} exceeds {ACQUISITION_BER:.0e}")
+            misses += [f"{LABEL[modulation]} seed {seed}: {fault}" for fault in faults]
+    return misses
+
+
+def target_burst_capture(driver):
+    misses = []
+    for modulation in MODULATIONS:
+        esn0 = snr_ref(modulation) + 1.0
+        reference = run_burst(driver, modulation, esn0, BURST_CAPTURE_BURSTS)
+        limit = CAPTURE_RATIO * reference["ber"]
+        print(f"burst static offset capture, {LABEL[modulation]}, {esn0:.2f} dB, {BURST_CAPTURE_BURSTS} bursts of "
+              f"{BURST_PAYLOAD} symbols per offset, zero-offset BER {reference['ber']:.3e}, limit {limit:.3e}, "
+              f"{reference['bits']} bits per offset")
+        print(f"{'offset':>8} {'BER':>10} {'ratio':>6} {'missed':>6} {'result':>6}")
+        for offset in BURST_CAPTURE_OFFSETS:
+            fields = run_burst(driver, modulation, esn0, BURST_CAPTURE_BURSTS, offset=offset)
+            faults = burst_faults(fields)
+            if fields["ber"] > limit:
+                faults.append(f"BER {fields['ber']:.3e} is {fields['ber'] / reference['ber']:.2f} times zero offset")
+            print(f"{offset:8.2f} {fields['ber']:10.3e} {fields['ber'] / reference['ber']:6.2f} {fields['missed']:6d} "
+                  f"{'MISS' if faults else 'pass':>6}")
+            misses += [f"{LABEL[modulation]} offset {offset:+.2f} Rs: {fault}" for fault in faults]
+    return misses
+
+
+def target_burst_chirp(driver):
+    misses = []
+    print(f"burst payload of {BURST_CHIRP_PAYLOAD} symbols under a sweep of {CHIRP_HZ_PER_S / 1e15:.0f} GHz/us from "
+          f"the burst start, {CHIRP_LINEWIDTH_HZ / 1e3:.0f} kHz linewidth, rate seed on, L = 8, one burst per seed "
+          f"and direction, GAIN {BURST_GAIN:#010x}")
+    print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'sweep':>6} {'longest run':>12} {'at symbol':>10} "
+          f"{'BER':>10} {'first 1024':>11} {'missed':>6} {'bits':>8}")
+    for modulation in MODULATIONS:
+        esn0 = snr_ref(modulation) + 1.0
+        for seed in BURST_CHIRP_SEEDS:
+            for chirp in (CHIRP_HZ_PER_S, -CHIRP_HZ_PER_S):
+                fields = run_burst(driver, modulation, esn0, 1, seed=seed, payload=BURST_CHIRP_PAYLOAD, chirp=chirp,
+                                   linewidth=CHIRP_LINEWIDTH_HZ, rate_seed=True)
+                direction = "up" if chirp > 0 else "down"
+                print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {direction:>6} {fields['longest_run']:12d} "
+                      f"{fields['longest_run_index']:10d} {fields['ber']:10.3e} {fields['head_ber']:11.3e} "
+                      f"{fields['missed']:6d} {fields['bits']:8d}")
+                faults = burst_faults(fields)
+                if fields["longest_run"] > CHIRP_RUN_LIMIT:
+                    faults.append(f"longest run of symbol errors {fields['longest_run']} exceeds {CHIRP_RUN_LIMIT} "
+                                  f"by {fields['longest_run'] - CHIRP_RUN_LIMIT}")
+                misses += [f"{LABEL[modulation]} seed {seed}, sweep {direction}: {fault}" for fault in faults]
+    return misses
+
+
 TARGETS = {
     "theory": target_theory,
     "penalty": target_penalty,
@@ -319,6 +437,9 @@ TARGETS = {
     "lookahead": target_lookahead,
     "genie": target_genie,
     "review": target_review,
+    "acquisition": target_acquisition,
+    "burst_capture": target_burst_capture,
+    "burst_chirp": target_burst_chirp,
 }
 
 
