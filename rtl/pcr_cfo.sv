@@ -85,9 +85,24 @@ module pcr_cfo
     return half & (half ^ (value + half));
   endfunction
 
+  // G[j], the integer nearest to 32 j (j - LANES + 2) / LANES with ties upward, a constant
+  function automatic int ramp_weight(input int lane);
+    int scaled;
+    int twice;
+    scaled = 64 * lane * (lane - int'(LANES) + 2) + int'(LANES);
+    twice  = 2 * int'(LANES);
+    return scaled >= 0 ? scaled / twice : -((twice - 1 - scaled) / twice);
+  endfunction
+
+  function automatic logic [RAMP_W-1:0] rate_extend(input logic [RAMP_RATE_W-1:0] rate);
+    return {{(RAMP_W - RAMP_RATE_W) {rate[RAMP_RATE_W-1]}}, rate};
+  endfunction
+
   // tracker
   logic [W_W-1:0] w_now;
   logic [W_W-1:0] w_kept;
+  logic [RAMP_RATE_W-1:0] u_now;
+  logic [RAMP_RATE_W-1:0] u_kept;
 
   pcr_cfo_tracker #(
       .LANES(LANES)
@@ -106,25 +121,30 @@ module pcr_cfo
       .polar_i      (polar_i),
       .dphi_i       (dphi_i),
       .w_o          (w_now),
-      .w_kept_o     (w_kept)
+      .w_kept_o     (w_kept),
+      .u_o          (u_now),
+      .u_kept_o     (u_kept)
   );
 
-  // ramp B(n+1) = B(n) + LANES*w(n), formed for both values of sb.first so the flag only selects
+  // ramp B(n+1) = B(n) + LANES*w(n) + (u(n) << 6), formed for both values of sb.first so the
+  // flag only selects, and u is zero on a clear
   localparam int unsigned LANE_TERMS = count_ones(LANES);
+  localparam int unsigned RATE_STEP = 6;
 
-  logic [  RAMP_W-1:0]             ramp_q;
-  logic [  RAMP_W-1:0]             ramp_now;
-  logic [     W_W-1:0]             w_start;
-  logic [LANE_TERMS:0][RAMP_W-1:0] ramp_operand;
-  logic [LANE_TERMS:0][RAMP_W-1:0] start_operand;
-  logic [  RAMP_W-1:0]             ramp_sum;
-  logic [  RAMP_W-1:0]             ramp_carry;
-  logic [  RAMP_W-1:0]             start_sum;
-  logic [  RAMP_W-1:0]             start_carry;
+  logic [    RAMP_W-1:0]             ramp_q;
+  logic [    RAMP_W-1:0]             ramp_now;
+  logic [       W_W-1:0]             w_start;
+  logic [LANE_TERMS+1:0][RAMP_W-1:0] ramp_operand;
+  logic [  LANE_TERMS:0][RAMP_W-1:0] start_operand;
+  logic [    RAMP_W-1:0]             ramp_sum;
+  logic [    RAMP_W-1:0]             ramp_carry;
+  logic [    RAMP_W-1:0]             start_sum;
+  logic [    RAMP_W-1:0]             start_carry;
 
   assign ramp_now = sb_i.first ? '0 : ramp_q;
   assign w_start = sb_i.settings.bypass ? '0 : sb_i.settings.init_offset;
   assign ramp_operand[0] = ramp_q;
+  assign ramp_operand[LANE_TERMS+1] = rate_extend(u_kept) << RATE_STEP;
   assign start_operand[0] = '0;
 
   for (genvar term = 0; term < LANE_TERMS; term++) begin : g_ramp_term
@@ -133,7 +153,7 @@ module pcr_cfo
   end
 
   pcr_cfo_csa #(
-      .OPERANDS(LANE_TERMS + 1),
+      .OPERANDS(LANE_TERMS + 2),
       .WIDTH   (RAMP_W)
   ) u_ramp_tree (
       .operand_i(ramp_operand),
@@ -174,19 +194,22 @@ module pcr_cfo
   end
 
   // c1 capture w(n) and B(n)
-  logic                                 valid1_q;
-  polar_t      [NUM_POL-1:0][LANES-1:0] polar1_q;
-  sideband_t                            sb1_q;
-  logic        [    W_W-1:0]            w1_q;
-  logic        [ RAMP_W-1:0]            ramp1_q;
-  logic signed [    W_W-1:0]            range_ref1_q;
+  logic                                     valid1_q;
+  polar_t      [    NUM_POL-1:0][LANES-1:0] polar1_q;
+  sideband_t                                sb1_q;
+  logic        [        W_W-1:0]            w1_q;
+  logic        [RAMP_RATE_W-1:0]            u1_q;
+  logic        [     RAMP_W-1:0]            ramp1_q;
+  logic signed [        W_W-1:0]            range_ref1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w1_q    <= '0;
+      u1_q    <= '0;
       ramp1_q <= '0;
     end else if (valid_i) begin
       w1_q    <= w_now;
+      u1_q    <= u_now;
       ramp1_q <= ramp_now;
     end
   end
@@ -233,17 +256,32 @@ module pcr_cfo
     localparam int unsigned PLUS = naf_plus(lane);
     localparam int unsigned MINUS = naf_minus(lane);
     localparam int unsigned TERMS = count_ones(PLUS | MINUS);
+    localparam int WEIGHT = ramp_weight(lane);
+    localparam int unsigned WEIGHT_SIZE = WEIGHT < 0 ? -WEIGHT : WEIGHT;
+    localparam int unsigned RATE_PLUS = WEIGHT < 0 ? naf_minus(WEIGHT_SIZE) : naf_plus(WEIGHT_SIZE);
+    localparam int unsigned RATE_MINUS = WEIGHT < 0 ? naf_plus(
+        WEIGHT_SIZE
+    ) : naf_minus(
+        WEIGHT_SIZE
+    );
+    localparam int unsigned RATE_TERMS = count_ones(RATE_PLUS | RATE_MINUS);
+    localparam int unsigned OPERANDS = TERMS + RATE_TERMS + 2;
 
-    logic [  TERMS+1:0][RAMP_W-1:0] operand;
-    logic [ RAMP_W-1:0]             theta_sum;
-    logic [ RAMP_W-1:0]             theta_carry;
-    logic [ROT_SHIFT:0]             theta_low;
+    logic [OPERANDS-1:0][RAMP_W-1:0] operand;
+    logic [  RAMP_W-1:0]             theta_sum;
+    logic [  RAMP_W-1:0]             theta_carry;
+    logic [ ROT_SHIFT:0]             theta_low;
 
     // every complemented term needs a +1, added with the rounding constant
     // one rotation unit is taken off here and given back by the complements in c3
     assign operand[0] = ramp1_q;
-    assign operand[1] = ROT_ROUND - ROT_UNIT + RAMP_W'(count_ones(MINUS));
+    assign operand[1] = ROT_ROUND - ROT_UNIT + RAMP_W'(count_ones(
+        MINUS
+    )) + RAMP_W'(count_ones(
+        RATE_MINUS
+    ));
 
+    // j*w
     for (genvar term = 0; term < TERMS; term++) begin : g_term
       localparam int unsigned POSITION = bit_position(PLUS | MINUS, term);
       if (((MINUS >> POSITION) & 1) != 0) begin : g_minus
@@ -253,8 +291,18 @@ module pcr_cfo
       end
     end
 
+    // G[j]*u
+    for (genvar term = 0; term < RATE_TERMS; term++) begin : g_rate_term
+      localparam int unsigned POSITION = bit_position(RATE_PLUS | RATE_MINUS, term);
+      if (((RATE_MINUS >> POSITION) & 1) != 0) begin : g_minus
+        assign operand[TERMS+term+2] = ~(rate_extend(u1_q) << POSITION);
+      end else begin : g_plus
+        assign operand[TERMS+term+2] = rate_extend(u1_q) << POSITION;
+      end
+    end
+
     pcr_cfo_csa #(
-        .OPERANDS(TERMS + 2),
+        .OPERANDS(OPERANDS),
         .WIDTH   (RAMP_W)
     ) u_theta_tree (
         .operand_i(operand),
@@ -377,6 +425,19 @@ module pcr_cfo
   `PCR_ASSERT(first_kept_a, valid_i |-> ##(LAT_CFO) without_results(sb_o) == $past
                             (without_results(sb_i), LAT_CFO))
   `PCR_ASSERT(start_w_a, valid_i |-> w_now == (sb_i.first ? w_start : w_kept))
+  `PCR_ASSERT(start_u_a, valid_i |-> u_now == (sb_i.first ? '0 : u_kept))
+
+  // the ramp wraps modulo 2^24 and never saturates
+  function automatic logic [RAMP_W-1:0] ramp_step(input logic [W_W-1:0] w,
+                                                  input logic [RAMP_RATE_W-1:0] u);
+    logic [RAMP_W-1:0] step;
+    step = rate_extend(u) << RATE_STEP;
+    for (int lane = 0; lane < LANES; lane++) step += RAMP_W'(w);
+    return step;
+  endfunction
+
+  `PCR_ASSERT(ramp_wrap_a, valid_i |=> ramp_q == $past(ramp_now + ramp_step(w_now, u_now)))
+  `PCR_ASSERT(latency_a, !valid_i |-> ##(LAT_CFO) !valid_o)
   `PCR_ASSERT(result_w_a, valid_i |-> ##(LAT_CFO) !BURST || sb_o.burst.w == $past(w_now, LAT_CFO))
 `endif
 

@@ -102,13 +102,30 @@ module pcr_cfo_detector
     end
   end
 
-  // gear from the beat index
-  logic [GEAR_W-1:0] beat_q;
-  logic [GEAR_W-1:0] beat_index;
-  logic              acquire;
+  // gear from the beat index, the number of thresholds GEAR_LEN << i passed
+  localparam int unsigned GEARS = 15;
+  localparam int unsigned GEAR_COUNT_W = $clog2(GEARS + 1);
+
+  logic [      GEAR_W-1:0] beat_q;
+  logic [      GEAR_W-1:0] beat_index;
+  logic [       GEARS-1:0] passed;
+  logic [GEAR_COUNT_W-1:0] gear_kept;
+  logic [GEAR_COUNT_W-1:0] gear_first;
+  logic [GEAR_COUNT_W-1:0] gear;
 
   assign beat_index = restart_i ? '0 : beat_q;
-  assign acquire = beat_index < gains_i.gear_len;
+
+  // the thresholds rise with i, so the passed bits form a thermometer code
+  always_comb begin
+    gear_kept = '0;
+    for (int index = 0; index < GEARS; index++) begin
+      passed[index] = (beat_q >> index) >= gains_i.gear_len;
+      if (passed[index]) gear_kept = GEAR_COUNT_W'(index + 1);
+    end
+  end
+
+  assign gear_first = gains_i.gear_len == '0 ? GEAR_COUNT_W'(GEARS) : '0;
+  assign gear = restart_i ? gear_first : gear_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,21 +192,25 @@ module pcr_cfo_detector
     );
   end
 
-  logic                                fold_live_q;
-  logic [GROUPS-1:0][1:0][  SUM_W-1:0] fold_sum_q;
-  logic [GROUPS-1:0][1:0][COUNT_W-1:0] fold_count_q;
-  logic [FREQ_W-1:0]                   fold_ref_q;
-  logic [       3:0]                   fold_kw_q;
-  logic [       3:0]                   fold_kr_q;
-  logic                                fold_acquire_q;
+  logic                                      fold_live_q;
+  logic [      GROUPS-1:0][1:0][  SUM_W-1:0] fold_sum_q;
+  logic [      GROUPS-1:0][1:0][COUNT_W-1:0] fold_count_q;
+  logic [      FREQ_W-1:0]                   fold_ref_q;
+  logic [             3:0]                   fold_acq_kw_q;
+  logic [             3:0]                   fold_acq_kr_q;
+  logic [             3:0]                   fold_trk_kw_q;
+  logic [             3:0]                   fold_trk_kr_q;
+  logic [GEAR_COUNT_W-1:0]                   fold_gear_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      fold_sum_q   <= group_sum;
+      fold_sum_q <= group_sum;
       fold_count_q <= group_count;
-      fold_ref_q   <= ref_i;
-      fold_kw_q    <= acquire ? gains_i.acq_kw : gains_i.trk_kw;
-      fold_kr_q    <= acquire ? gains_i.acq_kr : gains_i.trk_kr;
+      fold_ref_q <= ref_i;
+      fold_acq_kw_q <= gains_i.acq_kw;
+      fold_acq_kr_q <= gains_i.acq_kr;
+      fold_trk_kw_q <= gains_i.trk_kw;
+      fold_trk_kr_q <= gains_i.trk_kr;
     end
   end
 
@@ -217,6 +238,17 @@ module pcr_cfo_detector
       .carry_o  (count_carry)
   );
 
+  // gain pair of the gear, kw = min(ACQ_KW + g, TRK_KW) and kr = min(ACQ_KR + 2g, TRK_KR)
+  logic [4:0] kw_step;
+  logic [5:0] kr_step;
+  logic [3:0] gain_kw;
+  logic [3:0] gain_kr;
+
+  assign kw_step = 5'(fold_acq_kw_q) + 5'(fold_gear_q);
+  assign kr_step = 6'(fold_acq_kr_q) + 6'({fold_gear_q, 1'b0});
+  assign gain_kw = kw_step < 5'(fold_trk_kw_q) ? kw_step[3:0] : fold_trk_kw_q;
+  assign gain_kr = kr_step < 6'(fold_trk_kr_q) ? kr_step[3:0] : fold_trk_kr_q;
+
   logic               tree_live_q;
   logic [  SUM_W-1:0] tree_sum_q;
   logic [  SUM_W-1:0] tree_carry_q;
@@ -236,8 +268,8 @@ module pcr_cfo_detector
       tree_count_carry_q <= count_carry;
       tree_ref_q         <= fold_ref_q;
       tree_ref_next_q    <= ref_i;
-      tree_kw_q          <= fold_kw_q;
-      tree_kr_q          <= fold_kr_q;
+      tree_kw_q          <= gain_kw;
+      tree_kr_q          <= gain_kr;
     end
   end
 
@@ -472,7 +504,7 @@ module pcr_cfo_detector
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fold_live_q     <= 1'b0;
-      fold_acquire_q  <= 1'b0;
+      fold_gear_q     <= '0;
       tree_live_q     <= 1'b0;
       total_live_q    <= 1'b0;
       scale_live_q    <= 1'b0;
@@ -480,7 +512,7 @@ module pcr_cfo_detector
       shift_measure_q <= 1'b0;
     end else if (valid_i) begin
       fold_live_q     <= live_i;
-      fold_acquire_q  <= acquire;
+      fold_gear_q     <= gear;
       tree_live_q     <= fold_live_q && !restart_i;
       total_live_q    <= tree_live_q && !restart_i;
       scale_live_q    <= total_live_q && !restart_i;
@@ -518,7 +550,8 @@ module pcr_cfo_detector
   `PCR_ASSERT(count_range_a, valid_i && tree_live_q |-> count <= COUNT_W'(PAIRS))
   `PCR_ASSERT(shift_range_a,
               valid_i && tree_live_q && count != '0 |-> 4'd12 - reciprocal.s inside {[4'd2 : 4'd8]})
-  `PCR_ASSERT(gear_once_a, valid_i && !restart_i && acquire |-> fold_acquire_q)
+  `PCR_ASSERT(gear_rise_a, valid_i && !restart_i |-> gear >= fold_gear_q)
+  `PCR_ASSERT(gear_thermometer_a, passed == GEARS'((1 << gear_kept) - 1))
   `PCR_ASSERT(stages_hold_a, !valid_i |=> $stable({fold_live_q, tree_live_q, total_live_q,
                                                    scale_live_q, shift_live_q, beat_q}))
   `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({first_i, restart_i, live_i, polar_i, dphi_i,

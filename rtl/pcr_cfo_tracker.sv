@@ -5,21 +5,23 @@ module pcr_cfo_tracker
 #(
     parameter int unsigned LANES = 48
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              valid_i,
-    input  logic                                              first_i,
-    input  logic                                              bypass_i,
-    input  mod_e                                              modulation_i,
-    input  logic signed [    W_W-1:0]                         init_offset_i,
-    input  gains_t                                            gains_i,
-    input  logic                                              seed_i,
-    input  logic signed [    W_W-1:0]                         w_seed_i,
-    input  logic signed [ FREQ_W-1:0]                         r_seed_i,
-    input  polar_t      [NUM_POL-1:0][LANES-1:0]              polar_i,
-    input  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
-    output logic        [    W_W-1:0]                         w_o,
-    output logic        [    W_W-1:0]                         w_kept_o
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  logic                                                  valid_i,
+    input  logic                                                  first_i,
+    input  logic                                                  bypass_i,
+    input  mod_e                                                  modulation_i,
+    input  logic signed [        W_W-1:0]                         init_offset_i,
+    input  gains_t                                                gains_i,
+    input  logic                                                  seed_i,
+    input  logic signed [        W_W-1:0]                         w_seed_i,
+    input  logic signed [     FREQ_W-1:0]                         r_seed_i,
+    input  polar_t      [    NUM_POL-1:0][LANES-1:0]              polar_i,
+    input  logic        [    NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
+    output logic        [        W_W-1:0]                         w_o,
+    output logic        [        W_W-1:0]                         w_kept_o,
+    output logic        [RAMP_RATE_W-1:0]                         u_o,
+    output logic        [RAMP_RATE_W-1:0]                         u_kept_o
 );
 
   localparam int unsigned W0_SHIFT = FREQ_W - W_W;
@@ -95,6 +97,14 @@ module pcr_cfo_tracker
   assign rate_now = (first_i || bypass_i) ? '0 : seeded ? seed_rate_q : hold_rate_q;
   assign w_o = ref_now[FREQ_W-1:W0_SHIFT];
   assign w_kept_o = ref_kept[FREQ_W-1:W0_SHIFT];
+
+  // ramp rate u = R >>> RAMP_RATE_SHIFT, taken from the state that formed the reference
+  logic [RAMP_RATE_W-1:0] rate_q;
+  logic [RAMP_RATE_W-1:0] rate_kept;
+
+  assign rate_kept = seed_pending_q ? seed_rate_q[FREQ_W-1:RAMP_RATE_SHIFT] : rate_q;
+  assign u_o = first_i ? '0 : rate_kept;
+  assign u_kept_o = rate_kept;
 
   // detector
   logic                     detector_live;
@@ -260,10 +270,13 @@ module pcr_cfo_tracker
     if (valid_i) loop_ref_next_q <= detector_ref_next;
   end
 
-  // W and 7 R
-  logic              w_live_q;
-  logic [FREQ_W-1:0] w_q;
-  logic [FREQ_W-1:0] r7_q;
+  // W(n) + 7 R(n) = REF(n+1) + V(n) + 8 R(n) - R(n), left in carry-save form for the REF stage
+  logic                   w_live_q;
+  logic [     FREQ_W-1:0] ref_sum;
+  logic [     FREQ_W-1:0] ref_carry;
+  logic [     FREQ_W-1:0] ref_sum_q;
+  logic [     FREQ_W-1:0] ref_carry_q;
+  logic [RAMP_RATE_W-1:0] rate_w_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,30 +286,50 @@ module pcr_cfo_tracker
     end
   end
 
+  pcr_cfo_csa #(
+      .OPERANDS(4),
+      .WIDTH   (FREQ_W)
+  ) u_ref_tree (
+      .operand_i({~r_q, r_q << 3, v_q, loop_ref_next_q}),
+      .sum_o    (ref_sum),
+      .carry_o  (ref_carry)
+  );
+
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      w_q  <= add_split(loop_ref_next_q, v_q, 1'b0);
-      r7_q <= add_split(r_q << 3, ~r_q, 1'b1);
+      ref_sum_q   <= ref_sum;
+      ref_carry_q <= ref_carry;
+      rate_w_q    <= r_q[FREQ_W-1:RAMP_RATE_SHIFT];
     end
   end
 
-  // REF(n+8), which follows the clear or seed ramp until the first live W arrives
+  // REF(n+8) and u(n+8), which follow the clear or seed ramp until the first live W arrives
   logic [FREQ_W-1:0] ref_ramp;
   logic [FREQ_W-1:0] ref_loop;
 
   assign ref_ramp = add_split(ref_q, hold_rate_q, 1'b0);
-  assign ref_loop = add_split(w_q, r7_q, 1'b0);
+  assign ref_loop = add_split(ref_sum_q, ref_carry_q, 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_q       <= '0;
+      rate_q      <= '0;
       hold_rate_q <= '0;
     end else if (valid_i) begin
       hold_rate_q <= rate_now;
-      if (first_i || bypass_i) ref_q <= initial_ref;
-      else if (seeded) ref_q <= seed_next_q;
-      else if (w_live_q) ref_q <= ref_loop;
-      else ref_q <= ref_ramp;
+      if (first_i || bypass_i) begin
+        ref_q  <= initial_ref;
+        rate_q <= '0;
+      end else if (seeded) begin
+        ref_q  <= seed_next_q;
+        rate_q <= seed_rate_q[FREQ_W-1:RAMP_RATE_SHIFT];
+      end else if (w_live_q) begin
+        ref_q  <= ref_loop;
+        rate_q <= rate_w_q;
+      end else begin
+        ref_q  <= ref_ramp;
+        rate_q <= hold_rate_q[FREQ_W-1:RAMP_RATE_SHIFT];
+      end
     end
   end
 
@@ -314,6 +347,25 @@ module pcr_cfo_tracker
   `PCR_ASSERT(step_copy_a, detector_live |-> v_step_q == r_q + detector_ndref + detector_eps_w)
   `PCR_ASSERT(shift_w_copy_a, detector_live |-> v_shift_w_q == (detector_measure ? v_now_w : '0))
   `PCR_ASSERT(shift_r_copy_a, detector_live |-> v_shift_r_q == (detector_measure ? v_now_r : '0))
+  `PCR_ASSERT(rate_ramp_a, valid_i && !restart && !w_live_q |=> rate_q == $past
+                           (hold_rate_q[FREQ_W-1:RAMP_RATE_SHIFT]))
+  `PCR_ASSERT(bypass_rate_a, valid_i && bypass_i |-> u_o == '0 && hold_rate_q == '0)
+
+  // the state wraps modulo 2^28 and never saturates
+  `PCR_ASSERT(v_wrap_a, valid_i && !restart && detector_live |=> v_q == FREQ_W'($past
+                        (v_q + v_step_q - v_shift_w_q)))
+  `PCR_ASSERT(r_wrap_a, valid_i && !restart && detector_live |=> r_q == FREQ_W'($past
+                        (r_q + detector_eps_r - v_shift_r_q)))
+`ifndef SYNTHESIS
+  logic [FREQ_W-1:0] ref_expected_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) ref_expected_q <= FREQ_W'(loop_ref_next_q + v_q + (r_q << 3) - r_q);
+  end
+
+  `PCR_ASSERT(ref_wrap_a, valid_i && !restart && !bypass_i && w_live_q |=> ref_q == $past
+                          (ref_expected_q))
+`endif
   `PCR_ASSERT(clear_state_a,
               valid_i && first_i |=> v_q == '0 && r_q == '0 && !loop_live_q && !w_live_q)
 
