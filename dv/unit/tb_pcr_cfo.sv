@@ -43,6 +43,11 @@ module tb_pcr_cfo;
     input int trk_kr,
     input int gear_len
   );
+  import "DPI-C" function void pcr_cfo_model_seed(
+    input chandle handle,
+    input int w_seed,
+    input int r_seed
+  );
   import "DPI-C" function void pcr_cfo_model_beat(
     input chandle handle,
     input int phase[SYMBOLS],
@@ -110,6 +115,9 @@ module tb_pcr_cfo;
   int zero_percent;
   int zero_beat_percent;
   int previous_phase[NUM_POL];
+  bit seed_pending;
+  int seed_w;
+  int seed_r;
   polar_beat_t stimulus_polar[$];
   phase_beat_t stimulus_dphi[$];
   sideband_t stimulus_sb[$];
@@ -144,6 +152,15 @@ module tb_pcr_cfo;
     phase_noise = 0;
     zero_percent = 0;
     zero_beat_percent = 0;
+    seed_pending = 1'b0;
+  endfunction
+
+  // the beat added next carries the seed, which acts from the beat after it
+  function automatic void add_seeded_beat(int w_seed, int r_seed);
+    seed_pending = 1'b1;
+    seed_w = w_seed;
+    seed_r = r_seed;
+    add_beat(1'b0);
   endfunction
 
   function automatic void add_beat(bit first);
@@ -215,6 +232,12 @@ module tb_pcr_cfo;
     sb.env[0] = ENV_W'(random_word());
     sb.env[1] = ENV_W'(random_word());
     sb.settings = run_settings;
+    if (seed_pending) begin
+      sb.burst.seed = 1'b1;
+      sb.burst.w_seed = W_W'(seed_w);
+      sb.burst.r_seed = FREQ_W'(seed_r);
+      seed_pending = 1'b0;
+    end
     stimulus_polar.push_back(polar);
     stimulus_dphi.push_back(dphi);
     stimulus_sb.push_back(sb);
@@ -328,6 +351,9 @@ module tb_pcr_cfo;
       end
     end
     pcr_cfo_model_beat(model, phase, dphi, zero, ring, int'(sb_i.settings.modulation), psi, w);
+    if (sb_i.burst.seed) begin
+      pcr_cfo_model_seed(model, int'(sb_i.burst.w_seed), int'(sb_i.burst.r_seed));
+    end
 
     entry.due = cycle + LAT_CFO;
     entry.index = beat_count;
@@ -557,6 +583,82 @@ module tb_pcr_cfo;
     phase_noise = 40;
     add_run(30);
     bubble_percent = 30;
+    drive_stimulus();
+    end_test();
+  endtask
+
+  // short gear steps, so the gains pass through every gear of the run
+  task automatic run_gear_steps();
+    if (!wanted("cfo_gear_steps")) return;
+    begin_test("cfo_gear_steps", 16);
+    run_settings = default_settings(MOD_QAM16);
+    run_settings.gains = '{
+        acq_kw: 4'd1,
+        acq_kr: 4'd3,
+        trk_kw: 4'd9,
+        trk_kr: 4'd15,
+        gear_len: 16'd3
+    };
+    start_carrier(0.03, 0.0006);
+    phase_noise = 30;
+    add_run(420);
+    run_settings = default_settings(MOD_QPSK);
+    run_settings.gains = '{
+        acq_kw: 4'd5,
+        acq_kr: 4'd9,
+        trk_kw: 4'd3,
+        trk_kr: 4'd7,
+        gear_len: 16'd2
+    };
+    start_carrier(-0.05, -0.0004);
+    phase_noise = 30;
+    add_run(60);
+    bubble_percent = 20;
+    drive_stimulus();
+    end_test();
+  endtask
+
+  // 80 GHz/us at 28.8 GBd moves the frequency by 0.0046 Rs per beat, so the ramp rate is large
+  task automatic run_chirp();
+    if (!wanted("cfo_chirp")) return;
+    begin_test("cfo_chirp", 17);
+    run_settings = default_settings(MOD_QPSK);
+    start_carrier(0.0, 0.0046);
+    phase_noise = 20;
+    add_run(300);
+    run_settings = default_settings(MOD_QAM16);
+    start_carrier(0.1, -0.0046);
+    phase_noise = 12;
+    add_run(300);
+    bubble_percent = 15;
+    drive_stimulus();
+    end_test();
+  endtask
+
+  // seeds of both signs, a seed cancelled by a clear, one in bypass and two in a row
+  task automatic run_seeded();
+    if (!wanted("cfo_seed")) return;
+    begin_test("cfo_seed", 18);
+    run_settings = default_settings(MOD_QAM16);
+    start_carrier(0.15, 0.0046);
+    phase_noise = 12;
+    add_run(20);
+    add_seeded_beat(offset_of(0.16), 1200000);
+    for (int beat = 0; beat < 120; beat++) add_beat(1'b0);
+    run_settings = default_settings(MOD_QPSK);
+    start_carrier(-0.2, -0.003);
+    phase_noise = 20;
+    add_run(6);
+    add_seeded_beat(offset_of(-0.21), -900000);
+    add_run(10);
+    add_seeded_beat(offset_of(0.3), 123457);
+    add_seeded_beat(offset_of(-0.22), -811111);
+    for (int beat = 0; beat < 40; beat++) add_beat(1'b0);
+    run_settings.bypass = 1'b1;
+    add_run(4);
+    add_seeded_beat(offset_of(0.1), 500000);
+    for (int beat = 0; beat < 10; beat++) add_beat(1'b0);
+    bubble_percent = 25;
     drive_stimulus();
     end_test();
   endtask
@@ -855,6 +957,9 @@ module tb_pcr_cfo;
     run_fold();
     run_random_gains();
     run_long();
+    run_gear_steps();
+    run_chirp();
+    run_seeded();
 
     if (matched_tests == 0) begin
       failed_tests++;
