@@ -20,28 +20,78 @@ Because the measurement ``REF(n) + eps(n)`` is absolute, the reference delay ent
 Loop and margins
 ----------------
 
-With ``g = 1`` the recursion is the alpha-beta tracker with ``alpha = 2^-kw`` and ``beta = 2^-kr``, whose characteristic polynomial is ``z^2 - (2 - alpha - beta) z + (1 - alpha)``. It is stable for ``alpha > 0``, ``beta > 0`` and ``2 alpha + beta < 4``, and of type 2, so a linear sweep leaves no steady-state error.
+With ``g = 1`` the recursion is the alpha-beta tracker with ``alpha = 2^-kw`` and ``beta = 2^-kr``, whose characteristic polynomial is ``z^2 - (2 - alpha - beta) z + (1 - alpha)``. It is stable for ``alpha > 0``, ``beta > 0`` and ``2 alpha + beta < 4``, and of type 2, so a linear sweep leaves no steady-state error. Its damping is ``alpha / (2 sqrt(beta))``. The gear steps of the reset value of ``GAIN`` are:
 
 .. list-table::
    :header-rows: 1
 
-   * - gain set
+   * - gear
+     - beats
      - kw
      - kr
      - poles
      - time constant
+     - damping
      - margin to ``2 alpha + beta = 4``
-   * - acquisition (default)
+   * - 0 (acquisition)
+     - 0 .. 63
      - 2
      - 6
      - 0.912, 0.822
      - 11 beats
+     - 1.00
      - 3.48
-   * - tracking (default)
+   * - 1
+     - 64 .. 127
+     - 3
+     - 8
+     - 0.951, 0.920
+     - 20 beats
+     - 1.00
+     - 3.75
+   * - 2
+     - 128 .. 255
+     - 4
+     - 10
+     - 0.974, 0.963
+     - 38 beats
+     - 1.00
+     - 3.87
+   * - 3
+     - 256 .. 511
      - 5
-     - 11
-     - 0.984 ± 0.015 j
-     - 63 beats
+     - 12
+     - 0.986, 0.982
+     - 72 beats
+     - 1.00
      - 3.94
+   * - 4
+     - 512 .. 1023
+     - 6
+     - 14
+     - 0.993, 0.991
+     - 139 beats
+     - 1.00
+     - 3.97
+   * - 5 and above (tracking)
+     - from 1024
+     - 7
+     - 15
+     - 0.996 ± 0.004 j
+     - 255 beats
+     - 0.71
+     - 3.98
 
-The acquisition set runs for ``GEAR_LEN`` = 64 beats after a clear, about six time constants of that set, before the tracking set narrows the noise bandwidth. During acquisition the extrapolation term ``7 R`` can overshoot the true frequency while the rate estimate is still moving. A larger ``ACQ_KR`` keeps that overshoot below the Rs/8 alias limit. The defaults were chosen on the bit-exact model with the capture, chirp and penalty targets of ``make perf``: an acquisition set of 2^-1 and 2^-5 lost lock at -0.12 Rs and left more frequency noise in the first beats, and smaller tracking gains than 2^-5 and 2^-11 lengthened the settling after the gear change without lowering the error rate.
+Every gear is stable with a wide margin, and the narrowest one decides the margin only through its damping, because ``kr`` stops at 15.
+
+Gear change
+-----------
+
+The MSDD reference is a weighted mean of the last L symbols, so a residual frequency ``d`` (in Rs) turns it by about ``2 pi d 4.5`` rad at L = 8, against a phase margin of about 13° for the middle ring of 16-QAM. The frequency noise of the applied ``w`` therefore sets the penalty, and the noise bandwidth of the loop, which halves with every step of ``kw``, is the quantity to keep small. The acquisition set pulls in the blind range and learns the sweep rate, but its frequency noise alone turns the reference by about as much as that margin.
+
+A single switch from the acquisition set to a narrow tracking set leaves the rate ``R`` with the noise of the acquisition set. A rate error ``dR`` moves ``W`` by about ``dR / alpha`` before the narrow loop corrects it over hundreds of beats, so the switch itself makes a long burst of errors. The gears avoid this. Each gear adds one to ``kw`` and two to ``kr``, which keeps the damping at 1 up to the cap of ``kr``, and it lasts as long as all gears before it. Gear ``g`` therefore runs for at least three of its own time constants before the next one halves the bandwidth again, and the state that each gear hands on carries only its own noise.
+
+Ramp rate
+---------
+
+The ramp adds ``G[j] u(n)`` within a beat, where ``u(n) = R(n-8) >>> 10`` is the rate of the same state that forms ``REF(n)``. Without it the ramp holds ``w`` across the 48 lanes while an 80 GHz/µs sweep moves the frequency by 0.0046 Rs, so the lanes at both ends of a beat see a residual of up to 0.0023 Rs and a reference turned by up to about 4°. With the rate term the residual within a beat is the error of ``R``, which the tracking set keeps far below that. The rate of the reference and the ramp is the same register value, so the two cannot disagree, and after a seed both use ``r_seed`` until the first live result reaches the reference.
