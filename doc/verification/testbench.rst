@@ -230,29 +230,33 @@ The testbench is built once and the test is chosen at run time with ``+TEST=name
 Results
 -------
 
-Every test of the list was run on Verilator 5.052 and on the simulator against commit 39bec72, and ``smoke`` also ran from a random initial state on both (three Verilator seeds, two start-state seeds on the simulator).
+The results below were taken on the simulator with the seeds of the list, against the RTL of commit 586de34 together with the uncommitted tracker, detector and formal-check changes that were in the working tree at that time. The design does not yet follow the envelope, saturation and burst-cut rules of the specification, so most tests fail on the comparison with the model. The runs of earlier commits no longer apply, because the specification has changed since.
 
 .. list-table::
    :header-rows: 1
 
    * - tests
-     - Verilator
-     - simulator
-   * - ``smoke``, ``reg_reset``, ``latency``, ``static_offset``, ``wrap``, ``zero_sat``, ``bubbles``, ``reset_mid``, ``apb_midstream``, ``run_isolation``, ``random`` (five seeds), ``dr04``, ``dr09``, ``dr13``, ``dr14``
+     - result
+     - first difference
+   * - ``smoke``, ``latency``, ``wrap``, ``run_isolation``, ``dr03``, ``dr04``, ``dr13``, ``drain_status``
      - pass
-     - pass
-   * - ``smoke`` from a random initial state
-     - pass
-     - pass
-   * - ``dr02``, ``dr03``, ``dr10``, ``dr15``
+     -
+   * - ``reg_reset``, ``zero_sat``, ``dr09``, ``dr15``, ``saturation_exact``, ``overdriven_pol``
      - fail
+     - reliability of saturated symbols not 0, and the envelope with saturated and zero symbols left in
+   * - ``static_offset``, ``bubbles``, ``reset_mid``, ``apb_midstream``, ``random`` (five seeds), ``dr14``, ``ring_subsets``
      - fail
+     - data and reliability, because the 16-QAM envelope is not held from beat 6 and does not follow the decisions from beat ``K`` on, and zero-magnitude symbols are not replaced
+   * - ``dr02``, ``dr10``, ``middle_only``
+     - fail
+     - decode checks, which also fail on the reference model (see below)
 
-The design matches the reference model on every beat and every APB access of every test, and the four failures are decode checks that fail on the reference model alone as well. A second bit-exact implementation of the data path written from the algorithm chapter agrees with the reference model, so they are properties of the algorithm as specified.
+To separate the specification from the design, every test was also run with a second instance of the reference model in place of the design, in a scratch harness that is not part of the repository. Every test passes there except the following, whose decode checks fail on the algorithm as specified:
 
-``dr02`` fails because the envelope of the repeated inner, middle+, middle-, inner pattern is 2.29 d instead of 2.9954 d. The tentative class then takes middle symbols as outer, pass 1 references them as diagonal symbols, and about a quarter of the symbols are decoded wrongly. ``dr03`` (6 errors at the start of the first run) and ``dr15`` (errors from beat 13) passed with the tentative outer threshold ``(ENV*79) >> 9`` and a pass-1 window of L symbols, and fail since the threshold became ``(ENV*85) >> 9`` with a 16-symbol window. The new threshold sits 2.7 % below the outer ring for a middle-heavy stream, and above it once full-scale corners raise the envelope. In ``dr10`` the symbol error rate is 8.5e-3 against 5.2e-4 for the known-carrier receiver, and the ring error rate 5.8e-3 against 3.6e-4. The slicer thresholds alone give a ring error rate 1.35 times that of the Cartesian receiver with an exact phase reference, so the excess comes from the reference of the differential detector.
-
-A rail in I (one component clipped, the other not) is classed as an outer symbol with its phase up to 34 degrees off, and it can spoil decoding beyond the symbols that the channel model marks. The third run of ``zero_sat`` therefore compares rails with the model only.
+* ``dr02``: 9423 wrong nibbles. The blind mean of the repeated inner, middle+, middle-, inner pattern is 2.29 d, 24 % low, which puts middle symbols above the tentative outer threshold. The decision-directed samples start at beat ``K`` and follow decisions that are already wrong, so the envelope reaches 2.89 d only after about 150 beats and errors remain after beat 200.
+* ``middle_only``: errors from beat 37 of the first run. With no inner or outer symbol, the tracker has no pairs and runs on with the rate that it had after the lead-in, and pass 1 keeps the anchor of the last diagonal symbol, so the phase drifts until the sub-point decisions flip.
+* ``overdriven_pol`` with seed 66: 19 wrong nibbles in beats 1 and 2 of the run at 47 degrees. Clipping hits only outer points, so the substituted lanes of the blind sample hold too few outer symbols and the envelope of the first beats is low. Seed 64 passes.
+* ``dr10``: symbol error rate 1.27e-2 against 5.2e-4 for the known-carrier receiver.
 
 Burst testbench
 ===============
@@ -408,4 +412,6 @@ The file lists ``dv/tb/burst_sim.f`` and ``dv/tb/burst_verilator.f`` hold the so
 Results
 -------
 
-Against the committed RTL of commit d9f7411 every burst test fails at its first write to a burst register, which answers with ``pslverr``, because the register block of that commit does not yet decode the burst registers. Against the register block, egress and top level of the burst build in their uncommitted working versions, every test passed on both simulators with the seeds of the list, ``burst_basic`` also from a random start state on both, and every test with seed 101 on the simulator. The burst suite joins ``make test`` once the burst RTL is committed and passes there.
+Against the same RTL on the simulator, ``burst_basic``, ``burst_lane47``, ``burst_reset_mid``, ``burst_sync_timeout``, ``burst_gate_close_payload``, ``burst_regs_midburst`` and ``burst_seed`` pass. ``burst_lookalike``, ``burst_back_to_back``, ``burst_gate_close_preamble`` and ``burst_fifo_full`` fail on reads during traffic, where ``BURST_COUNT`` counts a burst start three edges early and ``STATUS.GATE`` follows the gate three edges early. ``burst_bubbles``, ``burst_ring_subsets`` and ``burst_clipped_pol`` fail on data and reliability (envelope and saturation rules), and ``burst_disable_cut`` fails because no closing beat and no report follow a disable. An assertion in the tracker's detector (``gear_thermometer_a``) also fires in most burst tests.
+
+With the reference model in place of the design every burst test passes except ``burst_clipped_pol``, whose decode check fails on the algorithm as specified: in the burst at 0 Rs and 47 degrees every outer point of part A on polarization 0 clips, so the substituted lanes of the blind samples hold inner symbols only, the envelope of the preamble is about half its value, and the payload decisions that the decision-directed samples then follow are wrong.
