@@ -65,6 +65,13 @@ static void decide(int mod, int env, msdd_entry_t* now, int pass) {
   now->x[pass] = (int)pcr_uwrap(now->psi - offset, 10);
 }
 
+/* a decided ring that contradicts the magnitude class on the middle ring leaves its tap out */
+static int usable(int mod, const msdd_entry_t* old, int pass) {
+  if (old->zero) return 0;
+  if (mod == PCR_MOD_QPSK) return 1;
+  return (old->decided[pass] == PCR_RING_MIDDLE) == (old->ring == PCR_RING_MIDDLE);
+}
+
 /* estimate of pass 2 or 3 about the lane's own estimate of the pass before */
 static int refine(int mod, const msdd_entry_t* now, int pass, int window) {
   int base = now->estimate[pass - 1];
@@ -73,7 +80,7 @@ static int refine(int mod, const msdd_entry_t* now, int pass, int window) {
   for (back = 1; back <= window; back++) {
     const msdd_entry_t* old = now - back;
     int weight;
-    if (old->zero) continue;
+    if (!usable(mod, old, pass - 1)) continue;
     weight = decided_weight(mod, old->decided[pass - 1]);
     sum += weight * pcr_fold8(old->x[pass - 1] - base);
     total += weight;
@@ -106,6 +113,17 @@ void pcr_msdd_model_beat(void* h, int mod, int lsel, int env, const int* psi, co
     int base1 = st->anchor;
     int64_t sum = 0;
     int total = 0;
+
+    /* the latest outer symbol of the window is the better base, the anchor the fallback */
+    if (mod == PCR_MOD_QAM16) {
+      for (back = 1; back <= PASS1_WINDOW; back++) {
+        const msdd_entry_t* old = now - back;
+        if (!old->zero && old->ring == PCR_RING_OUTER) {
+          base1 = old->psi;
+          break;
+        }
+      }
+    }
     for (back = 1; back <= PASS1_WINDOW; back++) {
       const msdd_entry_t* old = now - back;
       if (old->diagonal) {
@@ -131,14 +149,14 @@ void pcr_msdd_model_beat(void* h, int mod, int lsel, int env, const int* psi, co
     decide(mod, env, now, 3);
   }
 
-  /* quadrant from the final decision of the nearest nonzero predecessor */
+  /* quadrant from the pass-2 decision of the nearest nonzero predecessor */
   for (lane = 0; lane < lanes; lane++) {
     msdd_entry_t* now = &line[PASS1_WINDOW + lane];
     int ref = now->estimate[3];
     for (back = 1; back <= length; back++) {
       const msdd_entry_t* old = now - back;
       if (!old->zero) {
-        ref = (int)pcr_uwrap(old->x[3] + pcr_fold8(now->estimate[3] - old->x[3]), 10);
+        ref = (int)pcr_uwrap(old->x[2] + pcr_fold8(now->estimate[3] - old->x[2]), 10);
         break;
       }
     }

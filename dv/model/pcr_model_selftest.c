@@ -462,8 +462,8 @@ static link_result_t run_link(const link_case_t* link, int skip_beats) {
 
   /*
    * compare from the second symbol of each polarization on. for 16-QAM wait until the first
-   * diagonal symbol has left the windows of passes 2 and 3 and the quadrant tap, because pass 1
-   * has no reference before it.
+   * diagonal symbol has left the windows of passes 2 and 3, because pass 1 has no reference
+   * before it.
    */
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     int delay = link->delay[pol] > 47 ? 47 : link->delay[pol];
@@ -472,8 +472,8 @@ static link_result_t run_link(const link_case_t* link, int skip_beats) {
       int first_diagonal = 0;
       while (((sent[pol][first_diagonal] >> 2) & 3) == 1 || ((sent[pol][first_diagonal] >> 2) & 3) == 2)
         first_diagonal++;
-      if (delay + first_diagonal + (1 << link->lsel) + 10 > first_valid)
-        first_valid = delay + first_diagonal + (1 << link->lsel) + 10;
+      if (delay + first_diagonal + (1 << link->lsel) + 9 > first_valid)
+        first_valid = delay + first_diagonal + (1 << link->lsel) + 9;
     }
     for (index = delay + 1; index < count * lanes; index++) {
       int expected = sent[pol][index - delay];
