@@ -202,7 +202,7 @@ Two weight tables are used. ``weight1`` gives 1, 4 and 8 for the inner, middle a
 History before a clear consists of zero-magnitude symbols, and the anchor register starts at phase 0.
 
 Pass 1 (tentative decisions)
-  For symbol ``k``, ``base1`` is ``psi`` of the most recent diagonal symbol before ``k`` at any distance (0 when none has been seen since the clear). ``D1`` is the set of ``i`` in 1 .. 16 for which symbol ``k-i`` is diagonal. The pass-1 window is 16 symbols whatever L, because a window of L diagonal taps is too noisy for the decisions that every later tap depends on. When ``D1`` is empty ``C1 = base1``, otherwise::
+  For symbol ``k`` of 16-QAM, ``base1`` is ``psi`` of the most recent outer-class symbol among ``k-1 .. k-16``. When there is none, and always for QPSK, ``base1`` is the anchor, ``psi`` of the most recent diagonal symbol before ``k`` at any distance (0 when none has been seen since the clear). An outer symbol is the preferred base because its phase is three times less noisy than that of an inner one. ``D1`` is the set of ``i`` in 1 .. 16 for which symbol ``k-i`` is diagonal. The pass-1 window is 16 symbols whatever L, because a window of L diagonal taps is too noisy for the decisions that every later tap depends on. When ``D1`` is empty ``C1 = base1``, otherwise::
 
     S1  = sum over D1 of weight1(class(k-i)) * fold8(psi(k-i) - base1)
     Wt1 = sum over D1 of weight1(class(k-i))
@@ -212,7 +212,7 @@ Decision of a pass
   Pass ``p`` (1, 2 or 3) decides symbol ``k`` against its estimate ``Cp(k)``. With ``tp = fold8(psi(k) - Cp(k))``, the ring ``ring_p(k)`` of a 16-QAM symbol that is not zero magnitude is the ring of (``rho``, ``tp``) by the slicer's ring rule below. The sub-point offset ``op`` is +76 for a middle-ring symbol with ``tp >= 0``, -76 for one with ``tp < 0`` and 0 otherwise. For QPSK and for a zero-magnitude symbol ``op = 0`` and ``ring_p`` is inner. The decided phase is ``xp(k) = wrap10(psi(k) - op(k))``.
 
 Passes 2 and 3 (refinement)
-  Pass 2 looks back over ``N2 = 8`` symbols whatever L, and pass 3 over ``N3 = L`` symbols. ``Tp`` is the set of ``i`` in 1 .. ``Np`` for which symbol ``k-i`` is not zero magnitude. When ``Tp`` is empty ``Cp = C(p-1)``, otherwise::
+  Pass 2 looks back over ``N2 = 8`` symbols whatever L, and pass 3 over ``N3 = L`` symbols. ``Tp`` is the set of ``i`` in 1 .. ``Np`` for which symbol ``k-i`` is usable in pass ``p``. A symbol is usable when it is not zero magnitude and, for 16-QAM, its decided ring ``ring_(p-1)`` is middle exactly when its class is middle. A tap whose decision contradicts its magnitude is left out, because under a rotated estimate an outer symbol is taken for a middle one (or a middle one for an outer one) and its false sub-point would pull the estimate further the same way. When ``Tp`` is empty ``Cp = C(p-1)``, otherwise::
 
     Sp  = sum over Tp of weight(ring_(p-1)(k-i)) * fold8(x(p-1)(k-i) - C(p-1)(k))
     Wtp = sum over Tp of weight(ring_(p-1)(k-i))
@@ -221,15 +221,15 @@ Passes 2 and 3 (refinement)
   ``Wtp`` is at most 72. Each tap is folded about the estimate of symbol ``k`` itself, not about another tap, so a tap with a wrong sub-point moves the estimate by its own share only.
 
 Output
-  ``T`` is the set of ``i`` in 1 .. L for which symbol ``k-i`` is not zero magnitude. When ``T`` is empty ``ref = C3(k)``. Otherwise, with ``i0 = min T`` and ``a = x3(k - i0)``::
+  ``T`` is the set of ``i`` in 1 .. L for which symbol ``k-i`` is not zero magnitude. When ``T`` is empty ``ref = C3(k)``. Otherwise, with ``i0 = min T`` and ``a = x2(k - i0)``::
 
     ref  = wrap10(a + fold8(C3(k) - a))
     d(k) = wrap10(psi(k) - ref)
 
-  ``d(k)`` is the differential phase passed to the slicer: a multiple of 256 (the quadrant step) plus the within-quadrant offset of symbol ``k``. Since ``fold8(d(k)) = t3(k)``, the slicer's ring of symbol ``k`` equals ``ring_3(k)``, and the detector passes ``ring_3`` on in the ring field. The quadrant is taken from the final decision of the predecessor, so a symbol's step is decoded against the same sub-point that the predecessor's own output carries.
+  ``d(k)`` is the differential phase passed to the slicer: a multiple of 256 (the quadrant step) plus the within-quadrant offset of symbol ``k``. Since ``fold8(d(k)) = t3(k)``, the slicer's ring of symbol ``k`` equals ``ring_3(k)``, and the detector passes ``ring_3`` on in the ring field. The quadrant is taken from the pass-2 decision of the predecessor, which rests on an estimate over eight symbols and is more reliable than its pass-3 decision when L is below 8.
 
 Pipeline
-  The unit has ``LAT_MSDD`` = 17 register stages. Pass 1 with its decision takes stages 1 to 6, pass 2 with its decision stages 7 to 11, pass 3 with its decision stages 12 to 16, and the output stage 17. Taps that reach into the previous valid beat use that beat's results of the pass before (pass 2 its pass-1 results, pass 3 its pass-2 results), which it finished at least one stage earlier. The output stage of lanes 0 to L - 1 uses ``x3`` of the previous valid beat, which left stage 16 one clock earlier. Every value is bound to the beat it belongs to, so bubbles never change the output.
+  The unit has ``LAT_MSDD`` = 17 register stages. Pass 1 with its decision takes stages 1 to 6, pass 2 with its decision stages 7 to 11, pass 3 with its decision stages 12 to 16, and stage 17 forms ``d``. Taps that reach into the previous valid beat use that beat's results of the pass before (pass 2 its pass-1 results, pass 3 and the output its pass-2 results), which it finished at least one stage before they are needed. No result of a pass feeds another symbol of the same pass. Every value is bound to the beat it belongs to, so bubbles never change the output.
 
 Slicer
 ------
@@ -288,4 +288,4 @@ Reliability
 Transmitter convention
 ----------------------
 
-The differential precoder, which the channel model implements, keeps a quadrant ``Q(k) = (Q(k-1) + g(b1, b0)) mod 4`` with ``Q(-1) = 0`` and ``g`` the inverse of the Gray code above. The 16-QAM point in quadrant 0 is (1, 1) for inner, (1, 3) for middle+, (3, 1) for middle- and (3, 3) for outer, and the point of quadrant ``Q`` is that point rotated by ``Q`` times 90° counter-clockwise. QPSK sends (1, 1) rotated the same way. Symbol 0 of a run has no predecessor, so its bits are undefined. For QPSK the receiver reproduces the data bits from symbol 1 on. For 16-QAM pass 1 has no reference before the first diagonal symbol of the run, and its wrong decisions reach the output through the windows of passes 2 and 3 and the quadrant tap, so the bits are reproduced from L + 10 symbols after that symbol on.
+The differential precoder, which the channel model implements, keeps a quadrant ``Q(k) = (Q(k-1) + g(b1, b0)) mod 4`` with ``Q(-1) = 0`` and ``g`` the inverse of the Gray code above. The 16-QAM point in quadrant 0 is (1, 1) for inner, (1, 3) for middle+, (3, 1) for middle- and (3, 3) for outer, and the point of quadrant ``Q`` is that point rotated by ``Q`` times 90° counter-clockwise. QPSK sends (1, 1) rotated the same way. Symbol 0 of a run has no predecessor, so its bits are undefined. For QPSK the receiver reproduces the data bits from symbol 1 on. For 16-QAM pass 1 has no reference before the first diagonal symbol of the run, and its wrong decisions reach the output through the windows of passes 2 and 3, so the bits are reproduced from L + 9 symbols after that symbol on.
