@@ -276,7 +276,7 @@ module tb_pcr_msdd;
         truth[pol][lane].step_known = !random_symbols && !zero && !previous_zero[pol] &&
             phase_noise == 0 && magnitude_noise == 0 && carrier_slope == 0 &&
             first_diagonal[pol] >= 0 &&
-            symbol_index[pol] - (1 << run_settings.lsel) - 9 > first_diagonal[pol];
+            symbol_index[pol] - (1 << run_settings.lsel) - 9 >= first_diagonal[pol];
 
         if (diagonal && first_diagonal[pol] < 0) first_diagonal[pol] = symbol_index[pol];
         previous_quadrant[pol] = quadrant;
