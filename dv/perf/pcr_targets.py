@@ -348,6 +348,16 @@ def target_genie(driver):
         figure, points, _ = threshold(measure, reference)
         print(f"{LABEL[modulation]:<10} {reference:8.2f} {errors / bits:15.3e} {figure:14.2f} {bits:11d}")
         print(f"  points: {format_points(points)}")
+    print("BER at SNR_ref along the chain, L = 8, zero offset")
+    print(f"{'modulation':<10} {'genie':>10} {'serial':>10} {'block':>10} {'tracking':>10}")
+    for modulation in MODULATIONS:
+        reference = snr_ref(modulation)
+        errors, bits = genie_measure(modulation, 8)(reference)
+        serial_errors, serial_bits = serial_measure(modulation, 8)(reference)
+        block = run_driver(driver, modulation, reference, POINT_BEATS[modulation], bypass=True)
+        tracking = run_driver(driver, modulation, reference, POINT_BEATS[modulation])
+        print(f"{LABEL[modulation]:<10} {errors / bits:10.3e} {serial_errors / serial_bits:10.3e} "
+              f"{block['ber']:10.3e} {tracking['ber']:10.3e}")
     return None
 
 
