@@ -59,7 +59,7 @@ VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-a
   -CFLAGS -O0 --build-jobs $(JOBS)
 
 .DELETE_ON_ERROR:
-.PHONY: all tools lint elab nomul test plan sim-builds mutants-draw mutants clean
+.PHONY: all tools lint elab nomul test plan sim-builds mutants-draw mutants clean coverage
 
 all: lint test elab
 
@@ -213,6 +213,60 @@ mutants-draw: $(BUILD)/test/plan.tsv
 # MUTANTS selects rows by id or unit name, all rows without it
 mutants:
 	python3 scripts/mutant_run.py dv/mutants/table.rst $(BUILD)/mutants $(MUTANTS)
+
+# coverage of the RTL under the unit and top-level tests, and the test plan's cover points
+
+COV_DIR := $(BUILD)/coverage
+COV_SUITES := top burst cfo msdd pream
+COV_SOURCES := dv/tb/pcr_tb_cov.sv
+# the specification's target, in percent of the lines and of the branches
+COV_TARGET := 90
+# the known failures of the top-level and burst suites stay out as name:seed
+COV_SKIP := $(shell sed -n 's/^\(top\|burst\)\.verilator\.\([^. ]*\)\.\([0-9]*\)[[:space:]].*/\2:\3/p' \
+  dv/known_failures.txt)
+# the counters that coverage puts into functions make their calls inside assertions look
+# like side effects
+COV_FLAGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
+
+define coverage_build
+$(COV_DIR)/$(1)/V$$($(1)_TOP): $$(RTL_SRC) $$(DV_SRC) $(COV_SOURCES) $(BUILD)/vl/libmodel.a
+	@mkdir -p $$(@D)
+	rm -f $$@
+	$$(VERILATOR_BUILD) $(COV_FLAGS) -f $$($(1)_VL_F) $(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a \
+	  -LDFLAGS -lm --top-module $$($(1)_TOP) -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 \
+	  || { tail -40 $$(@D)/build.log; exit 1; }
+endef
+$(foreach suite,$(COV_SUITES),$(eval $(call coverage_build,$(suite))))
+
+COV_BINARIES := $(foreach suite,$(COV_SUITES),$(COV_DIR)/$(suite)/V$($(suite)_TOP))
+
+# $(1) suite, $(2) plusargs, $(3) seed, $(4) run name
+cov_command = $(COV_DIR)/$(1)/V$($(1)_TOP) $(2) +SEED=$(3) +verilator+seed+$(3) \
+  +verilator+coverage+file+$(abspath $(COV_DIR))/data/$(4).dat
+cov_entries = $(filter-out $(COV_SKIP),$(call test_list,$($(1)_LIST)))
+cov_run_name = $(1).$(call entry_name,$(2)).$(call entry_seed,$(2))
+cov_each_runs = $(foreach entry,$(call cov_entries,$(1)), \
+  $(call plan_line,$(call cov_run_name,$(1),$(entry)),$(call entry_name,$(entry)), \
+    $(call cov_command,$(1),+TEST=$(call entry_name,$(entry)),$(call entry_seed,$(entry)),$(call cov_run_name,$(1),$(entry)))))
+cov_all_runs = $(call plan_line,$(1),$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))), \
+  $(call cov_command,$(1),,1,$(1)))
+
+$(COV_DIR)/plan.tsv: Makefile dv/known_failures.txt $(foreach suite,$(COV_SUITES),$($(suite)_LIST))
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(foreach suite,$(COV_SUITES),$(call cov_$($(suite)_MODE)_runs,$(suite)))
+
+coverage: tools $(COV_DIR)/plan.tsv
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_BINARIES)
+	@rm -rf $(COV_DIR)/data
+	@mkdir -p $(COV_DIR)/data
+	@echo "# every run under coverage must pass" > $(COV_DIR)/known.txt
+	@scripts/run_tests.sh $(COV_DIR)/plan.tsv $(COV_DIR)/known.txt $(COV_DIR)/logs; tests=$$?; \
+	python3 -B scripts/coverage_report.py --plan doc/verification/plan.rst \
+	  --line-target $(COV_TARGET) --branch-target $(COV_TARGET) --holes $(COV_DIR)/holes.txt \
+	  $$(cut -f1 $(COV_DIR)/plan.tsv | sed 's|.*|$(COV_DIR)/data/&.dat|') > $(COV_DIR)/report.txt 2>&1; \
+	report=$$?; cat $(COV_DIR)/report.txt; \
+	test $$tests -eq 0 -a $$report -eq 0
 
 clean:
 	rm -rf $(BUILD)
