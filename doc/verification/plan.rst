@@ -1,0 +1,144 @@
+Test plan
+=========
+
+The tests of both builds are measured by line and branch coverage of the RTL and by a set of cover points that name the cases the specification singles out. ``make coverage`` builds the top-level, burst and unit testbenches under Verilator with coverage counters, runs the tests listed below, merges the results and fails when a figure is below its target, when a cover point has a bin without a hit, when a run fails or writes no coverage, or when a coverage file cannot be read.
+
+Measurement
+-----------
+
+Line coverage counts the source lines of ``rtl/`` that carry a statement. A line is hit when any block that contains it ran. Branch coverage counts every outcome of an ``if`` (the implicit ``else`` included), every ``case`` item and both arms of every ``?:``. Points are merged over instances, parameter sets and runs, so a line of ``pcr_cordic_lane`` is hit when one of its 96 instances ran it, and a line that only the burst build has is hit by the burst tests. The testbench, the reference model and the cover code are not counted.
+
+The specification's target is 90 % of the lines and 90 % of the branches of the RTL as a whole. The report gives the figures per file, and ``$(BUILD)/coverage/holes.txt`` lists every line and branch outcome without a hit. ``scripts/coverage_report.py`` reads the coverage files, the cover point table and the exclusion table below, so a point or exclusion that is not in this document does not exist for the check.
+
+Runs
+----
+
+Every test of ``dv/tb/tests.txt`` and ``dv/tb/tests_burst.txt`` runs once with the seed of its list, except the tests that ``dv/known_failures.txt`` lists for Verilator, which stay out because a failing run does not count. The unit suites of the tracker, the MSDD detector and the preamble unit run whole, each in one simulation. The runs from a random start state are not repeated under coverage. Runs go two at a time with ``JOBS=2``, and every run that does take place must pass and write its coverage file.
+
+Cover points
+------------
+
+The cover code is in ``dv/tb/pcr_tb_cov.sv``. Its modules are bound into ``pcr_top``, ``pcr_cfo``, ``pcr_pream``, ``pcr_regs_fifo`` and ``pcr_ingress_gate``, so the unit testbenches contribute the points of their unit. They read ports and the signals between the units of ``pcr_top``, with two exceptions: the lanes of the gate-opening search in ``pcr_ingress_gate`` (``opening``), and the entry count of the report FIFO (``count_q``). A rename of these signals stops the coverage build.
+
+Each point is a coverpoint or a plain cross of a covergroup, named as covergroup type and item, and every bin of it must be hit. Verilator numbers the bins of an array bin from 0, so ``lane[5]`` is lane 5 and ``ahead[0]`` is the first bin of its range.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - point
+     - bins
+     - sampled
+   * - ``settings_cg.modulation``
+     - 16-QAM, QPSK
+     - first beat of every run or burst at the ingress output
+   * - ``settings_cg.lsel``
+     - L = 1, 2, 4, 8
+     - as above
+   * - ``settings_cg.modulation_x_lsel``
+     - every modulation at every L
+     - as above
+   * - ``settings_cg.bypass``
+     - tracker bypass off and on
+     - as above
+   * - ``settings_cg.delay0``
+     - alignment of polarization 0 at 0, between, and at the limit of 47
+     - as above
+   * - ``settings_cg.delay1``
+     - the same for polarization 1
+     - as above
+   * - ``align_write_cg.clamp0``
+     - ``ALIGN.DELAY0`` written above the limit
+     - APB write completing
+   * - ``align_write_cg.clamp1``
+     - ``ALIGN.DELAY1`` written above the limit
+     - APB write completing
+   * - ``gear_cg.gear``
+     - acquisition gains, the gear change, tracking gains after the change, tracking gains only (``GEAR_LEN`` 0)
+     - every beat at the tracker input, counted from the first beat or from the beat after a seed
+   * - ``gear_cg.restart``
+     - acquisition restarted by a seed
+     - as above
+   * - ``open_cg.lane``
+     - gate opening on each lane of a beat
+     - gate opening in ``pcr_ingress_gate``
+   * - ``sync_cg.lane``
+     - last sync symbol on lane 0, on an inner lane, on lane ``LANES`` - 2 and on lane ``LANES`` - 1, where payload symbol 0 falls into the next beat
+     - sync event at the preamble unit output
+   * - ``burst_cg.gate_close``
+     - gate closing in the preamble (before the seed), in the sync search and in the payload
+     - every beat at the egress input
+   * - ``burst_cg.search_end``
+     - search ended by the sync word, by the timeout and by the gate
+     - as above
+   * - ``report_cg.kind``
+     - complete, no sync, truncated report
+     - report push
+   * - ``report_cg.out_of_range``
+     - report with the tracker out of range
+     - report push
+   * - ``fifo_cg.push``
+     - push into an empty, a partly filled and a full FIFO (a lost report)
+     - push without a pop
+   * - ``fifo_cg.pop``
+     - pop of an empty FIFO, of the last report and of a report with more behind it
+     - pop without a push
+   * - ``fifo_cg.push_meets_pop``
+     - push and pop in one clock with the FIFO empty, partly filled and full
+     - push with a pop
+   * - ``fifo_cg.lost``
+     - report dropped
+     - push or pop
+   * - ``irq_cg.cause``
+     - ``irq_o`` raised by a report and by ``IRQ_EN``, lowered by the last pop and by ``IRQ_EN``
+     - change of ``irq_o``
+   * - ``bubble_cg.distance``
+     - an input bubble 1 to 43 clocks ahead of the burst-start beat and 1 to 43 clocks behind it, so that it meets the beat at every stage of the 44-stage pipeline
+     - burst-start beat at the ingress output and the input bubbles around it
+   * - ``reset_cg.state``
+     - reset asserted while idle, active and draining
+     - falling edge of ``rst_ni`` after the first release
+   * - ``burst_reset_cg.state``
+     - reset asserted between bursts, in the preamble, in the sync search and in the payload
+     - as above, with the burst phase at the egress input
+
+Exclusions
+----------
+
+Checker code is excluded as a class: every line inside an ```ifndef SYNTHESIS`` block and every call of the assertion macros of ``rtl/pcr_assert.svh``. The lines below are excluded one by one, each matched by its text in the file named.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+
+   * - file
+     - line
+     - reason
+   * - ``pcr_cordic.sv``
+     - ``if (polar_o[pol][lane].zero && (polar_o[pol][lane].phase != '0 || polar_o[pol][lane].mag != '0))``
+     - checker logic of the assertion ``ZeroPolar`` outside ```ifndef SYNTHESIS``, taken only when the assertion fails
+   * - ``pcr_cordic.sv``
+     - ``if (!(polar_o[pol][lane].ring inside {RING_INNER, RING_MIDDLE, RING_OUTER}))``
+     - checker logic of the assertion ``RingLegal``, taken only when the assertion fails
+   * - ``pcr_cordic_lane.sv``
+     - ``function automatic logic [ANGLE_W-1:0] arctangent(input int unsigned step);``
+     - called with the constant stage number only, so it is evaluated during elaboration
+   * - ``pcr_cordic_lane.sv``
+     - ``if (rounded > (SCALED_W - MAG_SHIFT)'(MAG_MAX)) mag_o = MAG_MAX;``
+     - unreachable: the largest input vector (-512, -512) gives a magnitude of 485, below ``MAG_MAX`` of 511
+   * - ``pcr_delay.sv``
+     - ``sb_q[stage]    <= stage == PREAM_LAT + 1 ? merged : sb_q[stage-1];``
+     - the condition is a constant of the stage loop, so each stage takes one arm only
+   * - ``pcr_delay.sv``
+     - ``assign sb_o    = PREAM_LAT == LAT_DELAY ? merged : sb_q[LAT_DELAY];``
+     - the condition is a constant of the package
+   * - ``pcr_ingress.sv``
+     - ``function automatic int scale_digit(input int unsigned position);``
+     - called from parameters and generate conditions only, so it is evaluated during elaboration
+   * - ``pcr_ingress.sv``
+     - ``default: run_d = RUN_IDLE;``
+     - the run state has three legal values, and the fourth encoding cannot be reached
+   * - ``pcr_ingress.sv``
+     - ``if (delay_clamped[pol] > DELAY_W'(DELAY_MAX)) delay_clamped[pol] = DELAY_W'(DELAY_MAX);``
+     - acts only below 48 lanes, because at 48 lanes the register block already clamps ``ALIGN`` to 47
+   * - ``pcr_slice.sv``
+     - ``function automatic int unsigned ones_below(input int unsigned factor,``
+     - called with constants only, so it is evaluated during elaboration
