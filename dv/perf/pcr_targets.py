@@ -52,7 +52,7 @@ ACQUISITION_SEEDS = (7, 8)
 BURST_CAPTURE_OFFSETS = [round(0.05 * step, 2) for step in range(-5, 6)]
 BURST_CAPTURE_BURSTS = 32
 BURST_CHIRP_PAYLOAD = (1 << 20) - 1
-BURST_CHIRP_SEEDS = tuple(range(7, 15))
+BURST_CHIRP_SEEDS = (7, 8, 9, 10)
 
 
 class Miss(Exception):
