@@ -177,14 +177,14 @@ Ramp and derotation
     rot(n, j)   = uwrap10((theta(n, j) + 8192) >> 14)
     psi(k)      = wrap10(phase(k) - rot(n, j))
 
-  ``G[j]`` is the integer nearest to ``32*j*(j - LANES + 2) / LANES``, rounded upward on a tie, which is 64 times the phase that a rate of one unit per beat adds at lane ``j`` about a frequency held at the centre of the pairs. ``G[LANES]`` = 64, so the ramp register advances by the same rule. For LANES = 4 the table is 0, -8, 0, 24. For LANES = 48 it is, from lane 0:
+  ``G[j]`` is the integer nearest to ``32*j*(j - LANES + 2) / LANES``, rounded upward on a tie, which is 64 times the phase, in ramp LSB, that a frequency rising by one ``w`` LSB per beat adds at lane ``j`` against a frequency held at the centre of the pairs. ``G[LANES]`` = 64, so the ramp register advances by the same rule. For LANES = 4 the table is 0, -8, 0, 24. For LANES = 48 it is, from lane 0:
 
   .. code-block:: text
 
-      0  -30  -59  -86 -112 -137 -160 -182 -203 -222 -240 -257
-   -272 -286 -299 -310 -320 -329 -336 -342 -347 -350 -352 -353
-   -352 -350 -347 -342 -336 -329 -320 -310 -299 -286 -272 -257
-   -240 -222 -203 -182 -160 -137 -112  -86  -59  -30    0   31
+        0   -30   -59   -86  -112  -137  -160  -182  -203  -222  -240  -257
+     -272  -286  -299  -310  -320  -329  -336  -342  -347  -350  -352  -353
+     -352  -350  -347  -342  -336  -329  -320  -310  -299  -286  -272  -257
+     -240  -222  -203  -182  -160  -137  -112   -86   -59   -30     0    31
 
   The magnitude, flags and class pass through untouched.
 
