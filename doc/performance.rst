@@ -6,9 +6,9 @@ The figures in this chapter are measured on the bit-exact reference model of the
 Measurement
 -----------
 
-The channel adds white Gaussian noise at the stated Es/N0 per symbol, a static offset, a linear sweep and Wiener phase noise. Both polarizations share the offset and the laser phase. The amplitude is 100 input LSB per constellation unit for 16-QAM and 250 for QPSK, so the outer 16-QAM points lie at 424 LSB. The driver writes ``GAIN`` with its reset value (0x0040_B562), ``INIT_OFFSET`` and ``CTRL``, and then sends one beat on every clock. L is 8 unless a table says otherwise.
+The channel adds white Gaussian noise at the stated Es/N0 per symbol, a static offset, a linear sweep and Wiener phase noise. Both polarizations share the offset and the laser phase. The amplitude is 100 input LSB per constellation unit for 16-QAM and 250 for QPSK, so the outer 16-QAM points lie at 424 LSB. The driver writes ``GAIN`` with its reset value (0x0040_F762), ``INIT_OFFSET`` and ``CTRL``, and then sends one beat on every clock. L is 8 unless a table says otherwise.
 
-A bit error is a differing bit of a compared nibble. Symbol 0 of the run is never compared, because it has no predecessor. The BER is counted from beat 128 on, which skips 6144 symbols per polarization (twice the acquisition gear of 64 beats). A run of symbol errors is counted on one polarization in symbol order, from beat 1 on, and a symbol is in error when any of its bits is.
+A bit error is a differing bit of a compared nibble. Symbol 0 of the run is never compared, because it has no predecessor. The BER is counted from beat 128 on, which skips 6144 symbols per polarization (the acquisition gear of 64 beats and the first narrower gear). A run of symbol errors is counted on one polarization in symbol order, from beat 1 on, and a symbol is in error when any of its bits is.
 
 The Es/N0 at BER 1e-3 is found by steps of 1 dB from a starting point until BER 1e-3 is bracketed, then two halvings of the bracket, and log-linear interpolation between the nearest points on either side. Every point of the bit-exact model counts about 3.1 million bits (8192 beats of 16-QAM or 16384 beats of QPSK). Every point of the serial model counts about one million bits (2^18 symbols of 16-QAM or 2^19 of QPSK). All runs use fixed seeds, so a target prints the same figures on every run.
 
@@ -40,34 +40,34 @@ Results
      - met
    * - tracker penalty at BER 1e-3, 16-QAM
      - 0.5 dB
-     - worst 0.38 dB (L = 8)
+     - worst 0.09 dB (L = 8)
      - ``penalty``
      - 3.1 M per point
      - met
    * - tracker penalty at BER 1e-3, QPSK
      - 0.5 dB
-     - worst 0.00 dB
+     - worst 0.01 dB (L = 8)
      - ``penalty``
      - 3.1 M per point
      - met
    * - static offset capture within ±0.12 Rs of ``INIT_OFFSET``, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.71 times
+     - worst 1.16 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - static offset capture within ±0.12 Rs of ``INIT_OFFSET``, QPSK
      - 2 times the zero-offset BER
-     - worst 1.04 times
+     - worst 1.07 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - 80 GHz/µs sweep, 16-QAM
      - no run above 16 symbols
-     - longest run 19 symbols, four of eight sweeps above 16
+     - longest run 38 symbols, 14 of 16 sweeps above 16
      - ``chirp``
      - 8.4 M per run
-     - missed by 3
+     - missed by 22
    * - 80 GHz/µs sweep, QPSK
      - no run above 16 symbols
      - longest run 5 symbols
@@ -76,12 +76,49 @@ Results
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3 (burst payload target)
-     - 7.40e-3
+     - 2.41e-3
      - ``review``
      - 3.1 M
-     - missed by 3.7 times
+     - missed by 1.2 times
 
-``make perf`` runs all six targets, and ``make test`` runs the five with a stated limit. On the shared build machine ``theory`` takes 3 s, ``penalty`` 39 s, ``capture`` 32 s, ``chirp`` 27 s, ``lookahead`` 69 s and ``review`` 1 s.
+   * - burst payload from symbol 0 at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
+     - 2e-3
+     - 2.10e-3 and 2.19e-3 (seeds 7 and 8)
+     - ``acquisition``
+     - 4.2 M per seed
+     - missed by 10 %
+   * - burst payload from symbol 0 at ``SNR_ref``, steps of ±0.2 Rs, QPSK
+     - 2e-3
+     - 1.58e-3 (both seeds)
+     - ``acquisition``
+     - 2.1 M per seed
+     - met
+   * - burst static offsets across ±0.25 Rs, 16-QAM
+     - 2 times the zero-offset BER
+     - worst 1.11 times
+     - ``burst_capture``
+     - 1.0 M per offset
+     - met
+   * - burst static offsets across ±0.25 Rs, QPSK
+     - 2 times the zero-offset BER
+     - worst 1.16 times
+     - ``burst_capture``
+     - 0.5 M per offset
+     - met
+   * - 80 GHz/µs sweep over a burst payload, 16-QAM
+     - no run above 16 symbols
+     - longest run 26 symbols with lock, tracker slipped in 3 of 8 bursts
+     - ``burst_chirp``
+     - 8.4 M per burst
+     - missed
+   * - 80 GHz/µs sweep over a burst payload, QPSK
+     - no run above 16 symbols
+     - tracker slipped in 7 of 8 bursts
+     - ``burst_chirp``
+     - 4.2 M per burst
+     - missed
+
+``make perf`` runs every target, and ``make test`` runs those with a stated limit. On the shared build machine ``penalty`` takes 109 s, ``capture`` 82 s, ``chirp`` 130 s, ``acquisition`` 8 s, ``burst_capture`` 11 s and ``burst_chirp`` 42 s, while ``theory``, ``lookahead`` and ``review`` took 3 s, 69 s and 1 s when last timed.
 
 Tracker penalty
 ---------------
@@ -98,24 +135,24 @@ The penalty compares the block with the tracker running against the same block w
      - penalty
    * - 16-QAM
      - 1
-     - 22.71 dB
-     - 22.71 dB
+     - 22.70 dB
+     - 22.70 dB
      - 0.00 dB
    * - 16-QAM
      - 2
-     - 19.31 dB
-     - 19.44 dB
-     - 0.12 dB
+     - 19.46 dB
+     - 19.46 dB
+     - 0.01 dB
    * - 16-QAM
      - 4
-     - 18.33 dB
-     - 18.58 dB
-     - 0.25 dB
+     - 17.98 dB
+     - 18.03 dB
+     - 0.05 dB
    * - 16-QAM
      - 8
-     - 18.00 dB
-     - 18.37 dB
-     - 0.38 dB
+     - 17.60 dB
+     - 17.69 dB
+     - 0.09 dB
    * - QPSK
      - 1
      - 12.19 dB
@@ -123,31 +160,31 @@ The penalty compares the block with the tracker running against the same block w
      - 0.00 dB
    * - QPSK
      - 2
-     - 11.93 dB
-     - 11.94 dB
+     - 11.29 dB
+     - 11.29 dB
      - 0.00 dB
    * - QPSK
      - 4
-     - 11.25 dB
-     - 11.25 dB
+     - 10.86 dB
+     - 10.87 dB
      - 0.00 dB
    * - QPSK
      - 8
-     - 10.89 dB
-     - 10.89 dB
-     - 0.00 dB
+     - 10.69 dB
+     - 10.69 dB
+     - 0.01 dB
 
-Most of the 16-QAM penalty is frequency jitter of the tracking gain set, in which the rate term ``7 R`` of the extrapolated reference carries the noise of ``R`` seven times over.
+The penalty is the frequency noise of the applied ``w``, which turns the MSDD reference. The gears bring the loop to the tracking pair of 2^-7 and 2^-15 by beat 1024, and the BER counted from beat 128 includes the gears from (4, 10) on. QPSK has no sub-point decision and pays almost nothing.
 
 Capture
 -------
 
-The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so the sweep covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (1.80e-3 for 16-QAM and 5.17e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.71 (-0.08 Rs), and the worst QPSK ratio is 1.04. With the earlier acquisition gains of 2^-1 and 2^-5 the tracker slipped at -0.12 Rs to an alias 0.5 Rs away, which is why the reset value of ``GAIN`` now uses 2^-2 and 2^-6. The ±0.25 Rs capture of the requirements needs the preamble seed of the burst build and is not measured here.
+The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so the sweep covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (6.60e-4 for 16-QAM and 3.72e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.16 (+0.12 Rs about 0.3 Rs), and the worst QPSK ratio is 1.07 (-0.04 Rs). The acquisition pair of the reset value of ``GAIN`` is 2^-2 and 2^-6, because a pair of 2^-1 and 2^-5 slipped at -0.12 Rs to an alias 0.5 Rs away. The ±0.25 Rs capture of the requirements needs the preamble seed of the burst build and is measured in the burst section.
 
 Chirp
 -----
 
-The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero offset and ``INIT_OFFSET`` = 0, so the tracker learns the rate from the first beat. It runs upwards and downwards. The laser linewidth is 100 kHz and Es/N0 is ``SNR_ref`` + 1 dB. Every seed runs 2^20 symbols per polarization from beat 1 in each direction, and once more without the sweep to show the error runs that noise alone causes. The table gives the longest run of symbol errors from beat 1, with the longest run from beat 128 in parentheses.
+The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero offset and ``INIT_OFFSET`` = 0, so the tracker learns the rate from the first beat. It runs upwards and downwards on seeds 7 to 14. The laser linewidth is 100 kHz and Es/N0 is ``SNR_ref`` + 1 dB. Every seed runs 2^20 symbols per polarization from beat 1 in each direction, and once more without the sweep to show the error runs that the acquisition and the noise cause alone. The table gives the longest run of symbol errors from beat 1, with the longest run from beat 128 in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -161,34 +198,168 @@ The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero off
      - BER from beat 128, down
    * - 16-QAM
      - 7
-     - 17 (17)
-     - 17 (13)
-     - 13 (13)
-     - 3.65e-3
-     - 2.98e-3
+     - 13 (9)
+     - 28 (10)
+     - 27 (11)
+     - 6.90e-4
+     - 6.35e-4
    * - 16-QAM
      - 8
-     - 14 (12)
-     - 17 (14)
-     - 16 (12)
-     - 3.58e-3
-     - 3.34e-3
+     - 12 (9)
+     - 21 (8)
+     - 15 (14)
+     - 6.50e-4
+     - 6.70e-4
    * - 16-QAM
      - 9
-     - 12 (12)
-     - 14 (13)
-     - 13 (13)
-     - 3.29e-3
-     - 3.52e-3
+     - 14 (10)
+     - 24 (9)
+     - 15 (7)
+     - 6.52e-4
+     - 6.50e-4
    * - 16-QAM
      - 10
-     - 16 (16)
-     - 19 (19)
-     - 17 (15)
-     - 3.61e-3
-     - 3.19e-3
+     - 13 (11)
+     - 21 (7)
+     - 30 (15)
+     - 6.25e-4
+     - 6.92e-4
+   * - 16-QAM
+     - 11
+     - 21 (13)
+     - 21 (11)
+     - 17 (7)
+     - 6.73e-4
+     - 6.59e-4
+   * - 16-QAM
+     - 12
+     - 17 (11)
+     - 21 (9)
+     - 29 (14)
+     - 6.41e-4
+     - 6.69e-4
+   * - 16-QAM
+     - 13
+     - 22 (11)
+     - 18 (18)
+     - 17 (17)
+     - 8.47e-4
+     - 7.41e-4
+   * - 16-QAM
+     - 14
+     - 25 (11)
+     - 21 (13)
+     - 38 (11)
+     - 6.61e-4
+     - 6.27e-4
 
-Every QPSK run stays at or below 5 symbols. The tracker stays locked in every run, and the final ``W_EST`` lies within 0.004 Rs of the swept frequency. The 16-QAM target is missed in four of the eight swept runs, by up to three symbols, and runs of 16 and 17 symbols occur without the sweep too, so they come from noise bursts of the detector at this Es/N0 rather than from the sweep. The sweep raises the 16-QAM BER from beat 128 from about 1.9e-3 to between 3.0e-3 and 3.7e-3. The ramp holds ``w`` over the 48 lanes of a beat while the sweep moves the frequency by 0.0046 Rs within the beat, which bows the residual phase between the ends and the middle of a beat, and this bow is the likely cause of that increase.
+Every QPSK run stays at or below 5 symbols. The tracker stays locked in every run. The final ``W_EST`` differs from the channel frequency at the first symbol of the last beat by 0.0016 to 0.0030 Rs, of which 0.0023 Rs is the sweep between that symbol and the centre of the beat, where ``w`` applies. With the rate term in the ramp the 16-QAM BER from beat 128 lies between 6.3e-4 and 8.5e-4 with the sweep and between 6.4e-4 and 7.1e-4 without it.
+
+The 16-QAM target is missed in 14 of the 16 swept runs. The ``chirp`` target also prints the beat in which each longest run ends. Every swept run above 16 symbols ends between beats 31 and 139, while the gears are still wide, except one of 17 symbols on seed 13 (down) in beat 10463, and runs of up to 25 symbols occur in the same beats without the sweep. The frequency noise of the acquisition pair, and the sweep that builds up during the eight beats before the first result reaches the reference (0.037 Rs), turn the MSDD reference beyond the phase margin of the middle ring. After the gears have narrowed, the runs are the detector's own.
+
+Burst build
+-----------
+
+The burst figures are measured on the model of the burst build, fed by the burst channel model (``dv/model/pcr_channel_burst.c``) with one beat on every clock. Each burst is the 256-symbol preamble and a payload, with its own carrier phase, and the laser phase restarts with every burst. Bursts are separated by guards of 192 symbols, the minimum, which carry noise of 3 LSB rms per component, and the run starts with 480 symbols of guard. The driver writes ``GATE_OPEN`` = 600, ``GATE_CLOSE`` = 400, ``GATE_HOLD`` = 47, ``PREAMBLE_TH`` = 100, ``SYNC_TH`` = 110, ``SYNC_TIMEOUT`` = 400, ``PAYLOAD_LEN`` and ``GAIN`` = 0x0000_F762. This ``GAIN`` sets ``GEAR_LEN`` to 0, so the tracking pair applies from the seed on. The seed is already close to the offset, and the noise of the wider gears would otherwise reach the payload, which follows the seed within four beats. ``CTRL.RATE_SEED`` is set for ``burst_chirp`` only. L is 8.
+
+Every payload symbol of both polarizations is compared from payload symbol 0 on, whatever its lane. A burst is found by the lane of its start marker. A burst that does not deliver its whole payload, or a payload symbol that belongs to no burst, fails the target whatever the BER. Runs of symbol errors are counted per polarization within each payload.
+
+``acquisition`` sends 128 bursts with payloads of 4096 symbols on each of seeds 7 and 8 at ``SNR_ref`` (16.97 dB and 10.35 dB), with the offsets 0, +0.2, 0 and -0.2 Rs in turn, so consecutive bursts differ by ±0.2 Rs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - modulation
+     - seed
+     - BER
+     - BER of payload symbols 0 to 1023
+     - bits
+   * - 16-QAM
+     - 7
+     - 2.10e-3
+     - 2.07e-3
+     - 4,194,304
+   * - 16-QAM
+     - 8
+     - 2.19e-3
+     - 2.19e-3
+     - 4,194,304
+   * - QPSK
+     - 7
+     - 1.58e-3
+     - 1.59e-3
+     - 2,097,152
+   * - QPSK
+     - 8
+     - 1.58e-3
+     - 1.63e-3
+     - 2,097,152
+
+Every burst delivers its payload. The BER of the first 1024 payload symbols equals that of the whole payload, so the tracker adds no acquisition loss after the seed. The 16-QAM figure lies below the 2.41e-3 that the continuous build reaches at the same Es/N0 after its acquisition (``review``), so the miss is that of the data path, not of the burst acquisition.
+
+``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (6.38e-4 for 16-QAM and 3.74e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.11 for 16-QAM (-0.20 Rs) and 1.16 for QPSK (+0.05 Rs).
+
+``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The tracker starts from ``w_seed`` and ``r_seed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - modulation
+     - seed
+     - longest run, up
+     - longest run, down
+     - BER, up
+     - BER, down
+   * - 16-QAM
+     - 7
+     - 26
+     - 31
+     - 8.84e-3
+     - 8.41e-3
+   * - 16-QAM
+     - 8
+     - 29
+     - 25
+     - 8.04e-3
+     - 1.14e-2
+   * - 16-QAM
+     - 9
+     - slipped
+     - slipped
+     - 2.89e-1
+     - 4.64e-1
+   * - 16-QAM
+     - 10
+     - 26
+     - slipped
+     - 7.83e-3
+     - 3.03e-1
+   * - QPSK
+     - 7
+     - slipped
+     - slipped
+     - 2.23e-1
+     - 8.99e-1
+   * - QPSK
+     - 8
+     - slipped
+     - slipped
+     - 9.00e-1
+     - 5.05e-1
+   * - QPSK
+     - 9
+     - slipped
+     - 4
+     - 2.62e-1
+     - 1.96e-3
+   * - QPSK
+     - 10
+     - slipped
+     - slipped
+     - 5.01e-1
+     - 9.29e-1
+
+A slipped run loses the carrier for thousands of symbols at a time. The tracking pair cannot absorb the error of ``r_seed``, which is estimated from the difference of two 32-symbol means of the preamble and scatters by a large part of the sweep rate, before the extrapolated reference reaches the alias limit of Rs/8. The wider gears of the reset value of ``GAIN`` would learn the rate within the burst, but their noise would then fall on the payload of every burst. The burst build therefore misses the sweep target with this setting.
 
 Look-ahead penalty
 ------------------

@@ -78,8 +78,8 @@ def run_driver(driver, modulation, esn0_db, beats, seed=SEED, lsel=3, bypass=Fal
         if not separator:
             raise RuntimeError(f"unparsed driver field {item!r}")
         fields[key] = value
-    for key in ("bits", "bit_errors", "longest_run", "longest_run_counted", "start_bits", "start_bit_errors", "known_bits",
-                "known_bit_errors"):
+    for key in ("bits", "bit_errors", "longest_run", "longest_run_end", "longest_run_counted", "start_bits",
+                "start_bit_errors", "known_bits", "known_bit_errors"):
         fields[key] = int(fields[key])
     for key in ("ber", "w_final_rs", "channel_frequency_rs", "known_ber", "start_ber"):
         fields[key] = float(fields[key])
@@ -281,8 +281,8 @@ def target_chirp(driver):
     print(f"linear sweep of {CHIRP_HZ_PER_S / 1e15:.0f} GHz/us from symbol 0, {CHIRP_LINEWIDTH_HZ / 1e3:.0f} kHz "
           f"linewidth, L = 8, {beats - 1} beats ({(beats - 1) * LANES} symbols per polarization) from beat 1, "
           f"one run per seed and direction, and one without the sweep for comparison")
-    print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'sweep':>6} {'longest run':>12} {'after skip':>11} "
-          f"{'BER':>10} {'BER after skip':>15} {'w error':>8} {'bits':>8}")
+    print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'sweep':>6} {'longest run':>12} {'ends in beat':>13} "
+          f"{'after skip':>11} {'BER':>10} {'BER after skip':>15} {'w error':>8} {'bits':>8}")
     for modulation in MODULATIONS:
         esn0 = snr_ref(modulation) + 1.0
         for seed in CHIRP_SEEDS:
@@ -291,7 +291,8 @@ def target_chirp(driver):
                                     linewidth=CHIRP_LINEWIDTH_HZ)
                 error = wrapped(fields["w_final_rs"] - fields["channel_frequency_rs"])
                 print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {'up' if chirp > 0 else 'down' if chirp < 0 else 'off':>6} "
-                      f"{fields['longest_run']:12d} {fields['longest_run_counted']:11d} {fields['start_ber']:10.3e} {fields['ber']:15.3e} "
+                      f"{fields['longest_run']:12d} {fields['longest_run_end'] // LANES:13d} "
+                      f"{fields['longest_run_counted']:11d} {fields['start_ber']:10.3e} {fields['ber']:15.3e} "
                       f"{error:8.5f} {fields['start_bits']:8d}")
                 if chirp and fields["longest_run"] > CHIRP_RUN_LIMIT:
                     misses.append(f"{LABEL[modulation]} seed {seed}, sweep {'up' if chirp > 0 else 'down'}: "
