@@ -85,6 +85,14 @@ module pcr_cfo
     return half & (half ^ (value + half));
   endfunction
 
+  function automatic int unsigned signed_plus(input int value);
+    return value < 0 ? naf_minus(-value) : naf_plus(value);
+  endfunction
+
+  function automatic int unsigned signed_minus(input int value);
+    return value < 0 ? naf_plus(-value) : naf_minus(value);
+  endfunction
+
   // G[j], the integer nearest to 32 j (j - LANES + 2) / LANES with ties upward, a constant
   function automatic int ramp_weight(input int lane);
     int scaled;
@@ -193,24 +201,32 @@ module pcr_cfo
     end
   end
 
-  // c1 capture w(n) and B(n)
-  logic                                     valid1_q;
-  polar_t      [    NUM_POL-1:0][LANES-1:0] polar1_q;
-  sideband_t                                sb1_q;
-  logic        [        W_W-1:0]            w1_q;
-  logic        [RAMP_RATE_W-1:0]            u1_q;
-  logic        [     RAMP_W-1:0]            ramp1_q;
-  logic signed [        W_W-1:0]            range_ref1_q;
+  // c1 capture w(n), u(n) and B(n)
+  // The c2 trees read w and u from one copy per quarter of the lanes, which keeps the fan-out of
+  // each copy bit near 50 loads instead of 200.
+  localparam int unsigned COPIES = 4;
+  localparam int unsigned COPY_LANES = (LANES + COPIES - 1) / COPIES;
+
+  logic                                       valid1_q;
+  polar_t      [NUM_POL-1:0][      LANES-1:0] polar1_q;
+  sideband_t                                  sb1_q;
+  logic        [    W_W-1:0]                  w1_q;
+  logic        [ COPIES-1:0][        W_W-1:0] w1_copy_q;
+  logic        [ COPIES-1:0][RAMP_RATE_W-1:0] u1_copy_q;
+  logic        [ RAMP_W-1:0]                  ramp1_q;
+  logic signed [    W_W-1:0]                  range_ref1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w1_q    <= '0;
-      u1_q    <= '0;
-      ramp1_q <= '0;
+      w1_q      <= '0;
+      w1_copy_q <= '0;
+      u1_copy_q <= '0;
+      ramp1_q   <= '0;
     end else if (valid_i) begin
-      w1_q    <= w_now;
-      u1_q    <= u_now;
-      ramp1_q <= ramp_now;
+      w1_q      <= w_now;
+      w1_copy_q <= {COPIES{w_now}};
+      u1_copy_q <= {COPIES{u_now}};
+      ramp1_q   <= ramp_now;
     end
   end
 
@@ -257,15 +273,12 @@ module pcr_cfo
     localparam int unsigned MINUS = naf_minus(lane);
     localparam int unsigned TERMS = count_ones(PLUS | MINUS);
     localparam int WEIGHT = ramp_weight(lane);
-    localparam int unsigned WEIGHT_SIZE = WEIGHT < 0 ? -WEIGHT : WEIGHT;
-    localparam int unsigned RATE_PLUS = WEIGHT < 0 ? naf_minus(WEIGHT_SIZE) : naf_plus(WEIGHT_SIZE);
-    localparam int unsigned RATE_MINUS = WEIGHT < 0 ? naf_plus(
-        WEIGHT_SIZE
-    ) : naf_minus(
-        WEIGHT_SIZE
-    );
+    localparam int unsigned RATE_PLUS = signed_plus(WEIGHT);
+    localparam int unsigned RATE_MINUS = signed_minus(WEIGHT);
     localparam int unsigned RATE_TERMS = count_ones(RATE_PLUS | RATE_MINUS);
     localparam int unsigned OPERANDS = TERMS + RATE_TERMS + 2;
+    localparam int unsigned COPY = lane / COPY_LANES;
+    localparam int unsigned COMPLEMENTS = count_ones(MINUS) + count_ones(RATE_MINUS);
 
     logic [OPERANDS-1:0][RAMP_W-1:0] operand;
     logic [  RAMP_W-1:0]             theta_sum;
@@ -275,19 +288,15 @@ module pcr_cfo
     // every complemented term needs a +1, added with the rounding constant
     // one rotation unit is taken off here and given back by the complements in c3
     assign operand[0] = ramp1_q;
-    assign operand[1] = ROT_ROUND - ROT_UNIT + RAMP_W'(count_ones(
-        MINUS
-    )) + RAMP_W'(count_ones(
-        RATE_MINUS
-    ));
+    assign operand[1] = ROT_ROUND - ROT_UNIT + RAMP_W'(COMPLEMENTS);
 
     // j*w
     for (genvar term = 0; term < TERMS; term++) begin : g_term
       localparam int unsigned POSITION = bit_position(PLUS | MINUS, term);
       if (((MINUS >> POSITION) & 1) != 0) begin : g_minus
-        assign operand[term+2] = ~(RAMP_W'(w1_q) << POSITION);
+        assign operand[term+2] = ~(RAMP_W'(w1_copy_q[COPY]) << POSITION);
       end else begin : g_plus
-        assign operand[term+2] = RAMP_W'(w1_q) << POSITION;
+        assign operand[term+2] = RAMP_W'(w1_copy_q[COPY]) << POSITION;
       end
     end
 
@@ -295,9 +304,9 @@ module pcr_cfo
     for (genvar term = 0; term < RATE_TERMS; term++) begin : g_rate_term
       localparam int unsigned POSITION = bit_position(RATE_PLUS | RATE_MINUS, term);
       if (((RATE_MINUS >> POSITION) & 1) != 0) begin : g_minus
-        assign operand[TERMS+term+2] = ~(rate_extend(u1_q) << POSITION);
+        assign operand[TERMS+term+2] = ~(rate_extend(u1_copy_q[COPY]) << POSITION);
       end else begin : g_plus
-        assign operand[TERMS+term+2] = rate_extend(u1_q) << POSITION;
+        assign operand[TERMS+term+2] = rate_extend(u1_copy_q[COPY]) << POSITION;
       end
     end
 
@@ -425,6 +434,9 @@ module pcr_cfo
   `PCR_ASSERT(first_kept_a, valid_i |-> ##(LAT_CFO) without_results(sb_o) == $past
                             (without_results(sb_i), LAT_CFO))
   `PCR_ASSERT(start_w_a, valid_i |-> w_now == (sb_i.first ? w_start : w_kept))
+  `PCR_ASSERT(
+      copies_a,
+      w1_copy_q == {COPIES{w1_copy_q[0]}} && u1_copy_q == {COPIES{u1_copy_q[0]}} && w1_copy_q[0] == w1_q)
   `PCR_ASSERT(start_u_a, valid_i |-> u_now == (sb_i.first ? '0 : u_kept))
 
   // the ramp wraps modulo 2^24 and never saturates

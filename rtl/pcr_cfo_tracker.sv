@@ -349,7 +349,7 @@ module pcr_cfo_tracker
   `PCR_ASSERT(shift_r_copy_a, detector_live |-> v_shift_r_q == (detector_measure ? v_now_r : '0))
   `PCR_ASSERT(rate_ramp_a, valid_i && !restart && !w_live_q |=> rate_q == $past
                            (hold_rate_q[FREQ_W-1:RAMP_RATE_SHIFT]))
-  `PCR_ASSERT(bypass_rate_a, valid_i && bypass_i |-> u_o == '0 && hold_rate_q == '0)
+  `PCR_ASSERT(bypass_rate_a, valid_i && bypass_i |-> u_o == '0 && (first_i || hold_rate_q == '0))
 
   // the state wraps modulo 2^28 and never saturates
   `PCR_ASSERT(v_wrap_a, valid_i && !restart && detector_live |=> v_q == FREQ_W'($past

@@ -83,7 +83,7 @@ The constant operand also holds -2^14, which makes the registered upper bits add
 
 Magnitude, ring, zero and saturation flags and the sideband are copied from stage to stage untouched. An assertion compares them at the output with the input three clocks earlier.
 
-``u`` is 18 bits and reaches 24 bits by sign extension before any shift, so the rate term wraps with the ramp. ``w_est_o`` is loaded from the c1 register when the beat moves on to c2, so it shows ``w(n)`` from the second clock after beat ``n`` was at the input until the next valid beat replaces it. It is reset to zero.
+``u`` is 18 bits and reaches 24 bits by sign extension before any shift, so the rate term wraps with the ramp. c1 registers ``w`` and ``u`` four times, and each copy feeds the trees of a quarter of the lanes. A single copy would drive about 200 tree inputs from every bit, and its buffer tree made c2 miss the clock in synthesis. ``w_est_o`` is loaded from the c1 register when the beat moves on to c2, so it shows ``w(n)`` from the second clock after beat ``n`` was at the input until the next valid beat replaces it. It is reset to zero.
 
 Tracker pipeline
 ----------------
@@ -298,6 +298,9 @@ Checks
    * - ``ramp_wrap_a``
      - ``pcr_cfo``
      - the ramp register advances by ``LANES`` additions of ``w`` and by ``u << 6`` modulo 2^24
+   * - ``copies_a``
+     - ``pcr_cfo``
+     - the four c1 copies of ``w`` and ``u`` agree
    * - ``start_u_a``
      - ``pcr_cfo``
      - the ``u`` of the beat at the input is the one the ramp sums were formed with
