@@ -15,7 +15,7 @@ module pcr_msdd_refine
     input  logic                           clear_i,
     input  logic  [ TAPS-1:0]              limit_i,
     input  logic  [LANES-1:0][PHASE_W-1:0] x_i,
-    input  logic  [LANES-1:0]              nonzero_i,
+    input  logic  [LANES-1:0]              usable_i,
     input  ring_e [LANES-1:0]              ring_i,
     input  logic  [LANES-1:0][PHASE_W-1:0] psi_i,
     input  logic  [LANES-1:0][PHASE_W-1:0] error_i,
@@ -27,7 +27,7 @@ module pcr_msdd_refine
 
   typedef struct packed {
     logic [PHASE_W-1:0] phase;
-    logic               nonzero;
+    logic               usable;
     ring_e              ring;
   } decided_entry_t;
 
@@ -55,13 +55,15 @@ module pcr_msdd_refine
 
   // window of the decided symbols, each tap folded about the lane's own estimate
   always_comb begin
+    // a cleared entry is never a tap, so the clear masks its usable flag only
     for (int tap = 0; tap < TAPS; tap++) begin
-      decided_window[tap] = clear_i ? '0 : decided_history_q[tap];
+      decided_window[tap] = decided_history_q[tap];
+      decided_window[tap].usable = decided_history_q[tap].usable && !clear_i;
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      decided_window[TAPS+lane].phase = x_i[lane];
-      decided_window[TAPS+lane].nonzero = nonzero_i[lane];
-      decided_window[TAPS+lane].ring = ring_i[lane];
+      decided_window[TAPS+lane].phase  = x_i[lane];
+      decided_window[TAPS+lane].usable = usable_i[lane];
+      decided_window[TAPS+lane].ring   = ring_i[lane];
     end
 
     for (int lane = 0; lane < LANES; lane++) begin
@@ -73,7 +75,7 @@ module pcr_msdd_refine
       for (int tap = 0; tap < TAPS; tap++) begin
         decided_entry_t entry;
         entry = decided_window[TAPS+lane-tap-1];
-        tap_d[lane][tap] = entry.nonzero && limit_i[tap];
+        tap_d[lane][tap] = entry.usable && limit_i[tap];
         ring_d[lane][tap] = entry.ring;
         diff_d[lane][tap] = DIFF_W'(entry.phase) + estimate_offset;
         if (tap_d[lane][tap]) total_d[lane] += ring_weight(entry.ring);
@@ -126,13 +128,19 @@ module pcr_msdd_refine
       .phase_o (phase_o)
   );
 
-  `PCR_ASSERT(InputKnown, valid_i |-> !$isunknown({clear_i, limit_i, x_i, nonzero_i, ring_i, psi_i,
+  `PCR_ASSERT(InputKnown, valid_i |-> !$isunknown({clear_i, limit_i, x_i, usable_i, ring_i, psi_i,
                                                    error_i}))
   `PCR_ASSERT(HistoryHolds, !valid_i |=> $stable(decided_history_q))
 
-  // history entries older than the clear beat must come out cleared
+  // history entries older than the clear beat must come out unusable
   if (LANES < TAPS) begin : g_clear_check
-    `PCR_ASSERT(HistoryClears, valid_i && clear_i |=> decided_history_q[TAPS-LANES-1:0] == '0)
+    logic [TAPS-LANES-1:0] kept_usable;
+
+    always_comb begin
+      for (int tap = 0; tap < TAPS - LANES; tap++) kept_usable[tap] = decided_history_q[tap].usable;
+    end
+
+    `PCR_ASSERT(HistoryClears, valid_i && clear_i |=> kept_usable == '0)
   end
 
 endmodule

@@ -3,7 +3,7 @@ MSDD
 
 ``pcr_msdd`` turns the derotated phase ``psi`` of one polarization into the differential phase ``d`` that the slicer decides. The top level places one instance per polarization, and the parameter ``POL`` selects which envelope of the sideband the instance uses. The arithmetic is that of the MSDD section of the algorithm chapter, bit for bit.
 
-The serial algorithm has a loop from symbol to symbol, because the sub-point decision of a middle-ring symbol feeds the reference of the next symbols. Forty-eight symbols arrive in every clock, so the unit breaks the loop with a two-pass block look-ahead. Pass 1 forms a reference for every lane from raw inputs only and makes a tentative ring decision with it. Pass 2 removes the tentative sub-point offsets and forms the final reference. Within a beat no result of one lane feeds another lane of the same pass, and the only state carried from beat to beat is held in history registers. The unit has exactly ``LAT_MSDD`` = 10 register stages and no stall. A bubble passes as a bubble.
+The serial algorithm has a loop from symbol to symbol, because the decision of one symbol feeds the reference of the next. Forty-eight symbols arrive in every clock, so the unit breaks the loop with a three-pass block look-ahead. Pass 1 estimates the carrier phase of every lane from raw inputs only and makes a tentative decision with it. Passes 2 and 3 each refine a lane's estimate about its own estimate of the pass before, with the decisions of that pass as taps. The output stage takes the quadrant from the pass-2 decision of the nearest predecessor. No result of a pass feeds another lane of the same pass, and the only state carried from beat to beat is held in history registers. The unit has exactly ``LAT_MSDD`` = 17 register stages and no stall. A bubble passes as a bubble.
 
 Ports
 -----
@@ -30,7 +30,7 @@ Ports
    * - ``polar_i``
      - in
      - ``polar_t [LANES-1:0]``
-     - derotated phase ``psi``, magnitude, tentative ring, zero and saturation flags
+     - derotated phase ``psi``, magnitude, tentative class, zero and saturation flags
    * - ``sb_i``
      - in
      - ``sideband_t``
@@ -38,20 +38,45 @@ Ports
    * - ``valid_o``
      - out
      - ``logic``
-     - output beat valid, ``valid_i`` delayed by 10 clocks
+     - output beat valid, ``valid_i`` delayed by 17 clocks
    * - ``polar_o``
      - out
      - ``polar_t [LANES-1:0]``
-     - phase field holds ``d``, ring field holds the pass-1 ring, magnitude and flags are passed through
+     - phase field holds ``d``, ring field holds ``ring_3``, magnitude and flags are passed through
    * - ``sb_o``
      - out
      - ``sideband_t``
      - ``sb_i`` of the same beat
 
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instances
+     - function
+   * - ``pcr_msdd``
+     - 1
+     - pass-1 window, outer base and anchor, beat pipeline, output stage
+   * - ``pcr_msdd_norm``
+     - 3 (one inside each refinement)
+     - weighted tap sum, scaling and ``offset - corr`` in three stages
+   * - ``pcr_msdd_thresholds``
+     - 1
+     - the 16 ring thresholds of the beat from ``env[POL]`` in two stages
+   * - ``pcr_msdd_decide``
+     - 3
+     - ring rule and sub-point removal of one pass, one stage
+   * - ``pcr_msdd_refine``
+     - 2
+     - tap window of passes 2 and 3 and its normalization, four stages
+
+Every pass carries its result as the error ``ep = psi - Cp`` rather than the estimate ``Cp``. The decision of a pass needs only ``tp = fold8(ep)``, and the taps of the next pass are ``fold8(x - C) = fold8(x - psi + e)``, which needs eight bits of each operand.
+
 Pipeline
 --------
-
-The two passes share one normalization block, ``pcr_msdd_norm``, which is instanced twice, with 16 taps for pass 1 and 8 for pass 2. It takes per lane the tap differences with their enables and ring classes, the total weight of the enabled taps and an offset, and returns the offset minus the normalized correction three stages later. Stages 2 and 7 assemble the tap windows and feed it. Stage 6 makes the pass-1 decisions.
 
 .. list-table::
    :header-rows: 1
@@ -60,99 +85,84 @@ The two passes share one normalization block, ``pcr_msdd_norm``, which is instan
      - logic
      - registers loaded
    * - 1
-     - pass-1 window, diagonal flags, anchor prefix select
-     - window, ``base1`` of every lane, anchor history, anchor
+     - pass-1 window, diagonal flags, all but the last level of the anchor prefix within the beat, latest outer symbol of each lane's window
+     - window, partial prefix, outer base, anchor history
    * - 2
-     - ``fold8`` differences to ``base1`` (8 bit), ``psi - base1`` (10 bit), total weight ``Wt1``
-     - differences, tap enables and classes, ``Wt1``, offset
+     - last prefix level, selection of ``base1`` from the outer base or the anchor, ``fold8`` differences to ``base1`` (8 bit), ``psi - base1`` (10 bit), total weight ``Wt1``
+     - differences, tap enables and classes, ``Wt1``, offset, anchor
    * - 3
-     - weighted tap terms, carry-save tree of 16 terms in six 3:2 levels, scale table read
+     - weighted tap terms, carry-save tree of 16 terms, scale table read
      - sum and carry rows (15 bit), ``m``, ``s``, table constant
    * - 4
-     - shifted copies of both rows selected by ``m``, offset shifted by ``s``, ten terms in five 3:2 levels, carry-save form of the 16 ring thresholds
-     - two 21 bit rows, ``s``, threshold sum and carry
+     - shifted copies of both rows selected by ``m``, offset shifted by ``s``, ten terms in five 3:2 levels, the 16 threshold products in carry-save form
+     - two 21 bit rows, ``s``, threshold rows
    * - 5
-     - final add (21 bit), bits ``s + 9`` .. ``s`` as ``e1 = psi - ref1``, final add of the thresholds (22 bit), ``psi - 76`` and ``psi + 76``
-     - ``e1``, thresholds, offset candidates
+     - final add (21 bit), bits ``s + 9`` .. ``s`` as ``e1``, final adds of the thresholds (22 bit)
+     - ``e1``, thresholds
    * - 6
-     - angle bin of ``t1 = fold8(e1)``, threshold select, ring rule, choice of ``x``
-     - ``x``, pass-1 ring
+     - pass-1 decision: angle bin of ``t1``, threshold select, ring rule, choice of ``x1``
+     - ``x1``, ``ring_1``, ``e1``
    * - 7
-     - pass-2 window, nearest non-zero tap as ``base2``, ``fold8`` differences, ``psi - base2``, total weight ``Wt2``
-     - differences, tap enables and classes, ``Wt2``, offset, decided history
-   * - 8
-     - as stage 3 on 8 terms in four 3:2 levels
-     - rows, ``m``, ``s``, table constant
-   * - 9
-     - as stage 4
-     - rows, ``s``
-   * - 10
-     - as stage 5, giving ``d = psi - ref2``
-     - outputs
+     - usable flags, pass-2 window over 8 taps, ``e1 - psi`` (8 bit), ``x1 + (e1 - psi)`` per tap (8 bit), total weight ``Wt2``
+     - differences, tap enables and rings, ``Wt2``, ``e1``, pass-2 history
+   * - 8 to 10
+     - as stages 3 to 5 on 16 terms (two per tap), giving ``e2``
+     - as stages 3 to 5
+   * - 11
+     - pass-2 decision, tap limit of ``L`` for pass 3
+     - ``x2``, ``ring_2``, ``e2``, limit
+   * - 12
+     - pass-3 window over ``L`` taps, as stage 7
+     - as stage 7, pass-3 history
+   * - 13 to 15
+     - as stages 3 to 5, giving ``e3``
+     - as stages 3 to 5
+   * - 16
+     - pass-3 decision, ``psi - e3 + 128``, tap limit of ``L`` and clear for the output
+     - ``ring_3``, ``e3``, ``C3 + 128``, limit, clear
+   * - 17
+     - balanced select of the nearest non-zero predecessor within ``L``, 10 bit subtraction, quadrant add
+     - ``d``, ring and passed fields, output history
 
-Every stage holds at most one adder of up to 22 bits in series, or two of up to 13 bits, with their muxes. Stage 1 holds no adder. Its path runs from the modulation bit of the sideband through the diagonal flags and six levels of 2:1 muxes in the prefix select at 48 lanes. The differences to ``base1`` are taken from registers in stage 2, so that the fan-out of ``base1`` to 17 subtractors is not on the prefix path. The total weights are formed one stage ahead of the scale table that reads them.
+Every stage holds at most one adder of up to 22 bits in series, or two of up to 10 bits, with their muxes. Stage 1 holds no adder. Its path runs from the input ports through the diagonal flags, whose modulation bit reaches all lanes, and five levels of 2:1 muxes in the anchor prefix at 48 lanes. The last prefix level and the selection of ``base1`` sit in front of the subtractions of stage 2, which had the most slack. The decided phase ``x3`` is not used, because the quadrant comes from ``x2``, so its register is removed in synthesis and ``x2`` travels with the beat from stage 11 to stage 16 instead. The tap limits of ``L`` and the clear of the output window reach all 48 lanes, so they are decoded one stage ahead of their use and registered.
 
-Timing
-------
-
-The unit alone was synthesized at 48 lanes for the slow corner at 1667 ps, with the port budgets of the top level on its own ports. Every stage meets setup. The table gives the worst slack of each stage by the netlist figure (ideal clock, wires by fan-out). Stage 1 is timed from the input ports, which carry an input delay of 333 ps there and are register outputs of the tracker in the block. The estimate of the layout meets the period with 5 ps to spare, on the path of stage 7. The unit has 254,529 cells, 36,855 flip-flops and an area of 34,398 um2. In the synthesis of the whole continuous build no endpoint inside either detector fails.
-
-.. list-table::
-   :header-rows: 1
-
-   * - stage
-     - worst endpoint
-     - slack
-   * - 1
-     - ``base1``
-     - +28 ps
-   * - 2
-     - ``Wt1``
-     - +374 ps
-   * - 3
-     - rows of the pass-1 tree
-     - +111 ps
-   * - 4
-     - thresholds in carry-save form
-     - +349 ps
-   * - 5
-     - ``e1``
-     - +268 ps
-   * - 6
-     - ``x``
-     - +89 ps
-   * - 7
-     - offset of pass 2
-     - +64 ps
-   * - 8, 9
-     - rows of the pass-2 tree and product
-     - above +400 ps
-   * - 10
-     - ``d``
-     - +223 ps
+The thresholds depend only on the envelope of the beat. They are computed once per beat and carried in the beat pipeline from stage 5 to stage 15, where each decision selects the pair of its lane's bin.
 
 Pass 1
 ------
 
 A symbol is diagonal when it is not zero magnitude and its tentative class is inner or outer. Every non-zero QPSK symbol is diagonal. Stage 1 lays out a window of the 16 symbols before the beat followed by the ``LANES`` symbols of the beat, so that tap ``i`` of lane ``j`` is window entry ``16 + j - i``.
 
-``base1`` of a lane is the phase of the latest diagonal symbol before it. A parallel prefix over ``LANES + 1`` entries finds it, with entry 0 holding the anchor register and entry ``n + 1`` holding lane ``n``. Entry 0 always counts as found, so every lane receives a valid ``base1`` after ``ceil(log2(LANES + 1))`` levels (six at 48 lanes, three at 4 lanes). The last entry of the prefix becomes the new anchor.
+For 16-QAM, ``base1`` of a lane is the phase of the latest outer-class symbol among the 16 before it. A second parallel prefix over the window of ``16 + LANES`` entries finds it in four levels, since each entry then covers itself and the 15 entries before it, and lane ``j`` reads entry ``15 + j``. QPSK symbols enter the window as inner, so the outer base is never found for QPSK. The class alone decides, as the algorithm states it, so a zero-magnitude symbol of outer class would be taken. Its class is inner whenever ``ENV`` is 11 or more, because ``T1`` is then at least 1.
 
-Only the low eight bits of the tap phases enter ``fold8``, so the differences are 8 bit subtractions. A tap of pass 1 is enabled when its symbol is diagonal, at every distance from 1 to 16 and for every ``L``. Its weight is 1 for inner and 8 for outer in 16-QAM and 1 in QPSK, so ``Wt1`` is the count of inner taps plus eight times the count of outer taps and reaches 128 when all 16 taps are outer.
+When a lane has no outer symbol in its window, and always for QPSK, ``base1`` is the anchor, the phase of the latest diagonal symbol before the lane at any distance. A parallel prefix over ``LANES + 1`` entries finds the latest diagonal lane of the beat before each lane, with entry ``n + 1`` holding lane ``n`` and entry 0 never found. It takes ``ceil(log2(LANES + 1))`` levels (six at 48 lanes, three at 4 lanes), all but the last in stage 1. A lane with no diagonal lane before it in the beat takes the anchor register, which is phase 0 on the beat with ``sb.first``. The last entry of the prefix, or the anchor register when the beat has no diagonal symbol, becomes the new anchor.
 
-With no enabled tap the weighted sum is zero and the normalization returns zero, so ``ref1 = base1`` needs no special case. The unit never forms ``ref1`` itself. It carries ``e1 = psi - ref1`` instead, computed as ``(psi - base1) - corr``, since ``t1`` is ``fold8(e1)``.
+A tap of pass 1 is enabled when its symbol is diagonal, at every distance from 1 to 16 and for every ``L``. Its weight (``weight1``) is 1 for inner and 8 for outer in 16-QAM and 1 in QPSK. No pass-1 tap is middle, so ``Wt1`` is the count of inner taps plus eight times the count of outer taps and reaches 128 when all 16 taps are outer. The normalization receives ``psi - base1`` as its offset and returns ``e1 = psi - C1``.
 
-Stage 6 applies the slicer's ring rule to ``mag`` and ``t1``. The 16 thresholds of the beat are computed once per beat from ``env[POL]`` in stages 4 and 5. The offset ``o1`` is removed by a mux between ``psi``, ``psi - 76`` and ``psi + 76``, which stage 5 prepares.
+Decisions
+---------
 
-Pass 2
-------
+``pcr_msdd_decide`` applies the slicer's ring rule to ``rho`` and ``tp = fold8(ep)`` with the thresholds of the beat, and removes the sub-point offset by a mux between ``psi``, ``psi - 76`` and ``psi + 76``. The two sums are formed beside the ring rule, so no adder follows the decision. A zero-magnitude symbol and every QPSK symbol are decided inner with ``x = psi``.
 
-A tap of pass 2 is enabled when its symbol is not zero magnitude and its distance is at most ``L``. Its weight follows the pass-1 ring (1 inner, 4 middle, 8 outer), so ``Wt2`` is at most 64. ``base2`` is ``x`` of the nearest enabled tap, found by a priority select over the eight taps. When no tap is enabled, ``ref2 = ref1``, so stage 7 hands the normalization ``e1`` as its offset and the correction is zero, which gives ``d = e1``.
+Passes 2 and 3
+--------------
+
+``pcr_msdd_refine`` holds the window of one refinement pass. A tap is enabled when its symbol is usable and its distance is within the pass's limit (8 for pass 2, ``L`` for pass 3). A symbol is usable when it is not zero magnitude and, for 16-QAM, its decided ring of the pass before is middle exactly when its tentative class is middle. ``pcr_msdd`` forms the usable flag of each symbol from the decision register and the class bit that travels with the symbol, in front of the window. Its weight follows the decided ring of the pass before (1 inner, 5 middle, 9 outer), so ``Wtp`` is at most 72. The difference of a tap is ``fold8(x - psi + e)`` of the lane, formed as ``e - psi`` once per lane and one 8 bit add per tap. The normalization receives ``e(p-1)`` as its offset and returns ``ep = e(p-1) - corr(Sp, Wtp)``. With no enabled tap the correction is zero, which gives ``Cp = C(p-1)`` without a special case.
+
+Output stage
+------------
+
+With ``a`` the pass-2 decided phase ``x2`` of the nearest non-zero predecessor within ``L``, the algorithm forms ``ref = a + fold8(C3 - a)`` and ``d = psi - ref``. Since ``fold8(v) = v - 256 q`` with ``q`` the top two bits of ``v + 128``, the reference equals ``C3 - 256 q``, and::
+
+    q = bits 9 .. 8 of (C3 + 128 - a)
+    d = e3 + (q << 8)                  modulo 2^10
+
+``C3 + 128 = psi - e3 + 128`` is formed in stage 16, so stage 17 holds the priority select of ``a``, one 10 bit subtraction and a 2 bit add. With no non-zero predecessor within ``L``, ``q`` is 0 and ``d = e3``. The low eight bits of ``d`` are always those of ``e3``, so the slicer's ring of a symbol equals ``ring_3``, which the unit passes on in the ring field.
 
 Normalization
 -------------
 
-``pcr_msdd_norm`` computes ``offset - corr(S, Wt)`` per lane with ``corr(S, Wt) = (S * m + 2^(s-1)) >>> s`` and ``S`` the weighted sum of the tap differences ``v``. It never forms ``S`` or the correction in binary. Every tap enters the tree as ``127 - v`` (``v`` with its low seven bits inverted), so every term is positive and the tree needs no sign extension. Its sum ``T`` equals ``127 * Wt - S``. Since ``offset - floor(z / 2^s) = floor((offset * 2^s - z + 2^s - 1) / 2^s)`` for every integer ``z``, the result is::
+``pcr_msdd_norm`` computes ``offset - corr(S, Wt)`` per lane with ``corr(S, Wt) = (S * m + 2^(s-1)) >>> s`` and ``S`` the weighted sum of the tap differences ``v``. It never forms ``S`` or the correction in binary. Every tap enters the tree as ``127 - v`` (``v`` with its low seven bits inverted), so every term is positive and the tree needs no sign extension. A weight is split into its set bits, and each tap contributes one shifted copy of its term per set bit, selected by its ring (one copy per tap for the weights 1, 4 and 8 of pass 1, two for the weights 1, 5 and 9 of passes 2 and 3). The tree sum ``T`` equals ``127 * Wt - S``. Since ``offset - floor(z / 2^s) = floor((offset * 2^s - z + 2^s - 1) / 2^s)`` for every integer ``z``, the result is::
 
     phase = ((offset << s) + T * m + K) >> s        modulo 2^10
     K     = 2^(s-1) - 1 - 127 * Wt * m              modulo 2^21
@@ -173,11 +183,11 @@ The table follows the algorithm's formula for ``recip``. It equals ``pcr_pkg::re
    * - tree term ``127 - v``
      - 0 .. 255
      - 8 bit
-   * - ``T`` in pass 1, pass 2
-     - 0 .. 32640, 0 .. 16320
-     - 15 bit, 14 bit
-   * - ``Wt1``, ``Wt2``
-     - 0 .. 128, 0 .. 64
+   * - ``T`` in pass 1, passes 2 and 3
+     - 0 .. 32640, 0 .. 18360
+     - 15 bit
+   * - ``Wt1``, ``Wt2``, ``Wt3``
+     - 0 .. 128, 0 .. 72, 0 .. 72
      - 8 bit
    * - product sum
      - taken modulo 2^21
@@ -189,7 +199,7 @@ The table follows the algorithm's formula for ``recip``. It equals ``pcr_pkg::re
 Cross-beat history and its clear
 --------------------------------
 
-Taps that reach into earlier beats read registered results of those beats. With fewer lanes than taps a tap can reach more than one beat back, so the histories hold the last 16 and the last eight symbols rather than the last lanes of one beat.
+Taps that reach into earlier beats read registered results of those beats. With fewer lanes than taps a tap can reach more than one beat back, so each history holds as many symbols as its window has taps rather than the last lanes of one beat.
 
 .. list-table::
    :header-rows: 1
@@ -202,24 +212,103 @@ Taps that reach into earlier beats read registered results of those beats. With 
      - on ``valid_i``
    * - ``anchor_q``
      - phase of the latest diagonal symbol since the clear
-     - on ``valid_i``
-   * - ``decided_history_q``
-     - ``x``, non-zero flag and pass-1 ring of the last eight symbols
+     - on a valid beat leaving stage 1
+   * - ``u_refine_2.decided_history_q``
+     - ``x1``, usable flag and ``ring_1`` of the last eight symbols
      - on a valid beat leaving stage 6
+   * - ``u_refine_3.decided_history_q``
+     - ``x2``, usable flag and ``ring_2`` of the last eight symbols
+     - on a valid beat leaving stage 11
+   * - ``output_history_q``
+     - ``x2`` and non-zero flag of the last eight symbols
+     - on a valid beat leaving stage 16
 
-Every history register is reset and changes only on valid beats, so the output depends only on the sequence of valid beats. The clear is applied to the beat that carries ``sb.first``. That beat sees history entries of zero-magnitude symbols and an anchor of phase 0 in place of the registers, and the registers then load from the cleared window. Stage 1 and stage 7 apply the clear as the beat passes each of them.
+Every history register is reset and changes only on valid beats, so the output depends only on the sequence of valid beats. The clear is applied to the beat that carries ``sb.first``. That beat sees history entries of zero-magnitude symbols and an anchor of phase 0 in place of the registers, and the registers then load from the cleared window. Stages 1, 2, 7, 12 and 17 apply the clear as the beat passes each of them. A cleared entry of a refinement or output window keeps its phase and ring, because only its usable or non-zero flag decides whether it is used.
 
 Values the algorithm leaves open
 --------------------------------
 
-The pass-1 ring of a zero-magnitude symbol and of every QPSK symbol is output as inner, and its ``o1`` is 0. Neither value reaches ``d``, because zero-magnitude symbols are never taps and QPSK weights are all 1. The slicer makes its own ring decision from ``d``.
+The decided ring of a zero-magnitude symbol and of every QPSK symbol is output as inner. Zero-magnitude symbols are never taps and QPSK weights are all 1, so neither value reaches ``d``. The tentative class of a QPSK symbol is not used.
 
 Penalty against the serial algorithm
 ------------------------------------
 
-Pass 1 decides middle-ring sub-points without the final decisions of the symbols just before it, so ``d`` can differ from that of a serial detector, in which every reference uses final decisions. The penalty is measured in the look-ahead penalty section of the performance chapter. Its figures were taken with a pass-1 window of ``L`` symbols and must be measured again for the window of 16.
+Pass 1 decides without any earlier decision, and passes 2 and 3 decide with the decisions of the pass before, so ``d`` can differ from that of a serial detector, in which every reference uses final decisions. The penalty is measured by ``make lookahead`` in the look-ahead penalty section of the performance chapter. The figures there were taken with the two-pass detector and must be measured again for this one.
+
+Timing
+------
+
+The unit alone was synthesized at 48 lanes for the ASAP7 slow corner at 1667 ps with ``make synth TOP=pcr_msdd RTL_F=rtl/pcr_msdd.f SYN_SDC=syn/pcr_msdd.sdc SYN_PARAMS='LANES=48 POL=0'``. The constraints put the port budgets of the top level (333 ps, a fifth of the period) on the unit's own ports. Its inputs are register outputs of the tracker in the block, so the budget is pessimistic for stage 1. Every endpoint meets setup. The report script of ``make synth`` stops on the empty list of failing endpoints that a run without violations writes, so the figures below were read from the report files of that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - worst setup slack, netlist (ideal clock, wires by fan-out)
+     - +42.6 ps, partial prefix of stage 1
+   * - total negative slack, netlist
+     - 0
+   * - worst setup slack, estimate of the layout
+     - +11 ps, total weight of pass 3
+   * - worst slack of the output stage, netlist
+     - +134 ps
+   * - cells
+     - 405,740
+   * - flip-flops
+     - 60,037
+   * - area
+     - 54,614 um2
+
+The slack of a path varies by up to about 50 ps between runs on nearly the same RTL. With the whole prefix in stage 1 the same synthesis missed the clock by 38 ps at ``base1``, and with a chain of eight muxes in place of the balanced select the estimate of the layout met the output stage with 5 ps to spare. The unit is about 1.6 times the size of the two-pass detector it replaces (254,529 cells and 34,398 um2 in the same synthesis). It adds a third normalization, a second tap term per tap in passes 2 and 3, and seven stages of beat pipeline.
 
 Assertions
 ----------
 
-The unit checks that ``valid_i`` and the fields of every valid input beat that it uses are known, that the history registers hold their value in clocks without a valid beat, that both normalization blocks stay aligned with the valid pipeline, that every valid output beat is known and that the pipelined thresholds equal the package's threshold functions. The normalization block checks that each total weight equals the sum of the enabled tap weights, that its table equals ``recip`` for the totals 1 .. 127, and that each result equals ``offset - corr(S, Wt)`` computed plainly from its inputs with the package's shift-add product. Every correction must lie in -135 .. 134, the range of a weighted mean of ``fold8`` values scaled by ``recip`` for any ``Wt`` up to 128, so ``d`` stays within that distance of ``psi - base2``. The carry-save trees check their rows against a plain sum in simulation.
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - module
+     - check
+   * - ``InputKnown``
+     - ``pcr_msdd``
+     - ``valid_i`` and the used fields of every valid input beat are known
+   * - ``AnchorHistoryHolds``, ``AnchorHolds``, ``HistoryHolds``, ``OutputHistoryHolds``
+     - ``pcr_msdd``, ``pcr_msdd_refine``
+     - no history register changes in a clock without a valid beat at its stage
+   * - ``HistoryClears``
+     - ``pcr_msdd_refine``
+     - with fewer lanes than taps, the history entries older than a clear beat load as unusable
+   * - ``NormOneAligned``, ``NormTwoAligned``, ``NormThreeAligned``
+     - ``pcr_msdd``
+     - the three normalizations stay aligned with the valid pipeline
+   * - ``FixedLatency``, ``FirstKeepsItsBeat``
+     - ``pcr_msdd``
+     - ``valid_o`` is ``valid_i`` of 17 clocks before, and ``sb_o.first`` belongs to that beat, checked against a shift register that moves every clock
+   * - ``OffsetOfPassThree``
+     - ``pcr_msdd``
+     - ``fold8(d)`` equals ``fold8(e3)`` of the same beat
+   * - ``QpskRingInner``, ``ZeroRingInner``, ``QpskInner``
+     - ``pcr_msdd``, ``pcr_msdd_decide``
+     - QPSK and zero-magnitude symbols leave with the inner ring
+   * - ``InnerMatches``, ``OuterMatches``
+     - ``pcr_msdd_thresholds``
+     - both threshold tables equal ``threshold_inner`` and ``threshold_outer`` of the package for the envelope of their beat
+   * - ``TotalMatches``
+     - ``pcr_msdd_norm``
+     - each total weight equals the sum of the enabled tap weights
+   * - ``CorrectionBounded``
+     - ``pcr_msdd_norm``
+     - every correction lies in -135 .. 134, the range of a weighted mean of ``fold8`` values scaled by ``recip`` for any total up to 128
+   * - ``PhaseMatches``
+     - ``pcr_msdd_norm``
+     - each result equals ``offset - corr(S, Wt)`` computed plainly from its inputs with the package's shift-add product
+   * - ``ScaleMatchesRecip``
+     - ``pcr_msdd_norm``
+     - the scale table equals ``recip`` for the totals 1 .. 127, once at the start of simulation
+   * - ``OutputKnown``
+     - ``pcr_msdd``
+     - every valid output beat is known
+
+The carry-save trees check their rows against a plain sum in simulation.
