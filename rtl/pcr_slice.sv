@@ -172,7 +172,8 @@ module pcr_slice
         fold_d[pol][lane].negative = folded[7];
         fold_d[pol][lane].bin = angle_bin(folded);
         fold_d[pol][lane].mag = polar_i[pol][lane].mag;
-        fold_d[pol][lane].rel_clear = polar_i[pol][lane].zero || previous_zero;
+        fold_d[pol][lane].rel_clear = polar_i[pol][lane].zero || previous_zero
+            || polar_i[pol][lane].sat;
         fold_d[pol][lane].quadrant_none = QUADRANT_W'((phase + ROUND_NONE) >> QUADRANT_SHIFT);
         fold_d[pol][lane].quadrant_plus = QUADRANT_W'((phase + ROUND_PLUS) >> QUADRANT_SHIFT);
         fold_d[pol][lane].quadrant_minus = QUADRANT_W'((phase + ROUND_MINUS) >> QUADRANT_SHIFT);

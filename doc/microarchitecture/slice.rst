@@ -28,7 +28,7 @@ Ports
    * - ``polar_i``
      - in
      - ``polar_t [NUM_POL-1:0][LANES-1:0]``
-     - phase field holds ``d``, and the magnitude and zero flag are used
+     - phase field holds ``d``, and the magnitude, zero flag and saturation flag are used
    * - ``sb_i``
      - in
      - ``sideband_t``
@@ -50,7 +50,7 @@ Ports
      - ``sideband_t``
      - ``sb_i`` of the same beat
 
-The ring field of ``polar_i`` (the pass-1 ring of the detector) and the saturation flag are not used, since the slicer applies its own ring rule to ``d``.
+The ring field of ``polar_i`` is not used. It holds the detector's pass-3 ring, which equals the ring that the slicer finds for ``d``, but the slicer applies its own ring rule because the reliability needs the distances to both thresholds anyway.
 
 Pipeline
 --------
@@ -62,7 +62,7 @@ Pipeline
      - per symbol
      - per beat and polarization
    * - 1
-     - ``t = fold8(d)``, ``|t|``, bin ``b``, the three quadrant candidates, the zero rule
+     - ``t = fold8(d)``, ``|t|``, bin ``b``, the three quadrant candidates, the zero and saturation rule
      - all sixteen products ``ENV * CIN[b]`` and ``ENV * COUT[b]`` in carry-save form, shift ``sh``
    * - 2
      - held
@@ -74,7 +74,7 @@ Pipeline
      - magnitude margin, ``rm``, ``rel``, nibble
      -
 
-The thresholds depend only on the envelope of the beat, so the tables ``Tin[0..7]`` and ``Tout[0..7]`` are computed once per polarization and stage 3 selects the pair of each lane's bin with a multiplexer. Each product has one shifted copy of the 12 bit envelope per set bit of its constant, up to seven for 871 and 127. Stage 1 compresses them with a tree of 3:2 compressors (``pcr_cfo_csa``) into a sum and a carry word of 22 bits, and stage 2 adds the two and keeps bits 21 to 9. The products stay below 2^22, so the result equals ``threshold_inner`` and ``threshold_outer`` of the package. The tree and the 22 bit adder together do not fit one clock after the detector's output register, which is why the tables take a stage of their own while the symbols wait.
+The constants ``CIN`` and ``COUT`` are the package tables ``RING_CIN`` and ``RING_COUT``, which the detector's ring decisions use as well. The thresholds depend only on the envelope of the beat, so the tables ``Tin[0..7]`` and ``Tout[0..7]`` are computed once per polarization and stage 3 selects the pair of each lane's bin with a multiplexer. Each product has one shifted copy of the 12 bit envelope per set bit of its constant, up to seven for 871 and 127. Stage 1 compresses them with a tree of 3:2 compressors (``pcr_cfo_csa``) into a sum and a carry word of 22 bits, and stage 2 adds the two and keeps bits 21 to 9. The products stay below 2^22, so the result equals ``threshold_inner`` and ``threshold_outer`` of the package. The tree and the 22 bit adder together do not fit one clock after the detector's output register, which is why the tables take a stage of their own while the symbols wait.
 
 The quadrant step ``q = uwrap10(d - o + 128) >> 8`` depends on the ring through the sub-point offset ``o``. Stage 1 forms it for all three offsets in parallel (``d + 128``, ``d + 52`` and ``d + 204``), and stage 4 selects one by the ring and the sign of ``t``, so no adder follows the ring decision.
 
@@ -82,15 +82,15 @@ Stage 3 subtracts each threshold from ``rho`` in both directions. The sign of ``
 
 The shift of the magnitude margin, ``sh = max(0, floor(log2(max(1, ENV >> 3))) - 4)``, is a priority encoding of the top four bits of ``ENV``, since ``sh`` is 4, 3, 2 or 1 when bit 11, 10, 9 or 8 is the highest bit set and 0 otherwise.
 
-Zero rule
----------
+Zero and saturation rule
+------------------------
 
-A symbol gets ``rel = 0`` when it or its predecessor has zero magnitude. The predecessor of lane ``j > 0`` is lane ``j - 1`` of the same beat. Lane 0 takes the zero flag of lane ``LANES - 1`` of the previous valid beat from a register that is loaded only on valid beats, so bubbles do not change the result. On the beat with ``sb_i.first`` the predecessor counts as zero, so symbol 0 of a run always gets ``rel = 0``. The register resets to 1.
+A symbol gets ``rel = 0`` when it or its predecessor has zero magnitude, and when it is saturated itself. The symbol after a saturated one keeps its reliability. The predecessor of lane ``j > 0`` is lane ``j - 1`` of the same beat. Lane 0 takes the zero flag of lane ``LANES - 1`` of the previous valid beat from a register that is loaded only on valid beats, so bubbles do not change the result. On the beat with ``sb_i.first`` the predecessor counts as zero, so symbol 0 of a run always gets ``rel = 0``. The register resets to 1.
 
 QPSK
 ----
 
-With ``settings.modulation`` set to QPSK, the offset is 0, ``b3`` and ``b2`` are 0 and ``rel = rp`` with ``pm = 128 - |t|``. The zero rule applies in the same way.
+With ``settings.modulation`` set to QPSK, the offset is 0, ``b3`` and ``b2`` are 0 and ``rel = rp`` with ``pm = 128 - |t|``. The zero and saturation rule applies in the same way.
 
 Timing
 ------
