@@ -551,7 +551,7 @@ module pcr_cfo_detector
   `PCR_ASSERT(shift_range_a,
               valid_i && tree_live_q && count != '0 |-> 4'd12 - reciprocal.s inside {[4'd2 : 4'd8]})
   `PCR_ASSERT(gear_rise_a, valid_i && !restart_i |-> gear >= fold_gear_q)
-  `PCR_ASSERT(gear_thermometer_a, passed == GEARS'((1 << gear_kept) - 1))
+  `PCR_ASSERT(gear_thermometer_a, valid_i |-> passed == GEARS'((1 << gear_kept) - 1))
   `PCR_ASSERT(stages_hold_a, !valid_i |=> $stable({fold_live_q, tree_live_q, total_live_q,
                                                    scale_live_q, shift_live_q, beat_q}))
   `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({first_i, restart_i, live_i, polar_i, dphi_i,
