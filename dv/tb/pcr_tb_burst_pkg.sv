@@ -1278,7 +1278,7 @@ package pcr_tb_burst_pkg;
             @(negedge env.vif.clk);
             while (pcr_burst_channel_position(
                 env.burst_channel
-            ) < start + cut_symbol[scenario] - 144)
+            ) < start + longint'(cut_symbol[scenario]) - 144)
             @(negedge env.vif.clk);
             env.stop_snoop();
             do begin
@@ -1286,8 +1286,8 @@ package pcr_tb_burst_pkg;
               #1;
             end while (pcr_burst_channel_position(
                 env.burst_channel
-            ) < start + cut_symbol[scenario]);
-            last_beat = pcr_burst_channel_position(env.burst_channel) + TB_LANES - start;
+            ) < start + longint'(cut_symbol[scenario]));
+            last_beat = pcr_burst_channel_position(env.burst_channel) + longint'(TB_LANES) - start;
             env.apb.access(1, ADDR_CTRL, ctrl & ~32'h1, 4'hF, unused, err, 1);
             env.require(!err, "disable answered with pslverr");
             accepted = env.burst_scoreboard.accepted_payload[0];
