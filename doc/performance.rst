@@ -1,7 +1,7 @@
 Performance
 ===========
 
-The figures in this chapter are measured on the bit-exact reference model of the continuous build, which the top-level testbench compares with the RTL bit for bit. A C driver (``dv/perf/pcr_perf.c``) feeds the model with beats from the C channel model, one beat per clock, and compares every decoded nibble with the nibble that was sent. The floating-point models of the serial algorithm and of the known-carrier chain, and the BER theory of differentially decoded Cartesian decisions, are in ``dv/perf/pcr_float.py``. ``dv/perf/pcr_targets.py`` runs the points of each figure, prints the figure and exits with a non-zero status when a target is missed or a run cannot complete.
+The figures in this chapter are measured on the bit-exact reference model of the continuous build, and those of the burst section on the model of the burst build, which the top-level testbenches compare with the RTL bit for bit. A C driver (``dv/perf/pcr_perf.c``) feeds the model with beats from the C channel model, one beat per clock, and compares every decoded nibble with the nibble that was sent. The floating-point models of the serial algorithm and of the known-carrier chain, and the BER theory of differentially decoded Cartesian decisions, are in ``dv/perf/pcr_float.py``. ``dv/perf/pcr_targets.py`` runs the points of each figure, prints the figure and exits with a non-zero status when a target is missed or a run cannot complete.
 
 Measurement
 -----------
@@ -264,7 +264,7 @@ The burst figures are measured on the model of the burst build, fed by the burst
 
 Every payload symbol of both polarizations is compared from payload symbol 0 on, whatever its lane. A burst is found by the lane of its start marker. A burst that does not deliver its whole payload, or a payload symbol that belongs to no burst, fails the target whatever the BER. Runs of symbol errors are counted per polarization within each payload.
 
-``acquisition`` sends 128 bursts with payloads of 4096 symbols on each of seeds 7 and 8 at ``SNR_ref`` (16.97 dB and 10.35 dB), with the offsets 0, +0.2, 0 and -0.2 Rs in turn, so consecutive bursts differ by ±0.2 Rs.
+``acquisition`` sends 128 bursts with payloads of 4096 symbols on each of seeds 7 and 8 at ``SNR_ref`` (16.97 dB and 10.345 dB), with the offsets 0, +0.2, 0 and -0.2 Rs in turn, so consecutive bursts differ by ±0.2 Rs.
 
 .. list-table::
    :header-rows: 1
