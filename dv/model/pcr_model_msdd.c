@@ -7,6 +7,8 @@
 #define PASS1_WINDOW 16
 #define PASS2_WINDOW 8
 #define PASSES 3
+/* taps further than this from the estimate of the pass before are left out */
+#define TAP_LIMIT 64
 
 typedef struct {
   int psi;
@@ -79,10 +81,12 @@ static int refine(int mod, const msdd_entry_t* now, int pass, int window) {
   int total = 0, back;
   for (back = 1; back <= window; back++) {
     const msdd_entry_t* old = now - back;
-    int weight;
+    int weight, deviation;
     if (!usable(mod, old, pass - 1)) continue;
+    deviation = pcr_fold8(old->x[pass - 1] - base);
+    if (deviation > TAP_LIMIT || deviation < -TAP_LIMIT) continue;
     weight = decided_weight(mod, old->decided[pass - 1]);
-    sum += weight * pcr_fold8(old->x[pass - 1] - base);
+    sum += weight * deviation;
     total += weight;
   }
   return total ? (int)pcr_uwrap(base + pcr_corr(sum, total), 10) : base;
