@@ -4,4 +4,5 @@
 dv/tb/pcr_tb_if.sv
 dv/tb/pcr_tb_pkg.sv
 dv/tb/pcr_tb_burst_pkg.sv
+dv/tb/pcr_tb_burst_cov.sv
 dv/tb/pcr_tb_burst.sv

@@ -80,6 +80,7 @@ module tb_burst;
 
     env  = new(bus, test_name, seed);
     test = make_burst_test(test_name, env, seed);
+    if (test == null) test = pcr_tb_burst_cov_pkg::make_cov_test(test_name, env, seed);
     if (test == null) begin
       $display("TEST %s FAILED", test_name);
       reported = 1;

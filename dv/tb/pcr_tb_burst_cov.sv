@@ -1,0 +1,195 @@
+package pcr_tb_burst_cov_pkg;
+
+  import pcr_pkg::*;
+  import pcr_tb_pkg::*;
+  import pcr_tb_burst_pkg::*;
+
+  // strobes that leave a field alone, counter clears, a payload inside the sync beat, an
+  // empty payload, the interrupt switched by IRQ_EN and a pop that meets a push into an
+  // empty FIFO
+  class test_burst_reports extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = (10 + 2 * 96 + 96) * 2;
+    endfunction
+
+    virtual task body();
+      bit [31:0] data;
+      bit err;
+      int count;
+      int burst;
+      longint push_edge;
+
+      env.new_burst_channel(seed, 1);
+      env.setup(1, 1, 0, 10);
+
+      // the fields of these registers sit in the byte whose strobe is off
+      env.write(ADDR_CTRL, 32'h0000_0000, 4'hE, err);
+      env.require(!err, "CTRL write without strobe 0 answered with pslverr");
+      env.write(ADDR_ALIGN, 32'h0000_2A00, 4'h1, err);
+      env.require(!err, "ALIGN write without strobe 1 answered with pslverr");
+      env.write(ADDR_IRQ_EN, 32'h0000_0000, 4'hE, err);
+      env.require(!err, "IRQ_EN write without strobe 0 answered with pslverr");
+      env.read_ok(ADDR_CTRL, data);
+      env.require(data[0], "CTRL.ENABLE cleared by a write without strobe 0");
+
+      // payload symbol 0 on lane 2, so ten symbols end in the sync beat
+      env.guard_to_lane(34);
+      burst = env.add_burst(0.05, 1.0, 10);
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      env.require_delivered(burst, 10);
+      env.expect_report(burst, 0);
+
+      // an empty payload ends the burst with the last sync symbol
+      env.write_ok(ADDR_PAYLOAD_LEN, 0);
+      env.guard_to_lane(7);
+      burst = env.add_burst(-0.1, 1.0, 0);
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      env.require_delivered(burst, 0);
+      env.expect_report(burst, 0);
+
+      // three reports waiting while IRQ_EN goes off and on again
+      env.write_ok(ADDR_PAYLOAD_LEN, 96);
+      env.guard_to_lane(20);
+      void'(env.add_burst(0.1, 1.0, 96, BURST_NO_SYNC));
+      env.guard_to_lane(40);
+      void'(env.add_burst(0.15, 1.0, 96));
+      env.guard_to_lane(3);
+      burst = env.add_burst(-0.2, 1.0, 96);
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      env.require(env.vif.irq === 1'b1, "irq low with three reports waiting");
+      env.write_ok(ADDR_IRQ_EN, 0);
+      repeat (2) @(negedge env.vif.clk);
+      env.require(env.vif.irq === 1'b0, "irq high after IRQ_EN was cleared");
+      env.write_ok(ADDR_IRQ_EN, 1);
+      repeat (2) @(negedge env.vif.clk);
+      env.require(env.vif.irq === 1'b1, "irq low after IRQ_EN was set again");
+
+      // clears of the burst counters
+      env.read_value(ADDR_NOSYNC_COUNT, count);
+      env.require(count == 1, $sformatf("NOSYNC_COUNT %0d, expected 1", count));
+      env.write_ok(ADDR_BURST_COUNT, 32'hFFFF_FFFF);
+      env.write_ok(ADDR_NOSYNC_COUNT, 0);
+      env.write_ok(ADDR_LOST_COUNT, 0);
+      env.read_value(ADDR_BURST_COUNT, count);
+      env.require(count == 0, $sformatf("BURST_COUNT %0d after the clear", count));
+      env.read_value(ADDR_NOSYNC_COUNT, count);
+      env.require(count == 0, $sformatf("NOSYNC_COUNT %0d after the clear", count));
+      env.read_value(ADDR_LOST_COUNT, count);
+      env.require(count == 0, $sformatf("LOST_COUNT %0d after the clear", count));
+
+      env.expect_nosync_report("no sync word");
+      env.expect_report(burst - 1);
+      env.expect_report(burst);
+      env.expect_empty();
+      repeat (2) @(negedge env.vif.clk);
+      env.require(env.vif.irq === 1'b0, "irq high with the FIFO empty");
+
+      // the report of this burst is stored at the output edge of its last beat plus one
+      env.guard_to_lane(11);
+      burst = env.add_burst(0.02, 1.0, 96);
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.stop_snoop();
+      push_edge = env.last_edge[burst] + longint'(env.scoreboard.latency) + 1;
+      while (env.burst_scoreboard.edge_count < push_edge - 3) @(negedge env.vif.clk);
+      env.require(env.burst_scoreboard.edge_count == push_edge - 3, "pop write started late");
+      env.apb.access(1, ADDR_REPORT_POP, 0, 4'hF, data, err, 1);
+      env.wait_burst_quiet();
+      env.expect_report(burst);
+      env.expect_empty();
+    endtask
+  endclass
+
+  // a reset while idle, in each phase of a burst as it reaches the output stage, and in
+  // the drain
+  class test_burst_reset_states extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 600 * 2;
+      min_reads   = 12;
+    endfunction
+
+    // preamble symbol 0 on lane 0 of beat 4, the seed on beat 6 and the sync on beat 9, and
+    // beat n is at the output stage LATENCY_BURST - 1 clocks after it enters, so the reset
+    // after beat LATENCY_BURST + k meets beat k + 1 there
+    task reset_after(int beats);
+      bit [31:0] data;
+      bit err;
+      env.new_burst_channel(seed + beats, 0);
+      env.forget_bursts();
+      env.guard_to_lane(0);
+      void'(env.add_burst(0.08, 1.0, 600));
+      repeat (beats) env.send_beat();
+      env.reset(3);
+      env.stream.idle();
+      env.apb.access(0, ADDR_ID, 0, 0, data, err, 1);
+      env.require(!err && data == ID_VALUE, $sformatf(
+                  "first read after reset: 0x%08h pslverr %b", data, err));
+      env.expect_empty();
+      env.setup(0, 2, 1, 600);
+    endtask
+
+    virtual task body();
+      bit [31:0] data;
+      bit err;
+      int count;
+      int burst;
+
+      env.reset(3);
+      env.setup(0, 2, 1, 600);
+
+      // guard, preamble, sync search and payload at the output stage
+      reset_after(LATENCY_BURST - 1);
+      reset_after(LATENCY_BURST + 3);
+      reset_after(LATENCY_BURST + 6);
+      reset_after(LATENCY_BURST + 11);
+
+      // a burst in full, then a reset inside the drain of the disable
+      env.new_burst_channel(seed, 0);
+      env.forget_bursts();
+      env.guard_to_lane(17);
+      burst = env.add_burst(-0.07, 1.0, 600);
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      env.require_delivered(burst, 600);
+      env.expect_report(burst);
+      env.read_value(ADDR_BURST_COUNT, count);
+      env.require(count == 1, $sformatf("BURST_COUNT %0d, expected 1", count));
+      env.write_ok(ADDR_CTRL, 32'h0);
+      repeat (10) @(negedge env.vif.clk);
+      env.read_ok(ADDR_STATUS, data);
+      env.require(data[1], "STATUS.DRAINING low in the drain");
+      env.reset(3);
+      env.apb.access(0, ADDR_ID, 0, 0, data, err, 1);
+      env.require(!err && data == ID_VALUE, $sformatf(
+                  "first read after reset: 0x%08h pslverr %b", data, err));
+      env.read_ok(ADDR_STATUS, data);
+      env.require(data == 0, $sformatf("STATUS 0x%08h after reset", data));
+    endtask
+  endclass
+
+  function automatic pcr_burst_test make_cov_test(string name, pcr_burst_env env, int seed);
+    test_burst_reports reports;
+    test_burst_reset_states reset_states;
+    case (name)
+      "burst_reports": begin
+        reports = new(env, seed);
+        return reports;
+      end
+      "burst_reset_states": begin
+        reset_states = new(env, seed);
+        return reset_states;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
