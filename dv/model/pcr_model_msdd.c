@@ -7,7 +7,7 @@
 #define PASS1_WINDOW 16
 #define PASS2_WINDOW 8
 #define PASSES 3
-/* taps further than this from the estimate of the pass before are left out */
+/* 16-QAM taps further than this from the estimate of the pass before are left out */
 #define TAP_LIMIT 64
 
 typedef struct {
@@ -84,7 +84,7 @@ static int refine(int mod, const msdd_entry_t* now, int pass, int window) {
     int weight, deviation;
     if (!usable(mod, old, pass - 1)) continue;
     deviation = pcr_fold8(old->x[pass - 1] - base);
-    if (deviation > TAP_LIMIT || deviation < -TAP_LIMIT) continue;
+    if (mod == PCR_MOD_QAM16 && (deviation > TAP_LIMIT || deviation < -TAP_LIMIT)) continue;
     weight = decided_weight(mod, old->decided[pass - 1]);
     sum += weight * deviation;
     total += weight;
