@@ -212,7 +212,7 @@ Decision of a pass
   Pass ``p`` (1, 2 or 3) decides symbol ``k`` against its estimate ``Cp(k)``. With ``tp = fold8(psi(k) - Cp(k))``, the ring ``ring_p(k)`` of a 16-QAM symbol that is not zero magnitude is the ring of (``rho``, ``tp``) by the slicer's ring rule below. The sub-point offset ``op`` is +76 for a middle-ring symbol with ``tp >= 0``, -76 for one with ``tp < 0`` and 0 otherwise. For QPSK and for a zero-magnitude symbol ``op = 0`` and ``ring_p`` is inner. The decided phase is ``xp(k) = wrap10(psi(k) - op(k))``.
 
 Passes 2 and 3 (refinement)
-  Pass 2 looks back over ``N2 = 8`` symbols whatever L, and pass 3 over ``N3 = L`` symbols. ``Tp`` is the set of ``i`` in 1 .. ``Np`` for which symbol ``k-i`` is usable in pass ``p``. A symbol is usable when it is not zero magnitude and, for 16-QAM, its decided ring ``ring_(p-1)`` is middle exactly when its class is middle. A tap whose decision contradicts its magnitude is left out, because under a rotated estimate an outer symbol is taken for a middle one (or a middle one for an outer one) and its false sub-point would pull the estimate further the same way. With ``e(i) = fold8(x(p-1)(k-i) - C(p-1)(k))``, a usable tap with ``|e(i)| > 64`` (22.5°) is left out too. When ``Tp`` is empty ``Cp = C(p-1)``, otherwise::
+  Pass 2 looks back over ``N2 = 8`` symbols whatever L, and pass 3 over ``N3 = L`` symbols. ``Tp`` is the set of ``i`` in 1 .. ``Np`` for which symbol ``k-i`` is usable in pass ``p``. A symbol is usable when it is not zero magnitude and, for 16-QAM, its decided ring ``ring_(p-1)`` is middle exactly when its class is middle. A tap whose decision contradicts its magnitude is left out, because under a rotated estimate an outer symbol is taken for a middle one (or a middle one for an outer one) and its false sub-point would pull the estimate further the same way. With ``e(i) = fold8(x(p-1)(k-i) - C(p-1)(k))``, a usable 16-QAM tap with ``|e(i)| > 64`` (22.5°) is left out too. QPSK has no sub-point to get wrong and keeps every usable tap. When ``Tp`` is empty ``Cp = C(p-1)``, otherwise::
 
     Sp  = sum over Tp of weight(ring_(p-1)(k-i)) * e(i)
     Wtp = sum over Tp of weight(ring_(p-1)(k-i))
