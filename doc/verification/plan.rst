@@ -15,6 +15,24 @@ Runs
 
 Every test of ``dv/tb/tests.txt`` and ``dv/tb/tests_burst.txt`` runs once with the seed of its list, except the tests that ``dv/known_failures.txt`` lists for Verilator, which stay out because a failing run does not count. The unit suites of the tracker, the MSDD detector and the preamble unit run whole, each in one simulation. The runs from a random start state are not repeated under coverage. Runs go two at a time with ``JOBS=2``, and every run that does take place must pass and write its coverage file.
 
+Tests for coverage
+------------------
+
+Two burst tests in ``dv/tb/pcr_tb_burst_cov.sv`` reach cases that the other tests leave out. They run in the burst testbench like the others, and the reference model checks every output beat, APB read and ``irq_o`` edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seeds
+     - stimulus and checks beyond the model comparison
+   * - ``burst_reports``
+     - 56, 57
+     - ``CTRL``, ``ALIGN`` and ``IRQ_EN`` written with the strobe of their field off, a QPSK burst whose ten payload symbols end in the sync beat, a burst with ``PAYLOAD_LEN`` 0, three reports held while ``IRQ_EN`` is cleared and set, clears of ``BURST_COUNT``, ``NOSYNC_COUNT`` and ``LOST_COUNT``, and a ``REPORT_POP`` write that completes at the edge of a push into the empty FIFO. ``CTRL.ENABLE`` survives the masked write, ``irq_o`` follows ``IRQ_EN``, the counters read 0 after the clear, and every report comes out once and in order.
+   * - ``burst_reset_states``
+     - 57
+     - a reset while idle, a reset when the guard, the preamble, the sync search or the payload of a burst is at the output stage, and a reset in the drain after a disable. The ID read whose setup phase is the first clock after each reset completes normally, the FIFO is empty, and ``STATUS`` reads 0 after the last reset.
+
 Cover points
 ------------
 
