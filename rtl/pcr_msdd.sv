@@ -20,7 +20,6 @@ module pcr_msdd
   localparam int unsigned TAPS_2 = 8;
   localparam int unsigned TAPS_3 = 8;
   localparam int unsigned DIFF_W = 8;
-  localparam int unsigned TOTAL_W = 8;
   localparam int unsigned WINDOW_1 = TAPS_1 + LANES;
   localparam int unsigned WINDOW_OUT = TAPS_3 + LANES;
   localparam int unsigned PREFIX_LEVELS = $clog2(LANES + 1);
@@ -33,9 +32,6 @@ module pcr_msdd
   // tap weights by ring, tentative classes in pass 1 and decided rings after it
   localparam int unsigned WEIGHT_1[NUM_RINGS] = '{1, 4, 8};
   localparam int unsigned WEIGHT[NUM_RINGS] = '{1, 5, 9};
-
-  // no pass-1 tap is middle, so its total is the inner count plus the shifted outer count
-  localparam int unsigned OUTER_WEIGHT_SHIFT = $clog2(WEIGHT_1[RING_OUTER]);
 
   // stage that loads each result, counted from the input register
   localparam int unsigned STAGE_WINDOW_1 = 1;
@@ -138,13 +134,6 @@ module pcr_msdd
     return limit;
   endfunction
 
-  function automatic logic [TOTAL_W-1:0] count_taps(input logic [TAPS_1-1:0] taps);
-    logic [TOTAL_W-1:0] count;
-    count = '0;
-    for (int tap = 0; tap < TAPS_1; tap++) count += TOTAL_W'(taps[tap]);
-    return count;
-  endfunction
-
   // beat pipeline, entry n loaded by stage n
   logic             [                 STAGE_OUTPUT:1]                           valid_q;
   sideband_t        [                 STAGE_OUTPUT:1]                           sb_q;
@@ -173,8 +162,6 @@ module pcr_msdd
   logic             [                      LANES-1:0][ TAPS_1-1:0]              tap_2_q;
   ring_e            [                      LANES-1:0][ TAPS_1-1:0]              ring_2_d;
   ring_e            [                      LANES-1:0][ TAPS_1-1:0]              ring_2_q;
-  logic             [                      LANES-1:0][TOTAL_W-1:0]              total_2_d;
-  logic             [                      LANES-1:0][TOTAL_W-1:0]              total_2_q;
   logic             [                      LANES-1:0][PHASE_W-1:0]              offset_2_d;
   logic             [                      LANES-1:0][PHASE_W-1:0]              offset_2_q;
   logic                                                                         valid_norm_1;
@@ -275,7 +262,7 @@ module pcr_msdd
     end
   end
 
-  // stage 2: outer base, or last prefix level and anchor, give base1, then differences and weight
+  // stage 2: outer base, or last prefix level and anchor, give base1, then the differences
   always_comb begin
     prefix_entry_t [LANES:0] latest;
 
@@ -285,8 +272,6 @@ module pcr_msdd
 
     for (int lane = 0; lane < LANES; lane++) begin
       logic [PHASE_W-1:0] base;
-      logic [ TAPS_1-1:0] inner;
-      logic [ TAPS_1-1:0] outer;
 
       if (outer_q[lane].found) base = outer_q[lane].phase;
       else if (latest[lane].found) base = latest[lane].phase;
@@ -298,10 +283,7 @@ module pcr_msdd
         diff_2_d[lane][tap] = DIFF_W'(entry.phase - base);
         tap_2_d[lane][tap] = entry.diagonal;
         ring_2_d[lane][tap] = entry.ring;
-        inner[tap] = entry.diagonal && entry.ring != RING_OUTER;
-        outer[tap] = entry.diagonal && entry.ring == RING_OUTER;
       end
-      total_2_d[lane] = count_taps(inner) + (count_taps(outer) << OUTER_WEIGHT_SHIFT);
     end
   end
 
@@ -325,7 +307,6 @@ module pcr_msdd
       .diff_i  (diff_2_q),
       .tap_i   (tap_2_q),
       .ring_i  (ring_2_q),
-      .total_i (total_2_q),
       .offset_i(offset_2_q),
       .valid_o (valid_norm_1),
       .phase_o (error_1)
@@ -397,6 +378,7 @@ module pcr_msdd
       .rst_ni  (rst_ni),
       .valid_i (valid_q[STAGE_DECIDE_1]),
       .clear_i (sb_q[STAGE_DECIDE_1].first),
+      .qpsk_i  (sb_q[STAGE_DECIDE_1].settings.modulation == MOD_QPSK),
       .limit_i ('1),
       .x_i     (x_1),
       .usable_i(usable_refine_2),
@@ -435,6 +417,7 @@ module pcr_msdd
       .rst_ni  (rst_ni),
       .valid_i (valid_q[STAGE_DECIDE_2]),
       .clear_i (sb_q[STAGE_DECIDE_2].first),
+      .qpsk_i  (sb_q[STAGE_DECIDE_2].settings.modulation == MOD_QPSK),
       .limit_i (limit_3_q),
       .x_i     (x_2),
       .usable_i(usable_refine_3),
@@ -542,7 +525,6 @@ module pcr_msdd
       diff_2_q   <= diff_2_d;
       tap_2_q    <= tap_2_d;
       ring_2_q   <= ring_2_d;
-      total_2_q  <= total_2_d;
       offset_2_q <= offset_2_d;
     end
     for (int stage = 2; stage <= STAGE_OUTPUT; stage++) begin

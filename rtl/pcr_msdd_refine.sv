@@ -3,16 +3,16 @@
 module pcr_msdd_refine
   import pcr_pkg::*;
 #(
-    parameter  int unsigned LANES              = 48,
-    parameter  int unsigned TAPS               = 8,
-    parameter  int unsigned WEIGHT [NUM_RINGS] = '{1, 5, 9},
-    localparam int unsigned DIFF_W             = 8,
-    localparam int unsigned TOTAL_W            = 8
+    parameter  int unsigned LANES             = 48,
+    parameter  int unsigned TAPS              = 8,
+    parameter  int unsigned WEIGHT[NUM_RINGS] = '{1, 5, 9},
+    localparam int unsigned DIFF_W            = 8
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           valid_i,
     input  logic                           clear_i,
+    input  logic                           qpsk_i,
     input  logic  [ TAPS-1:0]              limit_i,
     input  logic  [LANES-1:0][PHASE_W-1:0] x_i,
     input  logic  [LANES-1:0]              usable_i,
@@ -31,12 +31,9 @@ module pcr_msdd_refine
     ring_e              ring;
   } decided_entry_t;
 
-  function automatic logic [TOTAL_W-1:0] ring_weight(input ring_e ring);
-    unique case (ring)
-      RING_MIDDLE: return TOTAL_W'(WEIGHT[RING_MIDDLE]);
-      RING_OUTER:  return TOTAL_W'(WEIGHT[RING_OUTER]);
-      default:     return TOTAL_W'(WEIGHT[RING_INNER]);
-    endcase
+  // |e| <= 64, the limit on the distance of a 16-QAM tap from the estimate
+  function automatic logic near(input logic [DIFF_W-1:0] diff);
+    return diff[DIFF_W-1] == diff[DIFF_W-2] || diff == DIFF_W'(64);
   endfunction
 
   logic                                                 valid_q;
@@ -48,8 +45,6 @@ module pcr_msdd_refine
   logic           [ LANES-1:0][   TAPS-1:0]             tap_q;
   ring_e          [ LANES-1:0][   TAPS-1:0]             ring_d;
   ring_e          [ LANES-1:0][   TAPS-1:0]             ring_q;
-  logic           [ LANES-1:0][TOTAL_W-1:0]             total_d;
-  logic           [ LANES-1:0][TOTAL_W-1:0]             total_q;
   logic           [ LANES-1:0][PHASE_W-1:0]             offset_d;
   logic           [ LANES-1:0][PHASE_W-1:0]             offset_q;
 
@@ -71,14 +66,12 @@ module pcr_msdd_refine
 
       // x - C = x - psi + e, and only the low eight bits reach fold8
       estimate_offset = DIFF_W'(error_i[lane]) - DIFF_W'(psi_i[lane]);
-      total_d[lane]   = '0;
       for (int tap = 0; tap < TAPS; tap++) begin
         decided_entry_t entry;
         entry = decided_window[TAPS+lane-tap-1];
-        tap_d[lane][tap] = entry.usable && limit_i[tap];
         ring_d[lane][tap] = entry.ring;
         diff_d[lane][tap] = DIFF_W'(entry.phase) + estimate_offset;
-        if (tap_d[lane][tap]) total_d[lane] += ring_weight(entry.ring);
+        tap_d[lane][tap] = entry.usable && limit_i[tap] && (qpsk_i || near(diff_d[lane][tap]));
       end
       offset_d[lane] = error_i[lane];
     end
@@ -105,7 +98,6 @@ module pcr_msdd_refine
       diff_q   <= diff_d;
       tap_q    <= tap_d;
       ring_q   <= ring_d;
-      total_q  <= total_d;
       offset_q <= offset_d;
     end
   end
@@ -122,14 +114,13 @@ module pcr_msdd_refine
       .diff_i  (diff_q),
       .tap_i   (tap_q),
       .ring_i  (ring_q),
-      .total_i (total_q),
       .offset_i(offset_q),
       .valid_o (valid_o),
       .phase_o (phase_o)
   );
 
-  `PCR_ASSERT(InputKnown, valid_i |-> !$isunknown({clear_i, limit_i, x_i, usable_i, ring_i, psi_i,
-                                                   error_i}))
+  `PCR_ASSERT(InputKnown, valid_i |-> !$isunknown({clear_i, qpsk_i, limit_i, x_i, usable_i, ring_i,
+                                                   psi_i, error_i}))
   `PCR_ASSERT(HistoryHolds, !valid_i |=> $stable(decided_history_q))
 
   // history entries older than the clear beat must come out unusable
