@@ -25,33 +25,34 @@ module pcr_cfo_tracker
 );
 
   localparam int unsigned W0_SHIFT = FREQ_W - W_W;
-  localparam int unsigned LOW_W = (FREQ_W + 2) / 3;
-  localparam int unsigned MID_W = (FREQ_W - LOW_W + 1) / 2;
-  localparam int unsigned HIGH_W = FREQ_W - LOW_W - MID_W;
-  localparam int unsigned UPPER = LOW_W + MID_W;
+  localparam int unsigned PART_W = 7;
+  localparam int unsigned PARTS = (FREQ_W + PART_W - 1) / PART_W;
 
-  // wide sums are cut in three, with both results formed for the upper parts. Synthesis
-  // builds ripple adders wherever its layout estimate allows, and a full chain misses
-  // the clock in the netlist timing.
+  // Wide sums are cut into parts of seven bits, with both results formed for every part and
+  // selected by the carry of the part below. Synthesis builds ripple adders wherever its layout
+  // estimate allows, and a longer chain misses the clock in the loop.
   function automatic logic [FREQ_W-1:0] add_split(input logic [FREQ_W-1:0] a,
                                                   input logic [FREQ_W-1:0] b, input logic carry);
-    logic [   LOW_W:0] low;
-    logic [   MID_W:0] mid;
-    logic [   MID_W:0] mid_plus;
-    logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] high_plus;
-    logic              mid_carry;
-    low = (LOW_W + 1)'(({1'b0, a[LOW_W-1:0], 1'b1} + {1'b0, b[LOW_W-1:0], carry}) >> 1);
-    mid = {1'b0, a[UPPER-1:LOW_W]} + {1'b0, b[UPPER-1:LOW_W]};
-    mid_plus = (MID_W + 1)'(({1'b0, a[UPPER-1:LOW_W], 1'b1} + {1'b0, b[UPPER-1:LOW_W], 1'b1}) >> 1);
-    high = a[FREQ_W-1:UPPER] + b[FREQ_W-1:UPPER];
-    high_plus = HIGH_W'(({a[FREQ_W-1:UPPER], 1'b1} + {b[FREQ_W-1:UPPER], 1'b1}) >> 1);
-    mid_carry = low[LOW_W] ? mid_plus[MID_W] : mid[MID_W];
-    return {
-      mid_carry ? high_plus : high,
-      low[LOW_W] ? mid_plus[MID_W-1:0] : mid[MID_W-1:0],
-      low[LOW_W-1:0]
-    };
+    logic        [FREQ_W-1:0] result;
+    logic        [PART_W-1:0] part_a;
+    logic        [PART_W-1:0] part_b;
+    logic        [  PART_W:0] plain;
+    logic        [  PART_W:0] plus;
+    logic                     carry_in;
+    int unsigned              offset;
+    result   = '0;
+    carry_in = carry;
+    offset   = 0;
+    for (int part = 0; part < PARTS; part++) begin
+      part_a = PART_W'(a >> offset);
+      part_b = PART_W'(b >> offset);
+      plain  = {1'b0, part_a} + {1'b0, part_b};
+      plus   = (PART_W + 1)'(({1'b0, part_a, 1'b1} + {1'b0, part_b, 1'b1}) >> 1);
+      result |= FREQ_W'(carry_in ? plus[PART_W-1:0] : plain[PART_W-1:0]) << offset;
+      carry_in = carry_in ? plus[PART_W] : plain[PART_W];
+      offset += PART_W;
+    end
+    return result;
   endfunction
 
   // a seed restarts the tracker at the valid beat after the one that carried it
@@ -200,8 +201,9 @@ module pcr_cfo_tracker
   assign r_next = add_split(r_sum, r_carry, 1'b1);
   assign step_next = add_split(step_sum, step_carry, 1'b1);
 
-  // the copies for the next beat are shifted in two one-hot steps whose first select already
-  // carries its measurement, and the held V is shifted apart so that the live bit selects last
+  // The copies for the next beat are shifted in two one-hot steps whose first select already
+  // carries its measurement. V is zero whenever the loop beat is not live, because only a clear
+  // or a seed empties the loop and both set V to zero, so that select is simply cleared then.
   function automatic logic [FREQ_W-1:0] shift_split(input logic signed [FREQ_W-1:0] value,
                                                     input logic [7:0] split);
     logic signed [FREQ_W-1:0] coarse;
@@ -222,13 +224,17 @@ module pcr_cfo_tracker
 
   logic [FREQ_W-1:0] v_next_w;
   logic [FREQ_W-1:0] v_next_r;
-  logic [FREQ_W-1:0] v_held_w;
-  logic [FREQ_W-1:0] v_held_r;
 
-  assign v_next_w = shift_split(v_next, detector_kw_split);
-  assign v_next_r = shift_split(v_next, detector_kr_split);
-  assign v_held_w = shift_split(v_q, detector_kw_split);
-  assign v_held_r = shift_split(v_q, detector_kr_split);
+  logic [       7:0] kw_split;
+  logic [       7:0] kr_split;
+
+  logic              copy_live;
+
+  assign copy_live = detector_live && !restart;
+  assign kw_split  = {detector_kw_split[7:4] & {4{copy_live}}, detector_kw_split[3:0]};
+  assign kr_split  = {detector_kr_split[7:4] & {4{copy_live}}, detector_kr_split[3:0]};
+  assign v_next_w  = shift_split(v_next, kw_split);
+  assign v_next_r  = shift_split(v_next, kr_split);
 
   // shifted alone, since an unsigned operand beside the shift would make it logical
   logic signed [FREQ_W-1:0] v_now_w;
@@ -237,9 +243,8 @@ module pcr_cfo_tracker
   assign v_now_w = v_q >>> detector_kw;
   assign v_now_r = v_q >>> detector_kr;
 
-  // the step and the shifted copies ignore a clear or a seed, because the restart empties
-  // the stages in front of the loop and they are formed again on every valid beat before
-  // the first live beat after it arrives
+  // the step ignores a clear or a seed, because the restart empties the stages in front of the
+  // loop and the step is formed again on every valid beat before the first live beat arrives
   logic              loop_live_q;
   logic [FREQ_W-1:0] loop_ref_next_q;
 
@@ -260,8 +265,8 @@ module pcr_cfo_tracker
         r_q <= r_next;
       end
       v_step_q    <= step_next;
-      v_shift_w_q <= detector_live ? v_next_w : v_held_w;
-      v_shift_r_q <= detector_live ? v_next_r : v_held_r;
+      v_shift_w_q <= v_next_w;
+      v_shift_r_q <= v_next_r;
       loop_live_q <= detector_live && !restart;
     end
   end
@@ -366,6 +371,7 @@ module pcr_cfo_tracker
   `PCR_ASSERT(ref_wrap_a, valid_i && !restart && !bypass_i && w_live_q |=> ref_q == $past
                           (ref_expected_q))
 `endif
+  `PCR_ASSERT(idle_zero_a, !detector_live |-> v_q == '0)
   `PCR_ASSERT(clear_state_a,
               valid_i && first_i |=> v_q == '0 && r_q == '0 && !loop_live_q && !w_live_q)
 
