@@ -76,10 +76,10 @@ Results
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3 (burst payload target)
-     - 2.41e-3
+     - 2.51e-3
      - ``review``
      - 3.1 M
-     - missed by 1.2 times
+     - missed by 1.3 times
 
    * - burst payload from symbol 0 at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
      - 2e-3
@@ -361,10 +361,56 @@ Every burst delivers its payload. The BER of the first 1024 payload symbols equa
 
 A slipped run loses the carrier for thousands of symbols at a time. The tracking pair cannot absorb the error of ``r_seed``, which is estimated from the difference of two 32-symbol means of the preamble and scatters by a large part of the sweep rate, before the extrapolated reference reaches the alias limit of Rs/8. The wider gears of the reset value of ``GAIN`` would learn the rate within the burst, but their noise would then fall on the payload of every burst. The burst build therefore misses the sweep target with this setting.
 
+Loss budget
+-----------
+
+The budget follows 16-QAM at L = 8 and zero offset from the bound of the reference structure to the built block. Each line adds one cause to the line above it. ``make genie`` prints the BER at ``SNR_ref`` (16.97 dB) of every line from the genie to the tracking block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - cause
+     - Es/N0 at 1e-3
+     - BER at ``SNR_ref``
+     - make target
+   * - known-carrier chain
+     - Cartesian decisions with the carrier known, differentially decoded
+     - 16.97 dB
+     - 1.0e-3
+     - ``theory``
+   * - genie-aided serial
+     - reference from the true symbols k-1 .. k-8, each weighted by its power
+     - 17.18 dB
+     - 1.27e-3
+     - ``genie``
+   * - decision-directed serial
+     - decided sub-points in the reference and the quadrant step taken against the decided predecessor
+     - 17.39 dB
+     - 1.59e-3
+     - ``lookahead``, ``genie``
+   * - block look-ahead, tracker bypassed
+     - three passes in place of chained decisions, the tap rules of the specification, 10 bit phase, binned ring rule and an envelope estimated from the data
+     - 17.65 dB
+     - 2.15e-3
+     - ``lookahead``, ``genie``
+   * - RTL tracking at zero offset
+     - frequency jitter of the tracker
+     - 17.73 dB
+     - 2.51e-3
+     - ``penalty``, ``review``
+   * - burst build after the preamble
+     - acquisition of each burst
+     - not measured
+     - see the results table
+     - ``acquisition``
+
+The genie takes the quadrant step of symbol ``k`` against the true quadrant of symbol ``k-1``, while every decision-directed detector takes it against a decision, which doubles the quadrant errors as in the known-carrier chain. For QPSK, which has no sub-point to decide, this is the whole gap between the genie (7.5e-4 at ``SNR_ref``) and the serial detector (1.57e-3).
+
 Look-ahead penalty
 ------------------
 
-The block look-ahead detector is the bit-exact model with the tracker bypassed at zero offset. The serial detector is the floating-point serial MSDD, with the ideal Cartesian ring rule and final decisions in every reference, behind the same bypassed tracker. Its reference uses the L previous symbols. Long serial runs use a scalar form of the serial detector, which ``make lookahead`` first checks to give the same decisions as the vectorized form on 4800 symbols for every L and modulation. The specification states no limit for this penalty.
+The block look-ahead detector is the bit-exact model with the tracker bypassed at zero offset. The serial detector is the floating-point form of the algorithm in which final decisions chain from symbol to symbol, behind the same bypassed tracker. It uses the ideal Cartesian ring rule and the weights 1, 5 and 9, moves the estimate of each symbol from that of the previous symbol by the weighted mean of the folded decided phases of the L previous symbols, and takes the quadrant from the previous symbol. It has no window wider than L and none of the tap rules of the block. Long serial runs use a scalar form of the serial detector, which ``make lookahead`` first checks to give the same decisions as the vectorized form on 4800 symbols for every L and modulation. The specification states no limit for this penalty.
 
 .. list-table::
    :header-rows: 1
@@ -377,23 +423,23 @@ The block look-ahead detector is the bit-exact model with the tracker bypassed a
    * - 16-QAM
      - 1
      - 24.22 dB
-     - 22.71 dB
-     - -1.51 dB
+     - 22.62 dB
+     - -1.60 dB
    * - 16-QAM
      - 2
-     - 21.51 dB
-     - 19.31 dB
-     - -2.19 dB
+     - 21.52 dB
+     - 19.29 dB
+     - -2.23 dB
    * - 16-QAM
      - 4
-     - 18.62 dB
-     - 18.33 dB
-     - -0.29 dB
+     - 18.52 dB
+     - 18.00 dB
+     - -0.52 dB
    * - 16-QAM
      - 8
-     - 17.59 dB
-     - 18.00 dB
-     - 0.41 dB
+     - 17.39 dB
+     - 17.65 dB
+     - 0.26 dB
    * - QPSK
      - 1
      - 12.23 dB
@@ -401,23 +447,120 @@ The block look-ahead detector is the bit-exact model with the tracker bypassed a
      - -0.04 dB
    * - QPSK
      - 2
-     - 11.92 dB
-     - 11.93 dB
-     - 0.01 dB
+     - 11.55 dB
+     - 11.29 dB
+     - -0.27 dB
    * - QPSK
      - 4
-     - 11.28 dB
-     - 11.25 dB
-     - -0.03 dB
+     - 11.01 dB
+     - 10.86 dB
+     - -0.14 dB
    * - QPSK
      - 8
-     - 10.90 dB
-     - 10.89 dB
+     - 10.69 dB
+     - 10.69 dB
      - -0.01 dB
 
-For QPSK the two detectors agree within the accuracy of the measurement, because QPSK has no sub-point decision. For 16-QAM at L = 8 the block detector loses 0.41 dB. At L = 1, 2 and 4 it is better than the serial detector, because its pass 1 averages over a window of 16 symbols whatever L, while the serial reference has only L taps.
+For 16-QAM at L = 8 the block detector loses 0.26 dB against the serial one, where the previous two-pass block lost 0.41 dB against a serial detector that was itself 0.20 dB worse. Part of the loss is the tap limit of 64 LSB, which raises the bypassed BER at ``SNR_ref`` from 2.00e-3 to 2.16e-3 in the table below and which the block keeps for its error runs. At L = 1, 2 and 4 the block detector is better than the serial one, because its passes 1 and 2 average over 16 and 8 symbols whatever L, while the serial reference has only L taps. For QPSK the two agree at L = 8.
+
+Detector variants
+~~~~~~~~~~~~~~~~~
+
+The variants below were measured with the perf driver on modified copies of the bit-exact model, which are not kept in the repository. The row marked as specified is the model of the specification. The BER is the mean over seeds 7, 8 and 9 (9.3 M bits) for 16-QAM, L = 8, tracker bypassed, at ``SNR_ref``. The runs are the longest over seeds 7 to 10 with the sweep off, up and down (12 runs of 2^20 symbols at ``SNR_ref`` + 1 dB, 100 kHz linewidth, tracker on), counted from beat 1 and from beat 128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variant
+     - BER
+     - longest run from beat 1
+     - from beat 128
+   * - previous two-pass block
+     - 3.32e-3
+     - 17
+     - 14
+   * - two passes, weights 1, 5 and 9, taps folded about the lane's own estimate
+     - 2.58e-3
+     - 29
+     - 26
+   * - three passes, quadrant from the final decision of the predecessor
+     - 2.06e-3
+     - 40
+     - 24
+   * - three passes, quadrant from the pass-2 decision
+     - 2.14e-3
+     - 32
+     - 18
+   * - as above, pass-2 window of 16 symbols
+     - 1.84e-3
+     - 36
+     - 32
+   * - four passes, windows of 16 symbols
+     - 1.72e-3
+     - 40
+     - 28
+   * - three passes, taps folded about the nearest tap
+     - 2.60e-3
+     - 24
+     - 12
+   * - three passes, outer base in pass 1
+     - 2.02e-3
+     - 39
+     - 16
+   * - as above, taps contradicting their class left out
+     - 2.00e-3
+     - 28
+     - 15
+   * - as above, middle taps within 16 LSB of the diagonal left out
+     - 2.00e-3
+     - 30
+     - 15
+   * - as above, taps re-decided against the lane's estimate
+     - 2.85e-3
+     - 17
+     - 17
+   * - as above, estimate clamped to 24 LSB of pass 1
+     - 2.28e-3
+     - 24
+     - 16
+   * - as above, residual slope from pass 2 with a dead zone of 2 LSB per symbol
+     - 2.18e-3
+     - 23
+     - 15
+   * - as above, taps beyond 48 LSB left out
+     - 2.40e-3
+     - 16
+     - 16
+   * - as above, taps beyond 64 LSB left out (specified)
+     - 2.16e-3
+     - 16
+     - 15
+   * - as above, taps beyond 80 LSB left out
+     - 2.05e-3
+     - 20
+     - 16
+   * - as above, taps beyond 64 LSB left out in pass 3 only
+     - 2.05e-3
+     - 30
+     - 16
+   * - specified, with four passes
+     - 2.10e-3
+     - 18
+     - 15
+   * - specified, with a pass-2 window of 16 symbols
+     - 1.94e-3
+     - 20
+     - 14
+   * - serial chaining in the bit-exact model, not buildable
+     - 1.76e-3
+     - 32
+     - 32
+
+The pass-2 window of 16 symbols would need total weights up to 144, beyond the ``recip`` table, which is why it was not kept.
+
+The long error runs come from the residual frequency, not from a single wrong tap. They fall into the tracker's acquisition, mostly within the first 3000 symbols, where the residual reaches 0.005 to 0.01 Rs (5 to 10 phase LSB per symbol) and every reference over past symbols lags by several times that slope. A decision-directed pass then follows its own errors. An outer symbol seen 17° off is decided as a middle one, and its false sub-point pulls the estimate further the same way, so the estimate stays behind for tens of symbols. The previous block was less exposed because every tap of its output came from pass 1, which uses no decision. Leaving out the taps that contradict their magnitude class and the taps more than 64 LSB from the estimate of the pass before bounds that feedback, and the specified detector keeps these 12 runs at 16 symbols or below. Over the seeds 7 to 14 of ``chirp`` it still makes runs of 17 to 20 symbols in the acquisition of three sweeps (seeds 12 and 14), and none above 15 symbols from beat 128 on.
 
 Design review case
 ------------------
 
-With 16-QAM, L = 8, tracking and zero offset, the continuous build has a BER of 7.40e-3 at ``SNR_ref`` (16.97 dB), where the known-carrier decisions of the same channel give 1.01e-3. The burst payload target of 2e-3 at ``SNR_ref`` is therefore missed by the continuous data path by a factor of 3.7, before any burst acquisition loss. The serial algorithm itself reaches 1e-3 only at 17.59 dB and has a BER of 2.5e-3 at 17.0 dB, so differential detection with eight taps already misses 2e-3 at ``SNR_ref``. The block look-ahead adds 0.41 dB and the tracker 0.38 dB to that.
+With 16-QAM, L = 8, tracking and zero offset, the continuous build has a BER of 2.51e-3 at ``SNR_ref`` (16.97 dB), where the known-carrier decisions of the same channel give 1.01e-3 (``review``). The burst payload target of 2e-3 at ``SNR_ref`` is missed by the continuous data path by a factor of 1.3, before any burst acquisition loss. The loss budget above gives its parts. The serial decision-directed detector already has 1.59e-3 at ``SNR_ref``, the block look-ahead raises it to 2.15e-3 and the tracker to 2.51e-3. The previous two-pass block had 7.40e-3 at the same point with the tracker of that time.
