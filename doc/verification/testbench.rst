@@ -230,7 +230,7 @@ The testbench is built once and the test is chosen at run time with ``+TEST=name
 Results
 -------
 
-The results below were taken on the simulator with the seeds of the list, against the RTL of commit 586de34 together with the uncommitted tracker, detector and formal-check changes that were in the working tree at that time. The design does not yet follow the envelope, saturation and burst-cut rules of the specification, so most tests fail on the comparison with the model. The runs of earlier commits no longer apply, because the specification has changed since.
+The model figures below are those of the three-pass detector of commit 70cf563. The design results were taken on the simulator with the seeds of the list, against the RTL of commit 586de34 together with the uncommitted tracker, detector and formal-check changes that were in the working tree at that time. The design does not yet follow the envelope, saturation and burst-cut rules of the specification, so most tests fail on the comparison with the model. The runs of earlier commits no longer apply, because the specification has changed since.
 
 .. list-table::
    :header-rows: 1
@@ -253,9 +253,9 @@ The results below were taken on the simulator with the seeds of the list, agains
 
 To separate the specification from the design, every test was also run with a second instance of the reference model in place of the design, in a scratch harness that is not part of the repository. Every test passes there except the following, whose decode checks fail on the algorithm as specified:
 
-* ``dr02``: 9423 wrong nibbles. The blind mean of the repeated inner, middle+, middle-, inner pattern is 2.29 d, 24 % low, which puts middle symbols above the tentative outer threshold. The decision-directed samples start at beat ``K`` and follow decisions that are already wrong, so the envelope reaches 2.89 d only after about 150 beats and errors remain after beat 200.
+* ``dr02``: 7325 wrong nibbles. The blind mean of the repeated inner, middle+, middle-, inner pattern is 2.29 d, 24 % low, which puts middle symbols above the tentative outer threshold. The decision-directed samples start at beat ``K`` and follow decisions that are partly wrong, so the envelope recovers slowly. In a 400-beat run of the same stimulus on the model, 238 nibbles from beat 100 on are wrong and none from beat 200 on, while each run of the test lasts 150 beats.
 * ``middle_only``: errors from beat 37 of the first run. With no inner or outer symbol, the tracker has no pairs and runs on with the rate that it had after the lead-in, and pass 1 keeps the anchor of the last diagonal symbol, so the phase drifts until the sub-point decisions flip.
-* ``overdriven_pol`` with seed 66: 19 wrong nibbles in beats 1 and 2 of the run at 47 degrees. Clipping hits only outer points, so the substituted lanes of the blind sample hold too few outer symbols and the envelope of the first beats is low. Seed 64 passes.
+* ``overdriven_pol`` with seed 66: 42 errors at the start of the run at 47 degrees. Clipping hits only outer points, so the substituted lanes of the blind sample hold too few outer symbols and the envelope of the first beats is low. Seed 64 passes.
 * ``dr10``: symbol error rate 1.27e-2 against 5.2e-4 for the known-carrier receiver.
 
 Burst testbench
@@ -412,6 +412,6 @@ The file lists ``dv/tb/burst_sim.f`` and ``dv/tb/burst_verilator.f`` hold the so
 Results
 -------
 
-Against the same RTL on the simulator, ``burst_basic``, ``burst_lane47``, ``burst_reset_mid``, ``burst_sync_timeout``, ``burst_gate_close_payload``, ``burst_regs_midburst`` and ``burst_seed`` pass. ``burst_lookalike``, ``burst_back_to_back``, ``burst_gate_close_preamble`` and ``burst_fifo_full`` fail on reads during traffic, where ``BURST_COUNT`` counts a burst start three edges early and ``STATUS.GATE`` follows the gate three edges early. ``burst_bubbles``, ``burst_ring_subsets`` and ``burst_clipped_pol`` fail on data and reliability (envelope and saturation rules), and ``burst_disable_cut`` fails because no closing beat and no report follow a disable. An assertion in the tracker's detector (``gear_thermometer_a``) also fires in most burst tests.
+Against the same RTL on the simulator, ``burst_basic``, ``burst_lane47``, ``burst_reset_mid``, ``burst_sync_timeout``, ``burst_gate_close_payload``, ``burst_regs_midburst`` and ``burst_seed`` pass. ``burst_lookalike``, ``burst_back_to_back``, ``burst_gate_close_preamble`` and ``burst_fifo_full`` fail on reads during traffic, where ``BURST_COUNT`` counts a burst start three edges early and ``STATUS.GATE`` follows the gate three edges early. ``burst_bubbles``, ``burst_ring_subsets`` and ``burst_clipped_pol`` fail on data and reliability (envelope and saturation rules), and ``burst_disable_cut`` fails because no closing beat and no report follow a disable. An assertion in the tracker's detector (``gear_thermometer_a``) also fires in most burst tests. On Verilator 5.052, ``burst_basic``, ``burst_fifo_full``, ``burst_disable_cut``, ``burst_ring_subsets`` and ``burst_clipped_pol`` gave the same results with the first differences at the same edges. The continuous testbench on Verilator was built from a later working tree, in which the design delivered each beat one clock after the model, and ``ring_subsets``, ``middle_only``, ``saturation_exact`` and ``overdriven_pol`` ran to their end there and failed on that.
 
 With the reference model in place of the design every burst test passes except ``burst_clipped_pol``, whose decode check fails on the algorithm as specified: in the burst at 0 Rs and 47 degrees every outer point of part A on polarization 0 clips, so the substituted lanes of the blind samples hold inner symbols only, the envelope of the preamble is about half its value, and the payload decisions that the decision-directed samples then follow are wrong.
