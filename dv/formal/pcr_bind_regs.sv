@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind pcr_regs_fifo pcr_regs_fifo_check #(
     .DEPTH(DEPTH)
 ) u_fifo_check (
@@ -30,3 +32,5 @@ bind pcr_regs pcr_regs_check #(
     .report_i      (report_i),
     .arm_i         (1'b1)
 );
+
+`default_nettype wire

@@ -203,9 +203,7 @@ module pcr_regs_check
 `ifndef FORMAL
     ReadOutcome :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        first_clock && !pwrite_i && read_known |=> !pslverr_o && prdata_o == $past(
-        read_expected
-    ));
+        first_clock && !pwrite_i && read_known |=> !pslverr_o && prdata_o == read_expected_q);
 `endif
   end
 

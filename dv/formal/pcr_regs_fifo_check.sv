@@ -109,11 +109,8 @@ module pcr_regs_fifo_check
   FullDrops :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && full && !pop |-> dropped_o);
   HeadInOrder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i && at_head |=> head_o == $past(
-      tracked_q
-  ) && head_lost_o == $past(
-      tracked_lost_q
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_i && at_head |=> head_o == head_expected_q && head_lost_o == head_lost_expected_q);
 `endif
 
 endmodule
