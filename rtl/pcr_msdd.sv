@@ -20,6 +20,7 @@ module pcr_msdd
   localparam int unsigned TAPS_2 = 8;
   localparam int unsigned TAPS_3 = 8;
   localparam int unsigned DIFF_W = 8;
+  localparam int unsigned TOTAL_W = 8;
   localparam int unsigned WINDOW_1 = TAPS_1 + LANES;
   localparam int unsigned WINDOW_OUT = TAPS_3 + LANES;
   localparam int unsigned PREFIX_LEVELS = $clog2(LANES + 1);
@@ -32,6 +33,9 @@ module pcr_msdd
   // tap weights by ring, tentative classes in pass 1 and decided rings after it
   localparam int unsigned WEIGHT_1[NUM_RINGS] = '{1, 4, 8};
   localparam int unsigned WEIGHT[NUM_RINGS] = '{1, 5, 9};
+
+  // no pass-1 tap is middle, so its total is the inner count plus the shifted outer count
+  localparam int unsigned OUTER_WEIGHT_SHIFT = $clog2(WEIGHT_1[RING_OUTER]);
 
   // stage that loads each result, counted from the input register
   localparam int unsigned STAGE_WINDOW_1 = 1;
@@ -134,86 +138,95 @@ module pcr_msdd
     return limit;
   endfunction
 
+  function automatic logic [TOTAL_W-1:0] count_taps(input logic [TAPS_1-1:0] taps);
+    logic [TOTAL_W-1:0] count;
+    count = '0;
+    for (int tap = 0; tap < TAPS_1; tap++) count += TOTAL_W'(taps[tap]);
+    return count;
+  endfunction
+
   // beat pipeline, entry n loaded by stage n
-  logic             [                 STAGE_OUTPUT:1]                           valid_q;
-  sideband_t        [                 STAGE_OUTPUT:1]                           sb_q;
-  symbol_t          [               STAGE_DECIDE_3:1][  LANES-1:0]              symbol_q;
-  threshold_table_t                                                             inner_table;
-  threshold_table_t                                                             outer_table;
-  threshold_table_t [  STAGE_ERROR_3:STAGE_ERROR_1+1]                           inner_table_q;
-  threshold_table_t [  STAGE_ERROR_3:STAGE_ERROR_1+1]                           outer_table_q;
+  logic [STAGE_OUTPUT:1] valid_q;
+  sideband_t [STAGE_OUTPUT:1] sb_q;
+  symbol_t [STAGE_DECIDE_3:1][LANES-1:0] symbol_q;
+  threshold_table_t inner_table;
+  threshold_table_t outer_table;
+  threshold_table_t [STAGE_ERROR_3:STAGE_ERROR_1+1] inner_table_q;
+  threshold_table_t [STAGE_ERROR_3:STAGE_ERROR_1+1] outer_table_q;
 
   // cross-beat history of pass 1
-  anchor_entry_t    [                     TAPS_1-1:0]                           anchor_history_q;
-  logic             [                    PHASE_W-1:0]                           anchor_d;
-  logic             [                    PHASE_W-1:0]                           anchor_start;
-  logic             [                    PHASE_W-1:0]                           anchor_q;
+  anchor_entry_t [TAPS_1-1:0] anchor_history_q;
+  logic [PHASE_W-1:0] anchor_d;
+  logic [PHASE_W-1:0] anchor_start;
+  logic [PHASE_W-1:0] anchor_q;
 
   // pass 1
-  anchor_entry_t    [                   WINDOW_1-1:0]                           anchor_window;
-  anchor_entry_t    [                   WINDOW_1-1:0]                           window_1_q;
-  prefix_entry_t    [                        LANES:0]                           prefix_d;
-  prefix_entry_t    [                        LANES:0]                           prefix_q;
-  prefix_entry_t    [                      LANES-1:0]                           outer_d;
-  prefix_entry_t    [                      LANES-1:0]                           outer_q;
-  logic             [                      LANES-1:0][ TAPS_1-1:0][ DIFF_W-1:0] diff_2_d;
-  logic             [                      LANES-1:0][ TAPS_1-1:0][ DIFF_W-1:0] diff_2_q;
-  logic             [                      LANES-1:0][ TAPS_1-1:0]              tap_2_d;
-  logic             [                      LANES-1:0][ TAPS_1-1:0]              tap_2_q;
-  ring_e            [                      LANES-1:0][ TAPS_1-1:0]              ring_2_d;
-  ring_e            [                      LANES-1:0][ TAPS_1-1:0]              ring_2_q;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              offset_2_d;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              offset_2_q;
-  logic                                                                         valid_norm_1;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              error_1;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              error_1_q;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              x_1;
-  ring_e            [                      LANES-1:0]                           ring_1;
+  anchor_entry_t [WINDOW_1-1:0] anchor_window;
+  anchor_entry_t [WINDOW_1-1:0] window_1_q;
+  prefix_entry_t [LANES:0] prefix_d;
+  prefix_entry_t [LANES:0] prefix_q;
+  prefix_entry_t [LANES-1:0] outer_d;
+  prefix_entry_t [LANES-1:0] outer_q;
+  logic [LANES-1:0][TAPS_1-1:0][DIFF_W-1:0] diff_2_d;
+  logic [LANES-1:0][TAPS_1-1:0][DIFF_W-1:0] diff_2_q;
+  logic [LANES-1:0][TAPS_1-1:0] tap_2_d;
+  logic [LANES-1:0][TAPS_1-1:0] tap_2_q;
+  ring_e [LANES-1:0][TAPS_1-1:0] ring_2_d;
+  ring_e [LANES-1:0][TAPS_1-1:0] ring_2_q;
+  logic [LANES-1:0][TOTAL_W-1:0] total_2_d;
+  logic [LANES-1:0][TOTAL_W-1:0] total_2_q;
+  logic [LANES-1:0][PHASE_W-1:0] offset_2_d;
+  logic [LANES-1:0][PHASE_W-1:0] offset_2_q;
+  logic valid_norm_1;
+  logic [LANES-1:0][PHASE_W-1:0] error_1;
+  logic [LANES-1:0][PHASE_W-1:0] error_1_q;
+  logic [LANES-1:0][PHASE_W-1:0] x_1;
+  ring_e [LANES-1:0] ring_1;
 
   // pass 2
-  logic                                                                         valid_norm_2;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              error_2;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              error_2_q;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              x_2;
-  logic             [STAGE_DECIDE_3:STAGE_DECIDE_2+1][  LANES-1:0][PHASE_W-1:0] x_2_q;
-  ring_e            [                      LANES-1:0]                           ring_2;
+  logic valid_norm_2;
+  logic [LANES-1:0][PHASE_W-1:0] error_2;
+  logic [LANES-1:0][PHASE_W-1:0] error_2_q;
+  logic [LANES-1:0][PHASE_W-1:0] x_2;
+  logic [STAGE_DECIDE_3:STAGE_DECIDE_2+1][LANES-1:0][PHASE_W-1:0] x_2_q;
+  ring_e [LANES-1:0] ring_2;
 
   // pass 3
-  logic                                                                         valid_norm_3;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              error_3;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              error_3_q;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              x_3_unused;
-  ring_e            [                      LANES-1:0]                           ring_3;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              quadrant_base_d;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              quadrant_base_q;
+  logic valid_norm_3;
+  logic [LANES-1:0][PHASE_W-1:0] error_3;
+  logic [LANES-1:0][PHASE_W-1:0] error_3_q;
+  logic [LANES-1:0][PHASE_W-1:0] x_3_unused;
+  ring_e [LANES-1:0] ring_3;
+  logic [LANES-1:0][PHASE_W-1:0] quadrant_base_d;
+  logic [LANES-1:0][PHASE_W-1:0] quadrant_base_q;
 
   // symbol fields at the inputs of each pass
-  logic             [                      LANES-1:0][PHASE_W-1:0]              psi_decide_1;
-  logic             [                      LANES-1:0][  MAG_W-1:0]              mag_decide_1;
-  logic             [                      LANES-1:0]                           zero_decide_1;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              psi_decide_2;
-  logic             [                      LANES-1:0][  MAG_W-1:0]              mag_decide_2;
-  logic             [                      LANES-1:0]                           zero_decide_2;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              psi_decide_3;
-  logic             [                      LANES-1:0][  MAG_W-1:0]              mag_decide_3;
-  logic             [                      LANES-1:0]                           zero_decide_3;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              psi_refine_2;
-  logic             [                      LANES-1:0]                           usable_refine_2;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              psi_refine_3;
-  logic             [                      LANES-1:0]                           usable_refine_3;
+  logic [LANES-1:0][PHASE_W-1:0] psi_decide_1;
+  logic [LANES-1:0][MAG_W-1:0] mag_decide_1;
+  logic [LANES-1:0] zero_decide_1;
+  logic [LANES-1:0][PHASE_W-1:0] psi_decide_2;
+  logic [LANES-1:0][MAG_W-1:0] mag_decide_2;
+  logic [LANES-1:0] zero_decide_2;
+  logic [LANES-1:0][PHASE_W-1:0] psi_decide_3;
+  logic [LANES-1:0][MAG_W-1:0] mag_decide_3;
+  logic [LANES-1:0] zero_decide_3;
+  logic [LANES-1:0][DIFF_W-1:0] negated_estimate_1_q;
+  logic [LANES-1:0] usable_refine_2;
+  logic [LANES-1:0][DIFF_W-1:0] negated_estimate_2_q;
+  logic [LANES-1:0] usable_refine_3;
 
   // tap limits of L and the output clear, registered a stage ahead of their use because they
   // fan out to every lane
-  logic             [                     TAPS_3-1:0]                           limit_3_q;
-  logic             [                     TAPS_3-1:0]                           limit_out_q;
-  logic                                                                         clear_out_q;
+  logic [TAPS_3-1:0] limit_3_q;
+  logic [TAPS_3-1:0] limit_out_q;
+  logic clear_out_q;
 
   // output stage
-  output_entry_t    [                     TAPS_3-1:0]                           output_history_q;
-  output_entry_t    [                 WINDOW_OUT-1:0]                           output_window;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              d_d;
-  logic             [                      LANES-1:0][PHASE_W-1:0]              d_q;
-  passed_t          [                      LANES-1:0]                           passed_q;
+  output_entry_t [TAPS_3-1:0] output_history_q;
+  output_entry_t [WINDOW_OUT-1:0] output_window;
+  logic [LANES-1:0][PHASE_W-1:0] d_d;
+  logic [LANES-1:0][PHASE_W-1:0] d_q;
+  passed_t [LANES-1:0] passed_q;
 
   // stage 1: pass-1 window and all but the last level of the prefix within the beat
   always_comb begin
@@ -262,7 +275,7 @@ module pcr_msdd
     end
   end
 
-  // stage 2: outer base, or last prefix level and anchor, give base1, then the differences
+  // stage 2: outer base, or last prefix level and anchor, give base1, then differences and weight
   always_comb begin
     prefix_entry_t [LANES:0] latest;
 
@@ -272,6 +285,8 @@ module pcr_msdd
 
     for (int lane = 0; lane < LANES; lane++) begin
       logic [PHASE_W-1:0] base;
+      logic [ TAPS_1-1:0] inner;
+      logic [ TAPS_1-1:0] outer;
 
       if (outer_q[lane].found) base = outer_q[lane].phase;
       else if (latest[lane].found) base = latest[lane].phase;
@@ -283,7 +298,10 @@ module pcr_msdd
         diff_2_d[lane][tap] = DIFF_W'(entry.phase - base);
         tap_2_d[lane][tap] = entry.diagonal;
         ring_2_d[lane][tap] = entry.ring;
+        inner[tap] = entry.diagonal && entry.ring != RING_OUTER;
+        outer[tap] = entry.diagonal && entry.ring == RING_OUTER;
       end
+      total_2_d[lane] = count_taps(inner) + (count_taps(outer) << OUTER_WEIGHT_SHIFT);
     end
   end
 
@@ -307,6 +325,7 @@ module pcr_msdd
       .diff_i  (diff_2_q),
       .tap_i   (tap_2_q),
       .ring_i  (ring_2_q),
+      .total_i (total_2_q),
       .offset_i(offset_2_q),
       .valid_o (valid_norm_1),
       .phase_o (error_1)
@@ -327,7 +346,6 @@ module pcr_msdd
       psi_decide_1[lane] = symbol_q[STAGE_ERROR_1][lane].psi;
       mag_decide_1[lane] = symbol_q[STAGE_ERROR_1][lane].mag;
       zero_decide_1[lane] = symbol_q[STAGE_ERROR_1][lane].zero;
-      psi_refine_2[lane] = symbol_q[STAGE_DECIDE_1][lane].psi;
       usable_refine_2[lane] = usable(
         symbol_q[STAGE_DECIDE_1][lane].zero,
         symbol_q[STAGE_DECIDE_1][lane].middle,
@@ -337,7 +355,6 @@ module pcr_msdd
       psi_decide_2[lane] = symbol_q[STAGE_ERROR_2][lane].psi;
       mag_decide_2[lane] = symbol_q[STAGE_ERROR_2][lane].mag;
       zero_decide_2[lane] = symbol_q[STAGE_ERROR_2][lane].zero;
-      psi_refine_3[lane] = symbol_q[STAGE_DECIDE_2][lane].psi;
       usable_refine_3[lane] = usable(
         symbol_q[STAGE_DECIDE_2][lane].zero,
         symbol_q[STAGE_DECIDE_2][lane].middle,
@@ -374,19 +391,19 @@ module pcr_msdd
       .TAPS  (TAPS_2),
       .WEIGHT(WEIGHT)
   ) u_refine_2 (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (valid_q[STAGE_DECIDE_1]),
-      .clear_i (sb_q[STAGE_DECIDE_1].first),
-      .qpsk_i  (sb_q[STAGE_DECIDE_1].settings.modulation == MOD_QPSK),
-      .limit_i ('1),
-      .x_i     (x_1),
-      .usable_i(usable_refine_2),
-      .ring_i  (ring_1),
-      .psi_i   (psi_refine_2),
-      .error_i (error_1_q),
-      .valid_o (valid_norm_2),
-      .phase_o (error_2)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .valid_i           (valid_q[STAGE_DECIDE_1]),
+      .clear_i           (sb_q[STAGE_DECIDE_1].first),
+      .qpsk_i            (sb_q[STAGE_DECIDE_1].settings.modulation == MOD_QPSK),
+      .limit_i           ('1),
+      .x_i               (x_1),
+      .usable_i          (usable_refine_2),
+      .ring_i            (ring_1),
+      .negated_estimate_i(negated_estimate_1_q),
+      .error_i           (error_1_q),
+      .valid_o           (valid_norm_2),
+      .phase_o           (error_2)
   );
 
   // stage 11: pass-2 decisions
@@ -413,19 +430,19 @@ module pcr_msdd
       .TAPS  (TAPS_3),
       .WEIGHT(WEIGHT)
   ) u_refine_3 (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (valid_q[STAGE_DECIDE_2]),
-      .clear_i (sb_q[STAGE_DECIDE_2].first),
-      .qpsk_i  (sb_q[STAGE_DECIDE_2].settings.modulation == MOD_QPSK),
-      .limit_i (limit_3_q),
-      .x_i     (x_2),
-      .usable_i(usable_refine_3),
-      .ring_i  (ring_2),
-      .psi_i   (psi_refine_3),
-      .error_i (error_2_q),
-      .valid_o (valid_norm_3),
-      .phase_o (error_3)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .valid_i           (valid_q[STAGE_DECIDE_2]),
+      .clear_i           (sb_q[STAGE_DECIDE_2].first),
+      .qpsk_i            (sb_q[STAGE_DECIDE_2].settings.modulation == MOD_QPSK),
+      .limit_i           (limit_3_q),
+      .x_i               (x_2),
+      .usable_i          (usable_refine_3),
+      .ring_i            (ring_2),
+      .negated_estimate_i(negated_estimate_2_q),
+      .error_i           (error_2_q),
+      .valid_o           (valid_norm_3),
+      .phase_o           (error_3)
   );
 
   // stage 16: pass-3 decisions, whose decided phase has no load because the quadrant comes
@@ -525,6 +542,7 @@ module pcr_msdd
       diff_2_q   <= diff_2_d;
       tap_2_q    <= tap_2_d;
       ring_2_q   <= ring_2_d;
+      total_2_q  <= total_2_d;
       offset_2_q <= offset_2_d;
     end
     for (int stage = 2; stage <= STAGE_OUTPUT; stage++) begin
@@ -543,13 +561,23 @@ module pcr_msdd
         outer_table_q[stage] <= outer_table_q[stage-1];
       end
     end
-    if (valid_q[STAGE_ERROR_1]) error_1_q <= error_1;
+    // -C = e - psi for the taps of the next pass, formed beside the decision to keep an adder
+    // out of the window stage
+    if (valid_q[STAGE_ERROR_1]) begin
+      error_1_q <= error_1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        negated_estimate_1_q[lane] <= DIFF_W'(error_1[lane]) - DIFF_W'(psi_decide_1[lane]);
+      end
+    end
     if (valid_q[STAGE_DECIDE_2]) x_2_q[STAGE_DECIDE_2+1] <= x_2;
     for (int stage = STAGE_DECIDE_2 + 2; stage <= STAGE_DECIDE_3; stage++) begin
       if (valid_q[stage-1]) x_2_q[stage] <= x_2_q[stage-1];
     end
     if (valid_q[STAGE_ERROR_2]) begin
       error_2_q <= error_2;
+      for (int lane = 0; lane < LANES; lane++) begin
+        negated_estimate_2_q[lane] <= DIFF_W'(error_2[lane]) - DIFF_W'(psi_decide_2[lane]);
+      end
       limit_3_q <= tap_limit(sb_q[STAGE_ERROR_2].settings.lsel);
     end
     if (valid_q[STAGE_ERROR_3]) begin

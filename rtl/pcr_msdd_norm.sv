@@ -15,6 +15,7 @@ module pcr_msdd_norm
     input  logic  [LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_i,
     input  logic  [LANES-1:0][   TAPS-1:0]             tap_i,
     input  ring_e [LANES-1:0][   TAPS-1:0]             ring_i,
+    input  logic  [LANES-1:0][TOTAL_W-1:0]             total_i,
     input  logic  [LANES-1:0][PHASE_W-1:0]             offset_i,
     output logic                                       valid_o,
     output logic  [LANES-1:0][PHASE_W-1:0]             phase_o
@@ -165,8 +166,8 @@ module pcr_msdd_norm
     return (scale_by_m(weighted, m) + (32'sd1 <<< (s - 1'b1))) >>> s;
   endfunction
 
-  function automatic logic [TOTAL_W-1:0] total_weight(input logic [TAPS-1:0] tap,
-                                                      input ring_e [TAPS-1:0] ring);
+  function automatic logic [TOTAL_W-1:0] reference_total(input logic [TAPS-1:0] tap,
+                                                         input ring_e [TAPS-1:0] ring);
     logic [TOTAL_W-1:0] total;
     total = '0;
     for (int index = 0; index < TAPS; index++) begin
@@ -189,15 +190,11 @@ module pcr_msdd_norm
   wide_t  [LANES-1:0]              prod_carry_q;
   logic   [LANES-1:0][    S_W-1:0] shift_prod_q;
   logic   [LANES-1:0][PHASE_W-1:0] phase_d;
-  logic   [LANES-1:0][TOTAL_W-1:0] total_d;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic  [TAPS*PARTS-1:0][SUM_W-1:0] tap_term;
     wide_t [PROD_TERMS-1:0]            prod_term;
     wide_t                             product;
-
-    // total weight of the enabled taps, which selects the scale
-    assign total_d[lane] = total_weight(tap_i[lane], ring_i[lane]);
 
     // weighted taps
     always_comb begin
@@ -266,7 +263,7 @@ module pcr_msdd_norm
       tree_sum_q    <= tree_sum_d;
       tree_carry_q  <= tree_carry_d;
       offset_tree_q <= offset_i;
-      for (int lane = 0; lane < LANES; lane++) scale_q[lane] <= SCALE_TABLE[total_d[lane]];
+      for (int lane = 0; lane < LANES; lane++) scale_q[lane] <= SCALE_TABLE[total_i[lane]];
     end
     if (valid_tree_q) begin
       prod_sum_q   <= prod_sum_d;
@@ -290,7 +287,7 @@ module pcr_msdd_norm
     if (valid_i) begin
       for (int lane = 0; lane < LANES; lane++) begin
         int correction;
-        correction = reference_correction(diff_i[lane], tap_i[lane], ring_i[lane], total_d[lane]);
+        correction = reference_correction(diff_i[lane], tap_i[lane], ring_i[lane], total_i[lane]);
         expected_tree_q[lane] <= offset_i[lane] - PHASE_W'(correction);
         bounded_q[lane] <= correction >= CORRECTION_MIN && correction <= CORRECTION_MAX;
       end
@@ -312,6 +309,8 @@ module pcr_msdd_norm
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
+    `PCR_ASSERT(TotalMatches,
+                valid_i |-> total_i[lane] == reference_total(tap_i[lane], ring_i[lane]))
     `PCR_ASSERT(CorrectionBounded, valid_tree_q |-> bounded_q[lane])
     `PCR_ASSERT(PhaseMatches, valid_o |-> phase_o[lane] == expected_q[lane])
   end

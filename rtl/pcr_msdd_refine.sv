@@ -3,10 +3,11 @@
 module pcr_msdd_refine
   import pcr_pkg::*;
 #(
-    parameter  int unsigned LANES             = 48,
-    parameter  int unsigned TAPS              = 8,
-    parameter  int unsigned WEIGHT[NUM_RINGS] = '{1, 5, 9},
-    localparam int unsigned DIFF_W            = 8
+    parameter  int unsigned LANES              = 48,
+    parameter  int unsigned TAPS               = 8,
+    parameter  int unsigned WEIGHT [NUM_RINGS] = '{1, 5, 9},
+    localparam int unsigned DIFF_W             = 8,
+    localparam int unsigned TOTAL_W            = 8
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -17,7 +18,7 @@ module pcr_msdd_refine
     input  logic  [LANES-1:0][PHASE_W-1:0] x_i,
     input  logic  [LANES-1:0]              usable_i,
     input  ring_e [LANES-1:0]              ring_i,
-    input  logic  [LANES-1:0][PHASE_W-1:0] psi_i,
+    input  logic  [LANES-1:0][ DIFF_W-1:0] negated_estimate_i,
     input  logic  [LANES-1:0][PHASE_W-1:0] error_i,
     output logic                           valid_o,
     output logic  [LANES-1:0][PHASE_W-1:0] phase_o
@@ -36,6 +37,14 @@ module pcr_msdd_refine
     return diff[DIFF_W-1] == diff[DIFF_W-2] || diff == DIFF_W'(64);
   endfunction
 
+  function automatic logic [TOTAL_W-1:0] ring_weight(input ring_e ring);
+    unique case (ring)
+      RING_MIDDLE: return TOTAL_W'(WEIGHT[RING_MIDDLE]);
+      RING_OUTER:  return TOTAL_W'(WEIGHT[RING_OUTER]);
+      default:     return TOTAL_W'(WEIGHT[RING_INNER]);
+    endcase
+  endfunction
+
   logic                                                 valid_q;
   decided_entry_t [  TAPS-1:0]                          decided_history_q;
   decided_entry_t [WINDOW-1:0]                          decided_window;
@@ -45,6 +54,8 @@ module pcr_msdd_refine
   logic           [ LANES-1:0][   TAPS-1:0]             tap_q;
   ring_e          [ LANES-1:0][   TAPS-1:0]             ring_d;
   ring_e          [ LANES-1:0][   TAPS-1:0]             ring_q;
+  logic           [ LANES-1:0][TOTAL_W-1:0]             total_d;
+  logic           [ LANES-1:0][TOTAL_W-1:0]             total_q;
   logic           [ LANES-1:0][PHASE_W-1:0]             offset_d;
   logic           [ LANES-1:0][PHASE_W-1:0]             offset_q;
 
@@ -61,17 +72,16 @@ module pcr_msdd_refine
       decided_window[TAPS+lane].ring   = ring_i[lane];
     end
 
+    // x - C with -C = e - psi of the pass before, in the low eight bits that fold8 keeps
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [DIFF_W-1:0] estimate_offset;
-
-      // x - C = x - psi + e, and only the low eight bits reach fold8
-      estimate_offset = DIFF_W'(error_i[lane]) - DIFF_W'(psi_i[lane]);
+      total_d[lane] = '0;
       for (int tap = 0; tap < TAPS; tap++) begin
         decided_entry_t entry;
         entry = decided_window[TAPS+lane-tap-1];
         ring_d[lane][tap] = entry.ring;
-        diff_d[lane][tap] = DIFF_W'(entry.phase) + estimate_offset;
+        diff_d[lane][tap] = DIFF_W'(entry.phase) + negated_estimate_i[lane];
         tap_d[lane][tap] = entry.usable && limit_i[tap] && (qpsk_i || near(diff_d[lane][tap]));
+        if (tap_d[lane][tap]) total_d[lane] += ring_weight(entry.ring);
       end
       offset_d[lane] = error_i[lane];
     end
@@ -98,6 +108,7 @@ module pcr_msdd_refine
       diff_q   <= diff_d;
       tap_q    <= tap_d;
       ring_q   <= ring_d;
+      total_q  <= total_d;
       offset_q <= offset_d;
     end
   end
@@ -114,13 +125,14 @@ module pcr_msdd_refine
       .diff_i  (diff_q),
       .tap_i   (tap_q),
       .ring_i  (ring_q),
+      .total_i (total_q),
       .offset_i(offset_q),
       .valid_o (valid_o),
       .phase_o (phase_o)
   );
 
   `PCR_ASSERT(InputKnown, valid_i |-> !$isunknown({clear_i, qpsk_i, limit_i, x_i, usable_i, ring_i,
-                                                   psi_i, error_i}))
+                                                   negated_estimate_i, error_i}))
   `PCR_ASSERT(HistoryHolds, !valid_i |=> $stable(decided_history_q))
 
   // history entries older than the clear beat must come out unusable
