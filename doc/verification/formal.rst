@@ -1,0 +1,135 @@
+Formal proofs
+=============
+
+The formal proofs run in SymbiYosys on small configurations of the RTL, at ``LANES`` = 4 wherever the lane count matters. Each proof reads the RTL through Yosys's SystemVerilog front end, instantiates the unit in a harness under ``dv/formal`` and checks the properties of a checker module. ``make formal`` runs every ``.sby`` file in ``dv/formal`` and fails unless every task of every file ends in a pass, so a failed, undecided or unfinished proof and an unreached cover point all fail the target. Outputs go to ``$(BUILD)/formal``.
+
+Checkers and harnesses
+----------------------
+
+Every property is written twice in its checker. The formal form is a clocked ``assert property`` of one expression, which is all that the proof front end accepts, with the registers that the expression needs kept in the checker. The concurrent form beside it uses implication and delays and is compiled only outside the proofs. The checkers are bound into the design by ``dv/formal/pcr_bind_*.sv``, which the testbench file lists include through ``dv/formal/pcr_checks.f``, so both forms also run in the simulator in every top-level test and in the tracker's unit testbench. A checker reads the ports of its unit and, where a property is about internal state, the named registers of that state.
+
+The harnesses (``pcr_*_formal.sv``) exist only for the proofs. They drive every input freely and add the assumptions below, and some add induction lemmas, which are assertions on internal state that make the property inductive. A lemma is proved like any other assertion and has no concurrent form.
+
+.. list-table:: Assumptions
+   :header-rows: 1
+
+   * - assumption
+     - where
+   * - reset is asserted in the first clock, every register without reset starts at any value
+     - every harness but the miter
+   * - the APB requester keeps the protocol while out of reset: ``penable_i`` only with ``psel_i``, an access phase after each setup phase, the request held until ``pready_o``, ``penable_i`` low after the completing edge
+     - ``regs``, ``latency_*``
+   * - ``valid_i`` is low in reset
+     - ``cfo_*``
+   * - no reset, and the second copy takes the inputs of the first from a burst-start beat on
+     - ``isolation_egress``
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - design
+     - cut down
+     - engine and kind
+     - properties
+   * - ``regs_fifo.sby``
+     - ``pcr_regs_fifo``, 16 entries
+     - none
+     - k-induction, depth 4, unbounded
+     - report order, no duplicate, loss only when full, lost flag
+   * - ``regs.sby``
+     - ``pcr_regs``, burst build
+     - none
+     - k-induction, depth 4, unbounded
+     - one response per access, no response in reset, outcome of report, ``IRQ_STATUS``, ``LOST_COUNT`` and ``NOSYNC_COUNT`` reads against pushes and pops
+   * - ``cfo_wrap.sby``
+     - ``pcr_cfo``, burst build
+     - ``pcr_cfo_detector`` cut, its outputs free
+     - k-induction, depth 2, unbounded, one task per sum
+     - ramp accumulator and tracker state wrap
+   * - ``cfo_derotation.sby``
+     - ``pcr_cfo``, burst build
+     - ``pcr_cfo_detector`` cut, its outputs free
+     - k-induction, depth 4, unbounded, one task per lane
+     - derotation of every lane, magnitude and flags untouched, ``LAT_CFO`` latency
+   * - ``latency_cont.sby``
+     - ``pcr_top``, continuous build
+     - cone of the valid bits only
+     - PDR, unbounded
+     - fixed latency
+   * - ``latency_burst.sby``
+     - ``pcr_top``, burst build
+     - cone of the valid bits only
+     - PDR, unbounded
+     - fixed latency to the egress
+   * - ``egress.sby``
+     - ``pcr_egress``, burst build
+     - none
+     - k-induction, depth 4, unbounded
+     - output and report only for a beat of the previous clock
+   * - ``isolation_egress.sby``
+     - two copies of ``pcr_egress``, burst build
+     - none
+     - PDR, unbounded
+     - burst isolation of the output formatting and the reports
+
+The tracker proofs are split into one task per checked sum and per lane, because the solver proves each adder against its plain sum in seconds to a minute but takes several minutes for all of them at once. Cutting the detector out of the tracker proofs makes them stronger, because its measurements and gains then take any value in every clock. The latency proofs keep the whole top, and the proof tools drop every register outside the cone of the valid bits, the run state and the register block.
+
+Report FIFO
+  The checker counts the queue from the push and pop inputs alone. The solver picks any stored report, which the checker follows to the head while counting the pops in front of it, and the head read that follows must return that report and its lost flag. Because the choice is free and the reports are free data, this proves that reports leave in the order of their pushes, none is duplicated and none is lost from the queue. ``dropped_o`` must equal a push into a full queue without a pop, so a report is lost only when the FIFO is full and a pop in the same clock makes room. The lost flag of a stored report must be set exactly when a push was dropped since the previous stored report. In simulation the checker follows the next report stored after the previous one left.
+
+APB
+  ``pready_o`` must be high exactly in the second clock of each access phase, which gives one response per access and one wait state. ``pready_o`` must be low whenever ``rst_ni`` is low, so no transfer completes in reset, and ``prdata_o`` and ``pslverr_o`` must be zero outside ``pready_o``. The register-block checker counts the report queue from ``report_valid_i`` and from the writes to ``REPORT_POP`` seen at the ports. A pop and the clear of a report counter act in the first clock of the access phase of their write. A read is sampled in the first clock of its access phase and answered in the second, so a read completing at edge *E* sees every report pushed at edge *E* - 2 or earlier (the edge that samples ``report_valid_i``) and every pop and clear whose write completed before it. The ``REPORT_*`` words must then hold the fields of the head report in the layout of the burst chapter, or zero when the queue is empty. ``IRQ_STATUS`` must show a non-empty queue, ``LOST_COUNT`` the dropped pushes and ``NOSYNC_COUNT`` every report with the no-sync flag, both saturating and cleared by a write, which discards an increment of the same clock.
+
+Accumulator wrap
+  The ramp checker computes ``B(n+1) = uwrap24(B(n) + LANES*w(n) + (u(n) << 6))`` and ``theta(n, j)`` as plain sums of the algorithm chapter, with ``B(n)`` zero on the first beat of a run or burst, and compares them with the ramp register and with every derotated phase ``LAT_CFO`` clocks later. The tracker checker compares every update of ``V``, ``R``, the step copy, ``REF`` on the loop and on the ramp path, and the seed reference with the plain sum of its operands modulo 2^28. ``w(n)`` and ``u(n)`` are free at the ramp, so the proofs cover every offset and rate, and the cover points show the ramp and ``REF`` wrapping from the top of the range to the bottom.
+
+Fixed latency
+  The latency checker derives acceptance from the ports alone. ``CTRL.ENABLE`` follows the APB writes, and a disable of an active block drains it for ``LATENCY_CONT`` + 2 clocks (``LATENCY_BURST`` + 2 in the burst build), in which nothing is accepted. A beat is accepted when ``s_tvalid_i`` is high, the enable is set and the block is not draining. The checker reads the latencies from ``pcr_pkg``. Every accepted beat must reach the egress exactly ``LATENCY`` - 1 clocks later, and no other beat may, whatever the bubbles and APB traffic. In the continuous build ``m_tvalid_o`` must equal the acceptance ``LATENCY`` clocks earlier. In the burst build the egress proof shows that ``m_tvalid_o`` and the report push follow a beat at the egress input by one clock, so every delivered beat and every report leaves exactly ``LATENCY_BURST`` clocks after its input beat, and a beat that is not delivered reaches the egress, where delivery is decided, at the same distance as a delivered one.
+
+Burst isolation
+  The miter holds two copies of ``pcr_egress`` in the burst build. Both start from any state without a reset and take different inputs until the solver chooses a burst-start beat. From that beat on the second copy is driven from the inputs of the first, so the logic after the join is shared. Every output of both copies must then be equal from the clock in which the burst-start beat leaves, the delivered beats, markers and pushed reports included, so no egress state from before the burst-start beat reaches the next burst.
+
+Results
+-------
+
+Every task of every proof passed in one run of ``make formal`` with ``JOBS=2``. The times are wall times of that run on a machine shared with other jobs, which took 10 min 41 s in all, and 4 min 49 s in an earlier run on a lighter load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - result
+     - seconds
+   * - ``regs_fifo.sby``
+     - pass, covers reached
+     - 11
+   * - ``regs.sby``
+     - pass, covers reached
+     - 19
+   * - ``cfo_wrap.sby``
+     - pass, covers reached
+     - 129
+   * - ``cfo_derotation.sby``
+     - pass, cover reached
+     - 117
+   * - ``latency_cont.sby``
+     - pass, covers reached
+     - 113
+   * - ``latency_burst.sby``
+     - pass, covers reached
+     - 502
+   * - ``egress.sby``
+     - pass, covers reached
+     - 6
+   * - ``isolation_egress.sby``
+     - pass, cover reached
+     - 30
+
+Limits
+------
+
+Burst isolation is proved for the egress only. The same miter on ``pcr_slice`` was not decided by PDR in 400 seconds nor by bounded checking to 12 clocks in 600 seconds, and on ``pcr_cfo`` bounded checking stalled after six clocks, so neither is part of ``make formal``. The ingress, converter, preamble unit and MSDD have no miter, and the whole burst build was not proved as one miter, so isolation is not proved formally for any of these units. The tracker checker binds to the names of the tracker's internal registers and the cfo harness to its reference stage, so a change of that structure needs the checker and the lemma to follow. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
