@@ -325,7 +325,8 @@ module pcr_msdd
       .diff_i  (diff_2_q),
       .tap_i   (tap_2_q),
       .ring_i  (ring_2_q),
-      .total_i (total_2_q),
+      .total_sum_i  (total_2_q),
+      .total_carry_i('0),
       .offset_i(offset_2_q),
       .valid_o (valid_norm_1),
       .phase_o (error_1)

@@ -15,7 +15,8 @@ module pcr_msdd_norm
     input  logic  [LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_i,
     input  logic  [LANES-1:0][   TAPS-1:0]             tap_i,
     input  ring_e [LANES-1:0][   TAPS-1:0]             ring_i,
-    input  logic  [LANES-1:0][TOTAL_W-1:0]             total_i,
+    input  logic  [LANES-1:0][TOTAL_W-1:0]             total_sum_i,
+    input  logic  [LANES-1:0][TOTAL_W-1:0]             total_carry_i,
     input  logic  [LANES-1:0][PHASE_W-1:0]             offset_i,
     output logic                                       valid_o,
     output logic  [LANES-1:0][PHASE_W-1:0]             phase_o
@@ -190,11 +191,15 @@ module pcr_msdd_norm
   wide_t  [LANES-1:0]              prod_carry_q;
   logic   [LANES-1:0][    S_W-1:0] shift_prod_q;
   logic   [LANES-1:0][PHASE_W-1:0] phase_d;
+  logic   [LANES-1:0][TOTAL_W-1:0] total_weight;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic  [TAPS*PARTS-1:0][SUM_W-1:0] tap_term;
     wide_t [PROD_TERMS-1:0]            prod_term;
     wide_t                             product;
+
+    // the window stage may hand the total weight over in carry-save form
+    assign total_weight[lane] = total_sum_i[lane] + total_carry_i[lane];
 
     // weighted taps
     always_comb begin
@@ -263,7 +268,7 @@ module pcr_msdd_norm
       tree_sum_q    <= tree_sum_d;
       tree_carry_q  <= tree_carry_d;
       offset_tree_q <= offset_i;
-      for (int lane = 0; lane < LANES; lane++) scale_q[lane] <= SCALE_TABLE[total_i[lane]];
+      for (int lane = 0; lane < LANES; lane++) scale_q[lane] <= SCALE_TABLE[total_weight[lane]];
     end
     if (valid_tree_q) begin
       prod_sum_q   <= prod_sum_d;
@@ -287,7 +292,8 @@ module pcr_msdd_norm
     if (valid_i) begin
       for (int lane = 0; lane < LANES; lane++) begin
         int correction;
-        correction = reference_correction(diff_i[lane], tap_i[lane], ring_i[lane], total_i[lane]);
+        correction =
+            reference_correction(diff_i[lane], tap_i[lane], ring_i[lane], total_weight[lane]);
         expected_tree_q[lane] <= offset_i[lane] - PHASE_W'(correction);
         bounded_q[lane] <= correction >= CORRECTION_MIN && correction <= CORRECTION_MAX;
       end
@@ -310,7 +316,7 @@ module pcr_msdd_norm
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     `PCR_ASSERT(TotalMatches,
-                valid_i |-> total_i[lane] == reference_total(tap_i[lane], ring_i[lane]))
+                valid_i |-> total_weight[lane] == reference_total(tap_i[lane], ring_i[lane]))
     `PCR_ASSERT(CorrectionBounded, valid_tree_q |-> bounded_q[lane])
     `PCR_ASSERT(PhaseMatches, valid_o |-> phase_o[lane] == expected_q[lane])
   end

@@ -37,7 +37,7 @@ module pcr_msdd_refine
     return diff[DIFF_W-1] == diff[DIFF_W-2] || diff == DIFF_W'(64);
   endfunction
 
-  function automatic logic [TOTAL_W-1:0] ring_weight(input ring_e ring);
+  function automatic logic [TOTAL_W-1:0] decided_weight(input ring_e ring);
     unique case (ring)
       RING_MIDDLE: return TOTAL_W'(WEIGHT[RING_MIDDLE]);
       RING_OUTER:  return TOTAL_W'(WEIGHT[RING_OUTER]);
@@ -45,19 +45,22 @@ module pcr_msdd_refine
     endcase
   endfunction
 
-  logic                                                 valid_q;
-  decided_entry_t [  TAPS-1:0]                          decided_history_q;
-  decided_entry_t [WINDOW-1:0]                          decided_window;
-  logic           [ LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_d;
-  logic           [ LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_q;
-  logic           [ LANES-1:0][   TAPS-1:0]             tap_d;
-  logic           [ LANES-1:0][   TAPS-1:0]             tap_q;
-  ring_e          [ LANES-1:0][   TAPS-1:0]             ring_d;
-  ring_e          [ LANES-1:0][   TAPS-1:0]             ring_q;
-  logic           [ LANES-1:0][TOTAL_W-1:0]             total_d;
-  logic           [ LANES-1:0][TOTAL_W-1:0]             total_q;
-  logic           [ LANES-1:0][PHASE_W-1:0]             offset_d;
-  logic           [ LANES-1:0][PHASE_W-1:0]             offset_q;
+  logic                                                  valid_q;
+  decided_entry_t [  TAPS-1:0]                           decided_history_q;
+  decided_entry_t [WINDOW-1:0]                           decided_window;
+  logic           [ LANES-1:0][   TAPS-1:0][ DIFF_W-1:0] diff_d;
+  logic           [ LANES-1:0][   TAPS-1:0][ DIFF_W-1:0] diff_q;
+  logic           [ LANES-1:0][   TAPS-1:0]              tap_d;
+  logic           [ LANES-1:0][   TAPS-1:0]              tap_q;
+  ring_e          [ LANES-1:0][   TAPS-1:0]              ring_d;
+  ring_e          [ LANES-1:0][   TAPS-1:0]              ring_q;
+  logic           [ LANES-1:0][   TAPS-1:0][TOTAL_W-1:0] weight_d;
+  logic           [ LANES-1:0][TOTAL_W-1:0]              total_sum_d;
+  logic           [ LANES-1:0][TOTAL_W-1:0]              total_carry_d;
+  logic           [ LANES-1:0][TOTAL_W-1:0]              total_sum_q;
+  logic           [ LANES-1:0][TOTAL_W-1:0]              total_carry_q;
+  logic           [ LANES-1:0][PHASE_W-1:0]              offset_d;
+  logic           [ LANES-1:0][PHASE_W-1:0]              offset_q;
 
   // window of the decided symbols, each tap folded about the lane's own estimate
   always_comb begin
@@ -74,17 +77,28 @@ module pcr_msdd_refine
 
     // x - C with -C = e - psi of the pass before, in the low eight bits that fold8 keeps
     for (int lane = 0; lane < LANES; lane++) begin
-      total_d[lane] = '0;
       for (int tap = 0; tap < TAPS; tap++) begin
         decided_entry_t entry;
         entry = decided_window[TAPS+lane-tap-1];
         ring_d[lane][tap] = entry.ring;
         diff_d[lane][tap] = DIFF_W'(entry.phase) + negated_estimate_i[lane];
         tap_d[lane][tap] = entry.usable && limit_i[tap] && (qpsk_i || near(diff_d[lane][tap]));
-        if (tap_d[lane][tap]) total_d[lane] += ring_weight(entry.ring);
+        weight_d[lane][tap] = tap_d[lane][tap] ? decided_weight(entry.ring) : '0;
       end
       offset_d[lane] = error_i[lane];
     end
+  end
+
+  // the final add of the total weight waits for the next stage, in front of the table read
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_total
+    pcr_cfo_csa #(
+        .OPERANDS(TAPS),
+        .WIDTH   (TOTAL_W)
+    ) u_total (
+        .operand_i(weight_d[lane]),
+        .sum_o    (total_sum_d[lane]),
+        .carry_o  (total_carry_d[lane])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -108,7 +122,8 @@ module pcr_msdd_refine
       diff_q   <= diff_d;
       tap_q    <= tap_d;
       ring_q   <= ring_d;
-      total_q  <= total_d;
+      total_sum_q   <= total_sum_d;
+      total_carry_q <= total_carry_d;
       offset_q <= offset_d;
     end
   end
@@ -125,7 +140,8 @@ module pcr_msdd_refine
       .diff_i  (diff_q),
       .tap_i   (tap_q),
       .ring_i  (ring_q),
-      .total_i (total_q),
+      .total_sum_i  (total_sum_q),
+      .total_carry_i(total_carry_q),
       .offset_i(offset_q),
       .valid_o (valid_o),
       .phase_o (phase_o)
