@@ -38,33 +38,34 @@ module pcr_cfo_detector
   localparam int unsigned REF_SHIFT = 12;
   localparam int unsigned SHIFT_MIN = 2;
   localparam int unsigned SHIFT_MAX = 8;
-  localparam int unsigned LOW_W = (FREQ_W + 2) / 3;
-  localparam int unsigned MID_W = (FREQ_W - LOW_W + 1) / 2;
-  localparam int unsigned HIGH_W = FREQ_W - LOW_W - MID_W;
-  localparam int unsigned UPPER = LOW_W + MID_W;
+  localparam int unsigned PART_W = 7;
+  localparam int unsigned PARTS = (FREQ_W + PART_W - 1) / PART_W;
 
-  // wide sums are cut in three, with both results formed for the upper parts. Synthesis
-  // builds ripple adders wherever its layout estimate allows, and a full chain misses
-  // the clock in the netlist timing.
+  // Wide sums are cut into parts of seven bits, with both results formed for every part and
+  // selected by the carry of the part below. Synthesis builds ripple adders wherever its layout
+  // estimate allows, and a longer chain misses the clock.
   function automatic logic [FREQ_W-1:0] add_split(input logic [FREQ_W-1:0] a,
                                                   input logic [FREQ_W-1:0] b, input logic carry);
-    logic [   LOW_W:0] low;
-    logic [   MID_W:0] mid;
-    logic [   MID_W:0] mid_plus;
-    logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] high_plus;
-    logic              mid_carry;
-    low = (LOW_W + 1)'(({1'b0, a[LOW_W-1:0], 1'b1} + {1'b0, b[LOW_W-1:0], carry}) >> 1);
-    mid = {1'b0, a[UPPER-1:LOW_W]} + {1'b0, b[UPPER-1:LOW_W]};
-    mid_plus = (MID_W + 1)'(({1'b0, a[UPPER-1:LOW_W], 1'b1} + {1'b0, b[UPPER-1:LOW_W], 1'b1}) >> 1);
-    high = a[FREQ_W-1:UPPER] + b[FREQ_W-1:UPPER];
-    high_plus = HIGH_W'(({a[FREQ_W-1:UPPER], 1'b1} + {b[FREQ_W-1:UPPER], 1'b1}) >> 1);
-    mid_carry = low[LOW_W] ? mid_plus[MID_W] : mid[MID_W];
-    return {
-      mid_carry ? high_plus : high,
-      low[LOW_W] ? mid_plus[MID_W-1:0] : mid[MID_W-1:0],
-      low[LOW_W-1:0]
-    };
+    logic        [FREQ_W-1:0] result;
+    logic        [PART_W-1:0] part_a;
+    logic        [PART_W-1:0] part_b;
+    logic        [  PART_W:0] plain;
+    logic        [  PART_W:0] plus;
+    logic                     carry_in;
+    int unsigned              offset;
+    result   = '0;
+    carry_in = carry;
+    offset   = 0;
+    for (int part = 0; part < PARTS; part++) begin
+      part_a = PART_W'(a >> offset);
+      part_b = PART_W'(b >> offset);
+      plain  = {1'b0, part_a} + {1'b0, part_b};
+      plus   = (PART_W + 1)'(({1'b0, part_a, 1'b1} + {1'b0, part_b, 1'b1}) >> 1);
+      result |= FREQ_W'(carry_in ? plus[PART_W-1:0] : plain[PART_W-1:0]) << offset;
+      carry_in = carry_in ? plus[PART_W] : plain[PART_W];
+      offset += PART_W;
+    end
+    return result;
   endfunction
 
   // symbol classes and pair mask
@@ -409,52 +410,57 @@ module pcr_cfo_detector
 
   assign eps = add_split(product_sum, product_carry, total_negated_q);
 
+  // The loop reads eps >>> kw of this stage a beat ahead. The shift is cut in two one-hot steps
+  // of four, by kw[3:2] here behind the adder and by kw[1:0] in front of the step tree, and the
+  // first step is cleared for a beat without a live measurement. The loop shifts V the same way.
+  logic select_live;
+  logic [7:0] kw_split;
+  logic [7:0] kr_split;
+  logic signed [FREQ_W-1:0] eps_coarse;
+
+  assign select_live = total_nonzero_q && total_live_q && !restart_i;
+  assign kw_split = {select_live ? 4'(1) << total_kw_q[3:2] : 4'd0, 4'(1) << total_kw_q[1:0]};
+  assign kr_split = {select_live ? 4'(1) << total_kr_q[3:2] : 4'd0, 4'(1) << total_kr_q[1:0]};
+
+  always_comb begin
+    logic signed [FREQ_W-1:0] shifted;
+    eps_coarse = '0;
+    for (int step = 0; step < 4; step++) begin
+      shifted = $signed(eps) >>> (4 * step);
+      if (kw_split[4+step]) eps_coarse |= shifted;
+    end
+  end
+
   logic                     scale_live_q;
   logic signed [FREQ_W-1:0] scale_eps_q;
+  logic signed [FREQ_W-1:0] scale_eps_coarse_q;
   logic                     scale_nonzero_q;
   logic        [FREQ_W-1:0] scale_ndref_q;
   logic        [FREQ_W-1:0] scale_ref_next_q;
   logic        [       3:0] scale_kw_q;
   logic        [       3:0] scale_kr_q;
+  logic        [       7:0] scale_kw_split_q;
+  logic        [       7:0] scale_kr_split_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      scale_eps_q      <= eps;
-      scale_nonzero_q  <= total_nonzero_q;
-      scale_ndref_q    <= total_ndref_q;
-      scale_ref_next_q <= total_ref_next_q;
-      scale_kw_q       <= total_kw_q;
-      scale_kr_q       <= total_kr_q;
+      scale_eps_q        <= eps;
+      scale_eps_coarse_q <= eps_coarse;
+      scale_nonzero_q    <= total_nonzero_q;
+      scale_ndref_q      <= total_ndref_q;
+      scale_ref_next_q   <= total_ref_next_q;
+      scale_kw_q         <= total_kw_q;
+      scale_kr_q         <= total_kr_q;
     end
   end
 
-  // the loop reads eps >>> kw of this stage a beat ahead, so its shift takes a one-hot
-  // select of its own, already gated by the measurement of the beat.
-  localparam int unsigned GAINS = 16;
-
-  // the loop shifts V in two steps of four, by kw[3:2] and then kw[1:0], each one-hot
-  logic             select_live;
-  logic [GAINS-1:0] kw_select;
-  logic [      7:0] kw_split;
-  logic [      7:0] kr_split;
-  logic [GAINS-1:0] scale_kw_select_q;
-  logic [      7:0] scale_kw_split_q;
-  logic [      7:0] scale_kr_split_q;
-
-  assign select_live = total_nonzero_q && total_live_q && !restart_i;
-  assign kw_select = select_live ? GAINS'(1) << total_kw_q : '0;
-  assign kw_split = {select_live ? 4'(1) << total_kw_q[3:2] : 4'd0, 4'(1) << total_kw_q[1:0]};
-  assign kr_split = {select_live ? 4'(1) << total_kr_q[3:2] : 4'd0, 4'(1) << total_kr_q[1:0]};
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scale_kw_select_q <= '0;
-      scale_kw_split_q  <= '0;
-      scale_kr_split_q  <= '0;
+      scale_kw_split_q <= '0;
+      scale_kr_split_q <= '0;
     end else if (valid_i) begin
-      scale_kw_select_q <= kw_select;
-      scale_kw_split_q  <= kw_split;
-      scale_kr_split_q  <= kr_split;
+      scale_kw_split_q <= kw_split;
+      scale_kr_split_q <= kr_split;
     end
   end
 
@@ -469,9 +475,9 @@ module pcr_cfo_detector
   always_comb begin
     logic signed [FREQ_W-1:0] shifted;
     eps_w_next = '0;
-    for (int gain = 0; gain < GAINS; gain++) begin
-      shifted = scale_eps_q >>> gain;
-      if (scale_kw_select_q[gain]) eps_w_next |= shifted;
+    for (int step = 0; step < 4; step++) begin
+      shifted = scale_eps_coarse_q >>> step;
+      if (scale_kw_split_q[step]) eps_w_next |= shifted;
     end
   end
 
@@ -538,7 +544,6 @@ module pcr_cfo_detector
 
   // checks
   `PCR_ASSERT(select_kw_a, eps_w_next == (measure_next ? eps_w : '0))
-  `PCR_ASSERT(select_hot_a, scale_kw_select_q == (measure_next ? GAINS'(1) << scale_kw_q : '0))
   `PCR_ASSERT(
       split_w_a,
       measure_next ? scale_kw_split_q == {4'(1) << scale_kw_q[3:2], 4'(1) << scale_kw_q[1:0]} : scale_kw_split_q[7:4] == '0)

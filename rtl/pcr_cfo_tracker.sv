@@ -30,7 +30,7 @@ module pcr_cfo_tracker
 
   // Wide sums are cut into parts of seven bits, with both results formed for every part and
   // selected by the carry of the part below. Synthesis builds ripple adders wherever its layout
-  // estimate allows, and a longer chain misses the clock in the loop.
+  // estimate allows, and a longer chain misses the clock.
   function automatic logic [FREQ_W-1:0] add_split(input logic [FREQ_W-1:0] a,
                                                   input logic [FREQ_W-1:0] b, input logic carry);
     logic        [FREQ_W-1:0] result;

@@ -107,7 +107,7 @@ The tracker has eight register stages, each enabled by ``valid_i``. A stage hold
      - final adders of ``e(n)`` and ``N(n)``, ``recip(N)``, the three terms of ``e*m`` selected by ``m`` and shifted left by ``12 - s`` as well, ``dref(n)`` negated
    * - scale
      - ``n+3``
-     - a 3:2 level of the three terms and one adder, which gives ``eps``
+     - a 3:2 level of the three terms and one adder, which gives ``eps``, and ``eps >>> 4*kw[3:2]``
    * - shift
      - ``n+4``
      - ``eps >>> kw`` and ``eps >>> kr``, zero when ``N = 0`` or the beat is not live
@@ -125,14 +125,14 @@ The fold and tree stages keep ``REF(n)``, and the total stage subtracts the ``RE
 
 The beat counter restarts at 0 with a clear or a seed and saturates at 65535, which is ``c(n)``. The fold stage compares it with the 15 thresholds ``GEAR_LEN << i`` as ``(c >> i) >= GEAR_LEN``, which is the same test without a wide shift. The thresholds rise with ``i``, so the passed bits form a thermometer code and the gear is the position of its top bit. The comparators read the counter register, and the restart only selects the gear of beat 0 after them (15 with ``GEAR_LEN`` = 0, otherwise 0). The tree stage adds ``g`` to ``ACQ_KW`` and ``2*g`` to ``ACQ_KR`` and limits the sums to the tracking pair, on 5 and 6 bits so that no sum wraps.
 
-The loop stage holds the only one-beat feedback of the unit. Beside ``V`` and ``R`` its registers hold three values formed for the beat that reaches the loop next: the step ``R - dref + (eps >>> kw)``, ``V >>> kw`` and ``V >>> kr``. That beat sits in the scale stage at this point, so its gains, ``dref`` and ``eps >>> kw`` are known. The scale stage registers the gains a second time as one-hot selects, cleared when the beat has no live measurement. A 16 bit select of ``kw`` forms the ``eps >>> kw`` that the step reads. For each gain two selects of four bits, one for ``k[3:2]`` and one for ``k[1:0]``, shift the copies of ``V`` after the adder in two steps, which keeps the fan-out of every ``V`` bit low. The copies are then already zero for a beat without a measurement, and the loop holds neither a binary shifter nor a gate. The copies are shifted from the adder output alone. ``V`` is zero whenever the beat at the loop is not live, because only a clear or a seed empties the loop and both set ``V`` to zero, so the first select is also cleared for such a beat and for a restart, and no hold select follows the shift.
+The loop stage holds the only one-beat feedback of the unit. Beside ``V`` and ``R`` its registers hold three values formed for the beat that reaches the loop next: the step ``R - dref + (eps >>> kw)``, ``V >>> kw`` and ``V >>> kr``. That beat sits in the scale stage at this point, so its gains, ``dref`` and ``eps >>> kw`` are known. The scale stage registers the gains a second time as one-hot selects, cleared when the beat has no live measurement. For each gain two selects of four bits, one for ``k[3:2]`` and one for ``k[1:0]``, shift in two steps. ``eps`` takes its first step of ``eps >>> kw`` behind the adder of the scale stage and its second in front of the step tree, which splits the shifter between the two stages. The copies of ``V`` take both steps after the loop adder, which keeps the fan-out of every ``V`` bit low. The copies are then already zero for a beat without a measurement, and the loop holds neither a binary shifter nor a gate. The copies are shifted from the adder output alone. ``V`` is zero whenever the beat at the loop is not live, because only a clear or a seed empties the loop and both set ``V`` to zero, so the first select is also cleared for such a beat and for a restart, and no hold select follows the shift.
 
 ``V`` then takes three operands (``V``, the step and ``-(V >>> kw)``) and ``R`` three (``R``, ``eps >>> kr`` and ``-(V >>> kr)``), each through one 3:2 level into a 28 bit adder. The step for the next beat comes from a tree of five operands, the three of ``R`` with ``-dref`` and ``eps >>> kw`` of the next beat, so it never waits for the new ``R``. A clear or a seed needs no special value for the step or the copies, because it empties the stages in front of the loop, and both are formed again on every valid beat before the first live beat after it reaches the loop. The +1 of each complement enters as the carry of the final adder. Only ``V``, ``eps`` and ``R`` are ever shifted. They are small, and a wrapped difference of two large references is never shifted, which is the reason the state is held as ``V`` and not as ``W``.
 
 Wide adders
 -----------
 
-Synthesis builds plain ripple adders where its own estimate of the layout shows slack, and the report of the netlist, which times wires by fan-out, then finds the longer chains short of the clock. The adders of ``dref``, of ``eps`` and of the ramp are therefore written in three parts, with both sums formed for the middle and upper parts and selected by the carry of the part below. The 28 bit adders of the tracker (``V``, ``R``, the step, the reference and the seed) are cut into four parts of seven bits in the same way, because the loop stage holds the longest path of the unit.
+Synthesis builds plain ripple adders where its own estimate of the layout shows slack, and the report of the netlist, which times wires by fan-out, then finds the longer chains short of the clock. The 28 bit adders of the tracker (``V``, ``R``, the step, the reference, the seed, ``dref`` and ``eps``) are therefore cut into four parts of seven bits, with both sums formed for every part above the lowest and selected by the carry of the part below. The 24 bit adder of the ramp is written in three parts in the same way.
 
 Lag
 ---
@@ -313,7 +313,7 @@ Checks
    * - ``bypass_zero_a``
      - ``pcr_cfo_tracker``
      - the reference of a bypassed beat is zero and no seed is pending
-   * - ``select_kw_a``, ``select_hot_a``, ``split_w_a``, ``split_r_a``
+   * - ``select_kw_a``, ``split_w_a``, ``split_r_a``
      - ``pcr_cfo_detector``
      - the one-hot selects match the gains of the scale stage, or are zero without a live measurement, and the ``eps >>> kw`` they form equals the plain shift
    * - ``count_range_a``
