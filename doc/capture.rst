@@ -107,7 +107,7 @@ Fold reference latency
 
 The reference applied to beat ``n`` is ``REF(n) = W(n-8) + 7 R(n-8)``. It is formed from a state that is eight beats old and extrapolated over that lag by the rate, and it is exact on a linear sweep once ``R`` equals the sweep rate. The tracker's detector aliases when ``|f(n) - REF(n)|`` reaches Rs/8.
 
-A sweep of 80 GHz/µs at 28.8 GBd moves the frequency by 0.00463 Rs per beat. Before the rate is learned, the eight beats of latency alone give a residual of 0.037 Rs. The loop then keeps lagging while ``R`` builds up, so the residual goes on rising after beat 8. Iterating the recursion above with an exact measurement (``y(n)`` equal to the frequency at the centre of beat ``n``), the pair (2, 6), and a sweep that starts at symbol 0 from ``W0 = R0 = 0`` gives a peak residual of 0.042 Rs in beat 11. This leaves 0.083 Rs of the Rs/8 margin for noise. The gears of the reset value of ``GAIN`` give the same peak, because the pair (2, 6) holds until beat 63.
+A sweep of 80 GHz/µs at 28.8 GBd moves the frequency by 0.00463 Rs per beat. Before the rate is learned, the eight beats of latency alone give a residual of 8 times that step, 0.037 Rs. The loop then keeps lagging while ``R`` builds up, so the residual goes on rising after beat 8. Iterating the recursion above with an exact measurement (``y(n)`` equal to the frequency at the centre of beat ``n``), the pair (2, 6), and a sweep that starts at symbol 0 from ``W0 = R0 = 0`` gives a peak residual of 0.042 Rs in beat 11. This leaves 0.083 Rs of the Rs/8 margin for noise. The gears of the reset value of ``GAIN`` give the same peak, because the pair (2, 6) holds until beat 63.
 
 Detector tolerance
 ------------------
