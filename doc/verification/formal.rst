@@ -41,10 +41,10 @@ Proofs
      - k-induction, depth 4, unbounded
      - report order, no duplicate, loss only when full, lost flag
    * - ``regs.sby``
-     - ``pcr_regs``, burst build
+     - ``pcr_regs``, both builds
      - none
      - k-induction, depth 4, unbounded
-     - one response per access, no response in reset, outcome of report, ``IRQ_STATUS``, ``LOST_COUNT`` and ``NOSYNC_COUNT`` reads against pushes and pops
+     - one response per access and no response in reset in both builds, and in the burst build the outcome of report, ``IRQ_STATUS``, ``LOST_COUNT`` and ``NOSYNC_COUNT`` reads against pushes and pops
    * - ``cfo_wrap.sby``
      - ``pcr_cfo``, burst build
      - ``pcr_cfo_detector`` cut, its outputs free

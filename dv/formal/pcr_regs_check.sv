@@ -68,6 +68,9 @@ module pcr_regs_check
   quiet_without_ready :
   assert property (@(posedge clk_i) !rst_ni || pready_o || (prdata_o == '0 && !pslverr_o));
 
+  error_reached :
+  cover property (@(posedge clk_i) rst_ni && pready_o && pslverr_o);
+
 `ifndef FORMAL
   // concurrent form
   OneResponse :

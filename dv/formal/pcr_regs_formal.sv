@@ -1,7 +1,8 @@
 module pcr_regs_formal
   import pcr_pkg::*;
 #(
-    parameter int unsigned LANES = 4
+    parameter int unsigned LANES = 4,
+    parameter bit          BURST = 1'b1
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -52,7 +53,7 @@ module pcr_regs_formal
 
   pcr_regs #(
       .LANES(LANES),
-      .BURST(1'b1)
+      .BURST(BURST)
   ) u_regs (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -83,7 +84,7 @@ module pcr_regs_formal
   );
 
   pcr_regs_check #(
-      .BURST(1'b1)
+      .BURST(BURST)
   ) u_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -99,43 +100,46 @@ module pcr_regs_formal
       .arm_i         (arm_i)
   );
 
-  // induction lemmas on the internal state
-  localparam int unsigned ADDR_W = $clog2(REPORT_DEPTH);
-
-  logic [  ADDR_W:0] place_sum;
-  logic [ADDR_W-1:0] tracked_address;
-  logic [  ADDR_W:0] tail_sum;
-  logic [ADDR_W-1:0] tail_address;
-
-  assign place_sum = u_regs.g_reports.u_fifo.read_addr_q + u_check.g_reports.place_q;
-  assign tracked_address = place_sum >= REPORT_DEPTH ? ADDR_W'(place_sum - REPORT_DEPTH)
-      : ADDR_W'(place_sum);
-  assign tail_sum = u_regs.g_reports.u_fifo.read_addr_q + u_check.g_reports.count_q;
-  assign tail_address = tail_sum >= REPORT_DEPTH ? ADDR_W'(tail_sum - REPORT_DEPTH)
-      : ADDR_W'(tail_sum);
-
   ready_lemma :
   assert property (@(posedge clk_i) !rst_ni || u_regs.pready_q == u_check.waited_q);
-  count_lemma :
-  assert property (@(posedge clk_i) !rst_ni
-      || u_regs.g_reports.u_fifo.count_q == u_check.g_reports.count_q
-      && u_check.g_reports.count_q <= REPORT_DEPTH);
-  lost_lemma :
-  assert property (@(posedge clk_i)
-      !rst_ni || u_regs.g_reports.u_fifo.lost_q == u_check.g_reports.lost_pending_q);
-  counter_lemma :
-  assert property (@(posedge clk_i) !rst_ni
-      || u_regs.report_counters_q.lost == u_check.g_reports.lost_count_q
-      && u_regs.report_counters_q.nosync == u_check.g_reports.nosync_count_q);
-  address_lemma :
-  assert property (@(posedge clk_i) !rst_ni || u_regs.g_reports.u_fifo.read_addr_q < REPORT_DEPTH
-      && u_regs.g_reports.u_fifo.write_addr_q == tail_address);
-  place_lemma :
-  assert property (@(posedge clk_i) !rst_ni || !u_check.g_reports.tracking_q
-      || u_check.g_reports.place_q < u_check.g_reports.count_q);
-  entry_lemma :
-  assert property (@(posedge clk_i) !rst_ni || !u_check.g_reports.tracking_q
-      || u_regs.g_reports.u_fifo.u_mem.storage_q[tracked_address]
-      == {u_check.g_reports.tracked_q, u_check.g_reports.tracked_lost_q});
+
+  // induction lemmas on the report FIFO
+  if (BURST) begin : g_reports
+    localparam int unsigned ADDR_W = $clog2(REPORT_DEPTH);
+
+    logic [  ADDR_W:0] place_sum;
+    logic [ADDR_W-1:0] tracked_address;
+    logic [  ADDR_W:0] tail_sum;
+    logic [ADDR_W-1:0] tail_address;
+
+    assign place_sum = u_regs.g_reports.u_fifo.read_addr_q + u_check.g_reports.place_q;
+    assign tracked_address = place_sum >= REPORT_DEPTH ? ADDR_W'(place_sum - REPORT_DEPTH)
+        : ADDR_W'(place_sum);
+    assign tail_sum = u_regs.g_reports.u_fifo.read_addr_q + u_check.g_reports.count_q;
+    assign tail_address = tail_sum >= REPORT_DEPTH ? ADDR_W'(tail_sum - REPORT_DEPTH)
+        : ADDR_W'(tail_sum);
+
+    count_lemma :
+    assert property (@(posedge clk_i) !rst_ni
+        || u_regs.g_reports.u_fifo.count_q == u_check.g_reports.count_q
+        && u_check.g_reports.count_q <= REPORT_DEPTH);
+    lost_lemma :
+    assert property (@(posedge clk_i)
+        !rst_ni || u_regs.g_reports.u_fifo.lost_q == u_check.g_reports.lost_pending_q);
+    counter_lemma :
+    assert property (@(posedge clk_i) !rst_ni
+        || u_regs.report_counters_q.lost == u_check.g_reports.lost_count_q
+        && u_regs.report_counters_q.nosync == u_check.g_reports.nosync_count_q);
+    address_lemma :
+    assert property (@(posedge clk_i) !rst_ni || u_regs.g_reports.u_fifo.read_addr_q < REPORT_DEPTH
+        && u_regs.g_reports.u_fifo.write_addr_q == tail_address);
+    place_lemma :
+    assert property (@(posedge clk_i) !rst_ni || !u_check.g_reports.tracking_q
+        || u_check.g_reports.place_q < u_check.g_reports.count_q);
+    entry_lemma :
+    assert property (@(posedge clk_i) !rst_ni || !u_check.g_reports.tracking_q
+        || u_regs.g_reports.u_fifo.u_mem.storage_q[tracked_address]
+        == {u_check.g_reports.tracked_q, u_check.g_reports.tracked_lost_q});
+  end
 
 endmodule

@@ -1,6 +1,8 @@
 [tasks]
-prove
-cover
+prove burst
+cover burst
+prove_cont prove cont
+cover_cont cover cont
 
 [options]
 prove: mode prove
@@ -12,7 +14,8 @@ cover: depth 40
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top pcr_regs_formal +incdir+rtl rtl/pcr_pkg.sv rtl/pcr_mem.sv rtl/pcr_regs_fifo.sv formal/pcr_formal_reset.sv formal/pcr_apb_assume.sv formal/pcr_regs_check.sv rtl/pcr_regs.sv formal/pcr_regs_formal.sv
+burst: read_slang -D FORMAL --top pcr_regs_formal -G BURST=1 +incdir+rtl rtl/pcr_pkg.sv rtl/pcr_mem.sv rtl/pcr_regs_fifo.sv formal/pcr_formal_reset.sv formal/pcr_apb_assume.sv formal/pcr_regs_check.sv rtl/pcr_regs.sv formal/pcr_regs_formal.sv
+cont: read_slang -D FORMAL --top pcr_regs_formal -G BURST=0 +incdir+rtl rtl/pcr_pkg.sv rtl/pcr_mem.sv rtl/pcr_regs_fifo.sv formal/pcr_formal_reset.sv formal/pcr_apb_assume.sv formal/pcr_regs_check.sv rtl/pcr_regs.sv formal/pcr_regs_formal.sv
 prep -top pcr_regs_formal
 async2sync
 
