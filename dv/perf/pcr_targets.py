@@ -317,7 +317,8 @@ def target_lookahead(driver):
             fast = pcr_float.serial_msdd_scalar(psi, magnitude, FLOAT_NAME[modulation], length)
             if not np.array_equal(slow, fast):
                 raise RuntimeError(f"scalar serial detector differs from serial_msdd ({LABEL[modulation]}, L = {length})")
-    print("block look-ahead penalty at BER 1e-3, tracker bypassed, zero offset")
+    print("block detector against the serial detector with L taps at BER 1e-3, tracker bypassed, zero offset "
+          "(below L = 8 the block windows are longer than L)")
     print(f"{'modulation':<10} {'L':>2} {'serial':>7} {'block':>7} {'penalty':>8} {'serial bits':>12} {'block bits':>11}")
     for modulation in MODULATIONS:
         for lsel in range(4):
@@ -369,7 +370,7 @@ def target_review(driver):
     print(f"{'BER':>10} {'target':>8} {'known carrier':>14} {'bits':>9}")
     print(f"{fields['ber']:10.3e} {REVIEW_BER:8.1e} {fields['known_ber']:14.3e} {fields['bits']:9d}")
     if fields["ber"] > REVIEW_BER:
-        return [f"16-QAM BER {fields['ber']:.3e} at SNR_ref is {fields['ber'] / REVIEW_BER:.1f} times the "
+        return [f"16-QAM BER {fields['ber']:.3e} at SNR_ref is {fields['ber'] / REVIEW_BER:.2f} times the "
                 f"burst acquisition target {REVIEW_BER:.0e}"]
     return []
 
