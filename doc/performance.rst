@@ -458,7 +458,7 @@ The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero off
      - 7.10e-04
      - 6.89e-04
 
-Every QPSK run stays at or below 5 symbols, and the tracker stays locked in every run of both modulations. The final ``W_EST`` differs from the channel frequency at the first symbol of the last beat by 0.0016 to 0.0030 Rs, of which 0.0023 Rs is the sweep between that symbol and the centre of the beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 6.8e-4 and 8.3e-4 with the sweep and between 6.8e-4 and 7.5e-4 without it.
+Every QPSK run stays at or below 5 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the first symbol of the last beat by 0.0016 to 0.0030 Rs, of which 0.0023 Rs is the sweep between that symbol and the centre of the beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 6.8e-4 and 8.3e-4 with the sweep and between 6.8e-4 and 7.5e-4 without it.
 
 The 16-QAM target is missed in 3 of the 16 swept runs, with 20 symbols on seed 12 upwards, 17 on seed 12 downwards and 19 on seed 14 downwards. These runs end in beats 36, 20 and 40, and every run counted from beat 128 is 15 symbols or shorter. They fall in the acquisition transient of the sweep, in which the residual frequency exceeds the detector's tolerance of about 0.008 Rs from beat 2 to about beat 33 even with an exact measurement (see the capture analysis). The noise of the acquisition pair adds to that transient, and without the sweep seed 12 also makes a run of 17 symbols, ending in beat 40, which the target does not count.
 
