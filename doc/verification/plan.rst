@@ -160,3 +160,95 @@ Checker code is excluded as a class: every line inside an ```ifndef SYNTHESIS`` 
    * - ``pcr_slice.sv``
      - ``function automatic int unsigned ones_below(input int unsigned factor,``
      - called with constants only, so it is evaluated during elaboration
+
+Results
+-------
+
+No run of ``make coverage`` has completed yet. At commit 6e69d11 the coverage builds succeeded, but most top-level tests and several burst tests failed against the reference model (data of run beat 0, and the edges of ``STATUS.GATE`` and ``BURST_COUNT``), and a failing run writes no coverage.
+
+The figures below were taken with ``scripts/coverage_report.py`` and the exclusions above from Verilator coverage runs of working versions of the RTL before that commit: 35 passing top-level and burst runs, and the tracker unit suite. The MSDD and preamble unit suites, the cover code and the two tests above were not part of these runs, so the figures are not a result of ``make coverage`` and do not count as one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - branches
+   * - ``pcr_cfo``
+     - 144/148
+     - 72/74
+   * - ``pcr_cfo_detector``
+     - 271/271
+     - 112/113
+   * - ``pcr_cfo_tracker``
+     - 140/145
+     - 91/96
+   * - ``pcr_cordic``, ``pcr_cordic_lane``
+     - 122/122
+     - 46/46
+   * - ``pcr_delay``
+     - 22/22
+     - 6/6
+   * - ``pcr_egress``
+     - 103/106
+     - 41/45
+   * - ``pcr_ingress``, ``pcr_ingress_compress``
+     - 276/276
+     - 90/91
+   * - ``pcr_ingress_gate``
+     - 105/108
+     - 38/40
+   * - ``pcr_mem``
+     - 3/3
+     - 4/4
+   * - ``pcr_msdd``, ``pcr_msdd_norm``
+     - 284/299
+     - 84/89
+   * - ``pcr_pream`` and its submodules
+     - 305/305
+     - 89/90
+   * - ``pcr_regs``
+     - 209/212
+     - 116/123
+   * - ``pcr_regs_fifo``
+     - 14/14
+     - 15/15
+   * - ``pcr_slice``
+     - 143/148
+     - 51/56
+   * - total
+     - 2141/2179 (98.3 %)
+     - 855/888 (96.3 %)
+
+The lines and branches without a hit, by cause:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - hole
+     - cause
+   * - ``pcr_regs``
+     - clears of ``BURST_COUNT``, ``LOST_COUNT`` and ``NOSYNC_COUNT``, writes to ``CTRL``, ``ALIGN.DELAY1`` and ``IRQ_EN`` with the strobe of the field off
+     - no test did it, ``burst_reports`` now does
+   * - ``pcr_egress``
+     - ``PAYLOAD_LEN`` of 0, a payload that ends in the sync beat
+     - no test did it, ``burst_reports`` now does
+   * - ``pcr_egress``
+     - burst symbol index and lock held at 2^16
+     - needs a burst longer than 65536 symbols, or a sync word after symbol 65535 of the burst
+   * - ``pcr_pream_seed``
+     - symbol position held at ``POS_HOLD``
+     - needs a burst that runs more than 65664 symbols past the detection
+   * - ``pcr_ingress``
+     - ``REPORT_SAT`` held at 65535
+     - needs 65535 saturated symbols in one burst (683 clipped beats)
+   * - ``pcr_ingress_gate``
+     - quiet count held at its maximum
+     - needs 2^17 quiet symbols (2731 beats of guard)
+   * - ``pcr_slice``
+     - margin shifts 1 to 4 and the reliability clamp
+     - no test drives an envelope with its top four bits set, and no margin reached the clamp
+   * - ``pcr_cfo``, ``pcr_cfo_tracker``, ``pcr_msdd``, ``pcr_msdd_norm``
+     - a few lines each
+     - these units changed after the runs, so the lines no longer match the source
