@@ -230,7 +230,7 @@ The testbench is built once and the test is chosen at run time with ``+TEST=name
 Results
 -------
 
-The model figures below are those of the three-pass detector of commit 70cf563. The design results were taken on the simulator with the seeds of the list, against the RTL of commit 586de34 together with the uncommitted tracker, detector and formal-check changes that were in the working tree at that time. The design does not yet follow the envelope, saturation and burst-cut rules of the specification, so most tests fail on the comparison with the model. The runs of earlier commits no longer apply, because the specification has changed since.
+The model figures below are those of the three-pass detector of commit 70cf563. The design results were taken on the simulator with the seeds of the list, against the RTL of commit 1d92305 together with the uncommitted detector and formal-check changes that were in the working tree at that time. The design does not yet follow the envelope and burst-cut rules of the specification, so many tests fail on the comparison with the model. The runs of earlier commits no longer apply, because the specification has changed since.
 
 .. list-table::
    :header-rows: 1
@@ -238,16 +238,13 @@ The model figures below are those of the three-pass detector of commit 70cf563. 
    * - tests
      - result
      - first difference
-   * - ``smoke``, ``latency``, ``wrap``, ``run_isolation``, ``dr03``, ``dr04``, ``dr13``, ``drain_status``
+   * - ``smoke``, ``reg_reset``, ``latency``, ``wrap``, ``run_isolation``, ``random`` (seed 23), ``dr03``, ``dr04``, ``dr09``, ``dr13``, ``drain_status``
      - pass
      -
-   * - ``reg_reset``, ``zero_sat``, ``dr09``, ``dr15``, ``saturation_exact``, ``overdriven_pol``
+   * - ``static_offset``, ``zero_sat``, ``bubbles``, ``reset_mid``, ``apb_midstream``, ``random`` (seeds 21, 22, 26 and 28), ``dr14``, ``dr15``, ``ring_subsets``, ``saturation_exact``, ``overdriven_pol`` (seed 64)
      - fail
-     - reliability of saturated symbols not 0, and the envelope with saturated and zero symbols left in
-   * - ``static_offset``, ``bubbles``, ``reset_mid``, ``apb_midstream``, ``random`` (five seeds), ``dr14``, ``ring_subsets``
-     - fail
-     - data and reliability, because the 16-QAM envelope is not held from beat 6 and does not follow the decisions from beat ``K`` on, and zero-magnitude symbols are not replaced
-   * - ``dr02``, ``dr10``, ``middle_only``
+     - data and reliability, because the 16-QAM envelope is not held from beat 6 and does not follow the decisions from beat ``K`` on, and unusable symbols are not replaced in the envelope samples (in ``ring_subsets`` a ``W_EST`` read differs first)
+   * - ``dr02``, ``dr10``, ``middle_only``, ``overdriven_pol`` (seed 66)
      - fail
      - decode checks, which also fail on the reference model (see below)
 
@@ -412,6 +409,6 @@ The file lists ``dv/tb/burst_sim.f`` and ``dv/tb/burst_verilator.f`` hold the so
 Results
 -------
 
-Against the same RTL on the simulator, ``burst_basic``, ``burst_lane47``, ``burst_reset_mid``, ``burst_sync_timeout``, ``burst_gate_close_payload``, ``burst_regs_midburst`` and ``burst_seed`` pass. ``burst_lookalike``, ``burst_back_to_back``, ``burst_gate_close_preamble`` and ``burst_fifo_full`` fail on reads during traffic, where ``BURST_COUNT`` counts a burst start three edges early and ``STATUS.GATE`` follows the gate three edges early. ``burst_bubbles``, ``burst_ring_subsets`` and ``burst_clipped_pol`` fail on data and reliability (envelope and saturation rules), and ``burst_disable_cut`` fails because no closing beat and no report follow a disable. An assertion in the tracker's detector (``gear_thermometer_a``) also fires in most burst tests. On Verilator 5.052, ``burst_basic``, ``burst_fifo_full``, ``burst_disable_cut``, ``burst_ring_subsets`` and ``burst_clipped_pol`` gave the same results with the first differences at the same edges. The continuous testbench on Verilator was built from a later working tree, in which the design delivered each beat one clock after the model, and ``ring_subsets``, ``middle_only``, ``saturation_exact`` and ``overdriven_pol`` ran to their end there and failed on that.
+Against the same RTL on the simulator, ``burst_basic``, ``burst_reset_mid``, ``burst_sync_timeout``, ``burst_gate_close_payload``, ``burst_regs_midburst`` and ``burst_seed`` pass. ``burst_lane47``, ``burst_lookalike``, ``burst_back_to_back``, ``burst_gate_close_preamble`` and ``burst_fifo_full`` fail on reads during traffic, where ``BURST_COUNT`` counts a burst start and ``STATUS.GATE`` follows the gate earlier than at *t* + 9 and *t* + 8. ``burst_bubbles``, ``burst_ring_subsets`` and ``burst_clipped_pol`` fail on data and reliability (envelope rules), and ``burst_disable_cut`` fails because no closing beat and no report follow a disable. On Verilator 5.052, ``burst_basic``, ``burst_fifo_full``, ``burst_disable_cut``, ``burst_ring_subsets`` and ``burst_clipped_pol`` gave the same results with the first differences at the same edges, against the RTL of commit f8fb6b4 and its working tree. The continuous tests ``ring_subsets``, ``saturation_exact``, ``overdriven_pol`` (seed 64) and ``dr15`` gave the same results on Verilator as on the simulator against the RTL of commit 1d92305, with the same first differences and the same numbers of compared beats, nibbles and reliabilities.
 
 With the reference model in place of the design every burst test passes except ``burst_clipped_pol``, whose decode check fails on the algorithm as specified: in the burst at 0 Rs and 47 degrees every outer point of part A on polarization 0 clips, so the substituted lanes of the blind samples hold inner symbols only, the envelope of the preamble is about half its value, and the payload decisions that the decision-directed samples then follow are wrong.
