@@ -252,3 +252,31 @@ The lines and branches without a hit, by cause:
    * - ``pcr_cfo``, ``pcr_cfo_tracker``, ``pcr_msdd``, ``pcr_msdd_norm``
      - a few lines each
      - these units changed after the runs, so the lines no longer match the source
+
+The ten runs that passed at commit 6e69d11 (``latency``, ``wrap``, ``dr04``, ``dr13``, ``burst_basic``, ``burst_lane47``, ``burst_reset_mid``, ``burst_regs_midburst``, ``burst_seed`` and ``burst_sync_timeout``) hit every bin of ``settings_cg.modulation``, ``settings_cg.lsel``, ``settings_cg.modulation_x_lsel``, ``gear_cg.gear`` and ``gear_cg.restart``. The other points had bins without a hit, most of which the failing tests and the two tests above are written to reach:
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - bins without a hit
+   * - ``settings_cg.bypass``, ``settings_cg.delay0``, ``settings_cg.delay1``, ``align_write_cg.clamp0``, ``align_write_cg.clamp1``
+     - bypass on, alignment between and at the limit, writes above the limit
+   * - ``open_cg.lane``
+     - 32 of 48 lanes
+   * - ``sync_cg.lane``
+     - last lane
+   * - ``burst_cg.gate_close``, ``burst_cg.search_end``, ``report_cg.kind``
+     - gate closing in the preamble and the sync search, search ended by the gate, truncated report
+   * - ``report_cg.out_of_range``
+     - the only bin, since no test drives the tracker Rs/8 away from its seed
+   * - ``fifo_cg.push``, ``fifo_cg.pop``, ``fifo_cg.push_meets_pop``, ``fifo_cg.lost``
+     - push into a full FIFO, pop of an empty FIFO, every push meeting a pop, lost report
+   * - ``irq_cg.cause``
+     - both edges by ``IRQ_EN``
+   * - ``bubble_cg.distance``
+     - 4 bins ahead and 19 bins behind the burst-start beat
+   * - ``reset_cg.state``, ``burst_reset_cg.state``
+     - reset while idle and in the drain, and in the preamble, sync search and payload at the output stage
+
+The bins ahead of the burst-start beat are also hit by the idle input before the first burst of a test, so they say less than the bins behind it.
