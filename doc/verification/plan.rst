@@ -110,7 +110,7 @@ Each point is a coverpoint or a plain cross of a covergroup, named as covergroup
      - ``irq_o`` raised by a report and by ``IRQ_EN``, lowered by the last pop and by ``IRQ_EN``
      - change of ``irq_o``
    * - ``bubble_cg.distance``
-     - an input bubble 1 to 43 clocks ahead of the burst-start beat and 1 to 43 clocks behind it, so that it meets the beat at every stage of the 44-stage pipeline
+     - an input bubble 1 to ``LATENCY_BURST`` - 1 clocks ahead of the burst-start beat and as many behind it, so that it meets the beat at every stage of the pipeline
      - burst-start beat at the ingress output and the input bubbles around it
    * - ``reset_cg.state``
      - reset asserted while idle, active and draining
