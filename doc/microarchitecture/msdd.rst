@@ -100,17 +100,17 @@ Pipeline
      - final add (21 bit), bits ``s + 9`` .. ``s`` as ``e1``, final adds of the thresholds (22 bit)
      - ``e1``, thresholds
    * - 6
-     - pass-1 decision: angle bin of ``t1``, threshold select, ring rule, choice of ``x1``
-     - ``x1``, ``ring_1``, ``e1``
+     - pass-1 decision: angle bin of ``t1``, threshold select, ring rule, choice of ``x1``, and ``e1 - psi`` (8 bit)
+     - ``x1``, ``ring_1``, ``e1``, ``e1 - psi``
    * - 7
-     - usable flags, pass-2 window over 8 taps, ``e1 - psi`` (8 bit), ``x1 + (e1 - psi)`` per tap (8 bit), total weight ``Wt2``
-     - differences, tap enables and rings, ``Wt2``, ``e1``, pass-2 history
+     - usable flags, pass-2 window over 8 taps, ``x1 + (e1 - psi)`` per tap (8 bit), 64 LSB limit, weights of the enabled taps in a carry-save tree
+     - differences, tap enables and rings, ``Wt2`` as a carry-save pair, ``e1``, pass-2 history
    * - 8 to 10
-     - as stages 3 to 5 on 16 terms (two per tap), giving ``e2``
+     - as stages 3 to 5 on 16 terms (two per tap) after the final add of ``Wt2`` (8 bit), giving ``e2``
      - as stages 3 to 5
    * - 11
-     - pass-2 decision, tap limit of ``L`` for pass 3
-     - ``x2``, ``ring_2``, ``e2``, limit
+     - pass-2 decision, ``e2 - psi``, tap limit of ``L`` for pass 3
+     - ``x2``, ``ring_2``, ``e2``, ``e2 - psi``, limit
    * - 12
      - pass-3 window over ``L`` taps, as stage 7
      - as stage 7, pass-3 history
@@ -147,7 +147,7 @@ Decisions
 Passes 2 and 3
 --------------
 
-``pcr_msdd_refine`` holds the window of one refinement pass. A tap is enabled when its symbol is usable and its distance is within the pass's limit (8 for pass 2, ``L`` for pass 3). A symbol is usable when it is not zero magnitude and, for 16-QAM, its decided ring of the pass before is middle exactly when its tentative class is middle. ``pcr_msdd`` forms the usable flag of each symbol from the decision register and the class bit that travels with the symbol, in front of the window. Its weight follows the decided ring of the pass before (1 inner, 5 middle, 9 outer), so ``Wtp`` is at most 72. The difference of a tap is ``fold8(x - psi + e)`` of the lane, formed as ``e - psi`` once per lane and one 8 bit add per tap. The normalization receives ``e(p-1)`` as its offset and returns ``ep = e(p-1) - corr(Sp, Wtp)``. With no enabled tap the correction is zero, which gives ``Cp = C(p-1)`` without a special case.
+``pcr_msdd_refine`` holds the window of one refinement pass. A tap is enabled when its symbol is usable, its distance is within the pass's limit (8 for pass 2, ``L`` for pass 3) and, for 16-QAM, its difference lies in -64 .. 64. A symbol is usable when it is not zero magnitude and, for 16-QAM, its decided ring of the pass before is middle exactly when its tentative class is middle. ``pcr_msdd`` forms the usable flag of each symbol from the decision register and the class bit that travels with the symbol, in front of the window. The weight of a tap follows the decided ring of the pass before (1 inner, 5 middle, 9 outer), so ``Wtp`` is at most 72. The difference of a tap is ``fold8(x - psi + e)`` of the lane. ``e - psi`` is formed once per lane beside the decision of the pass before and registered, so the window stage holds one 8 bit add per tap, the limit and the weight sum. With the subtraction in the window stage as well, the same synthesis missed the clock there by 21 ps. The limit of 64 needs only the two top bits of the difference and a test for 64 itself (``v[7] == v[6]`` or ``v`` = 64), so it follows the add without a comparator. The normalization receives ``e(p-1)`` as its offset and returns ``ep = e(p-1) - corr(Sp, Wtp)``. With no enabled tap the correction is zero, which gives ``Cp = C(p-1)`` without a special case.
 
 Output stage
 ------------
@@ -167,7 +167,7 @@ Normalization
     phase = ((offset << s) + T * m + K) >> s        modulo 2^10
     K     = 2^(s-1) - 1 - 127 * Wt * m              modulo 2^21
 
-``K`` depends on ``Wt`` alone. A constant table of ``m``, ``s`` and ``K``, indexed by the total weight, is filled at elaboration. The product ``T * m`` with ``m`` in 8 .. 16 is formed from ``m``'s bits as at most four shifted copies of each of the two rows of the tree, which are compressed with ``offset << s`` and ``K`` into one 21 bit add. Only bits ``s + 9`` .. ``s`` of the sum are kept, and every sum may wrap at 21 bits because ``s`` is at most 11.
+``K`` depends on ``Wt`` alone. A constant table of ``m``, ``s`` and ``K``, indexed by the total weight, is filled at elaboration. The total weight reaches the normalization one stage ahead of the table read, in binary from pass 1 and as a carry-save pair from passes 2 and 3, whose final 8 bit add precedes the read. A synthesis that formed the whole weight sum in front of the table read missed the clock there by up to 207 ps, and one that formed the weights of passes 2 and 3 in binary in their window stage missed it there by 33 ps. The product ``T * m`` with ``m`` in 8 .. 16 is formed from ``m``'s bits as at most four shifted copies of each of the two rows of the tree, which are compressed with ``offset << s`` and ``K`` into one 21 bit add. Only bits ``s + 9`` .. ``s`` of the sum are kept, and every sum may wrap at 21 bits because ``s`` is at most 11.
 
 The table follows the algorithm's formula for ``recip``. It equals ``pcr_pkg::recip`` for the totals 1 .. 127, which the simulation checks for every total at its start, and gives ``m`` = 16, ``s`` = 11 for the total of 128, which ``recip`` cannot take on its seven bit input. The reference model returns ``m`` = 8, ``s`` = 10 for 128. Both pairs give the same correction for every ``S``, because 16 * 2^-11 equals 8 * 2^-10 and the rounding constant scales with it. A total of zero takes ``m`` = 8, ``s`` = 10, as ``recip`` does.
 
@@ -246,21 +246,21 @@ The unit alone was synthesized at 48 lanes for the ASAP7 slow corner at 1667 ps 
    * - figure
      - value
    * - worst setup slack, netlist (ideal clock, wires by fan-out)
-     - +42.6 ps, partial prefix of stage 1
+     - +7.8 ps, anchor prefix of stage 1 from the modulation bit
    * - total negative slack, netlist
      - 0
    * - worst setup slack, estimate of the layout
-     - +11 ps, total weight of pass 3
-   * - worst slack of the output stage, netlist
-     - +134 ps
+     - +0.3 ps, total weight of pass 3
    * - cells
-     - 405,740
+     - 429,437
    * - flip-flops
-     - 60,037
+     - 64,652
    * - area
-     - 54,614 um2
+     - 57,449 um2
+   * - run time
+     - 121 s wall with two threads
 
-The slack of a path varies by up to about 50 ps between runs on nearly the same RTL. With the whole prefix in stage 1 the same synthesis missed the clock by 38 ps at ``base1``, and with a chain of eight muxes in place of the balanced select the estimate of the layout met the output stage with 5 ps to spare. The unit is about 1.6 times the size of the two-pass detector it replaces (254,529 cells and 34,398 um2 in the same synthesis). It adds a third normalization, a second tap term per tap in passes 2 and 3, and seven stages of beat pipeline.
+The slack of a path varies by up to about 50 ps between runs on nearly the same RTL. With the whole anchor prefix in stage 1 the same synthesis missed the clock by 38 ps at ``base1``, and with a chain of eight muxes in place of the balanced select of stage 17 the estimate of the layout met the output stage with 5 ps to spare. The unit is about 1.7 times the size of the two-pass detector it replaces (254,529 cells and 34,398 um2 in the same synthesis). It adds a third normalization, a second tap term per tap in passes 2 and 3, the outer base and seven stages of beat pipeline. Both figures are met with almost nothing to spare, so stage 1 and the window stages of passes 2 and 3 are the first places to look when the unit changes.
 
 Assertions
 ----------
