@@ -96,7 +96,7 @@ Burst isolation
 Results
 -------
 
-Every task of every proof passed in one run of ``make formal`` with ``JOBS=2``. The times are wall times of that run on a machine shared with other jobs, which took 10 min 41 s in all, and 4 min 49 s in an earlier run on a lighter load.
+Every task of every proof passed in one run of ``make formal`` with ``JOBS=2``, which took 5 min 42 s of wall time on a machine shared with other jobs. The times below are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -106,30 +106,30 @@ Every task of every proof passed in one run of ``make formal`` with ``JOBS=2``. 
      - seconds
    * - ``regs_fifo.sby``
      - pass, covers reached
-     - 11
+     - 13
    * - ``regs.sby``
      - pass, covers reached
-     - 19
+     - 15
    * - ``cfo_wrap.sby``
      - pass, covers reached
-     - 129
+     - 119
    * - ``cfo_derotation.sby``
-     - pass, cover reached
-     - 117
+     - pass, covers reached
+     - 116
    * - ``latency_cont.sby``
      - pass, covers reached
-     - 113
+     - 114
    * - ``latency_burst.sby``
      - pass, covers reached
-     - 502
+     - 216
    * - ``egress.sby``
      - pass, covers reached
-     - 6
+     - 3
    * - ``isolation_egress.sby``
      - pass, cover reached
-     - 30
+     - 35
 
 Limits
 ------
 
-Burst isolation is proved for the egress only. The same miter on ``pcr_slice`` was not decided by PDR in 400 seconds nor by bounded checking to 12 clocks in 600 seconds, and on ``pcr_cfo`` bounded checking stalled after six clocks, so neither is part of ``make formal``. The ingress, converter, preamble unit and MSDD have no miter, and the whole burst build was not proved as one miter, so isolation is not proved formally for any of these units. The tracker checker binds to the names of the tracker's internal registers and the cfo harness to its reference stage, so a change of that structure needs the checker and the lemma to follow. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
+Burst isolation is proved for the egress only. The same miter on ``pcr_slice`` was not decided by PDR in 400 seconds nor by bounded checking to 12 clocks in 600 seconds, and on ``pcr_cfo`` bounded checking stalled after six clocks and PDR had not finished after nine minutes, so neither is part of ``make formal``. The ingress, converter, preamble unit and MSDD have no miter, and the whole burst build was not proved as one miter, so isolation is not proved formally for any of these units. The tracker checker binds to the names of the tracker's internal registers and the cfo harness to its reference stage, so a change of that structure needs the checker and the lemma to follow. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
