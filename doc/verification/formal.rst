@@ -76,7 +76,7 @@ Proofs
      - PDR, unbounded
      - burst isolation of the output formatting and the reports
 
-The tracker proofs are split into one task per checked sum and per lane, because the solver proves each adder against its plain sum in seconds to a minute but takes several minutes for all of them at once. Cutting the detector out of the tracker proofs makes them stronger, because its measurements and gains then take any value in every clock. The latency proofs keep the whole top, and the proof tools drop every register outside the cone of the valid bits, the run state and the register block.
+The tracker proofs are split into one task per checked sum and per lane, because the solver proves each adder against its plain sum in seconds to a minute but takes several minutes for all of them at once. Cutting the detector out of the tracker proofs makes them stronger, because its measurements and gains then take any value in every clock. The latency proofs keep the whole top, and logic that drives no assertion is removed before the proof, so the data path does not enter it (the model of the continuous build holds 161 registers).
 
 Report FIFO
   The checker counts the queue from the push and pop inputs alone. The solver picks any stored report, which the checker follows to the head while counting the pops in front of it, and the head read that follows must return that report and its lost flag. Because the choice is free and the reports are free data, this proves that reports leave in the order of their pushes, none is duplicated and none is lost from the queue. ``dropped_o`` must equal a push into a full queue without a pop, so a report is lost only when the FIFO is full and a pop in the same clock makes room. The lost flag of a stored report must be set exactly when a push was dropped since the previous stored report. In simulation the checker follows the next report stored after the previous one left.
@@ -132,4 +132,4 @@ Every task of every proof passed in one run of ``make formal`` with ``JOBS=2``, 
 Limits
 ------
 
-Burst isolation is proved for the egress only. The same miter on ``pcr_slice`` was not decided by PDR in 400 seconds nor by bounded checking to 12 clocks in 600 seconds, and on ``pcr_cfo`` bounded checking stalled after six clocks and PDR had not finished after nine minutes, so neither is part of ``make formal``. The ingress, converter, preamble unit and MSDD have no miter, and the whole burst build was not proved as one miter, so isolation is not proved formally for any of these units. The tracker checker binds to the names of the tracker's internal registers and the cfo harness to its reference stage, so a change of that structure needs the checker and the lemma to follow. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
+The detector's own sums are not checked, because the tracker proofs leave it out. Burst isolation is proved for the egress only. The same miter on ``pcr_slice`` was not decided by PDR in 400 seconds nor by bounded checking to 12 clocks in 600 seconds, and on ``pcr_cfo`` bounded checking stalled after six clocks and PDR had not finished after nine minutes, so neither is part of ``make formal``. The ingress, converter, preamble unit and MSDD have no miter, and the whole burst build was not proved as one miter, so isolation is not proved formally for any of these units. The tracker checker binds to the names of the tracker's internal registers and the cfo harness to its reference stage, so a change of that structure needs the checker and the lemma to follow. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
