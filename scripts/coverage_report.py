@@ -194,9 +194,11 @@ def main():
     code = collections.Counter()
     code_lines = {}
     bins = collections.Counter()
+    missing_runs = []
     for path in args.data:
         if not pathlib.Path(path).is_file():
-            raise ReportError(f"{path}: missing, its run wrote no coverage")
+            missing_runs.append(path)
+            continue
         for fields, count in read_points(path):
             page = fields.get("page", "")
             if page.startswith("v_covergroup/"):
@@ -282,7 +284,7 @@ def main():
     if args.holes:
         pathlib.Path(args.holes).write_text("".join(hole + "\n" for hole in holes), encoding="utf-8")
 
-    failures = []
+    failures = [f"{path}: missing, its run wrote no coverage" for path in missing_runs]
     line_figure = percent(totals[0], totals[1])
     branch_figure = percent(totals[2], totals[3])
     if line_figure < args.line_target:
