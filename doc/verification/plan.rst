@@ -253,7 +253,7 @@ The lines and branches without a hit, by cause:
      - a few lines each
      - these units changed after the runs, so the lines no longer match the source
 
-The ten runs that passed at commit 6e69d11 (``latency``, ``wrap``, ``dr04``, ``dr13``, ``burst_basic``, ``burst_lane47``, ``burst_reset_mid``, ``burst_regs_midburst``, ``burst_seed`` and ``burst_sync_timeout``) hit every bin of ``settings_cg.modulation``, ``settings_cg.lsel``, ``settings_cg.modulation_x_lsel``, ``gear_cg.gear`` and ``gear_cg.restart``. The other points had bins without a hit, most of which the failing tests and the two tests above are written to reach:
+The ten runs that passed at commit 6e69d11 (``latency``, ``wrap``, ``dr04``, ``dr13``, ``burst_basic``, ``burst_lane47``, ``burst_reset_mid``, ``burst_regs_midburst``, ``burst_seed`` and ``burst_sync_timeout``) give 1995 of 2034 lines (98.1 %) and 733 of 776 branches (94.5 %) of the RTL, counted by ``scripts/coverage_report.py`` on their coverage files, and hit every bin of ``settings_cg.modulation``, ``settings_cg.lsel``, ``settings_cg.modulation_x_lsel``, ``gear_cg.gear`` and ``gear_cg.restart``. The other points had bins without a hit, most of which the failing tests and the two tests above are written to reach:
 
 .. list-table::
    :header-rows: 1
