@@ -95,6 +95,13 @@ module pcr_cfo_tracker
   // bypass stays off the path to the fold
   assign ref_kept = seed_pending_q ? seed_ref_q : ref_q;
   assign ref_now = first_i ? initial_ref : ref_kept;
+
+  // A bypassed run takes no beat as live, so its folds are never used and the detector may
+  // fold against INIT_OFFSET on a clear whatever the bypass. That keeps the bypass out of the
+  // fold path entirely.
+  logic [FREQ_W-1:0] fold_ref;
+
+  assign fold_ref = first_i ? {init_offset_i, W0_SHIFT'(0)} : ref_kept;
   assign rate_now = (first_i || bypass_i) ? '0 : seeded ? seed_rate_q : hold_rate_q;
   assign w_o = ref_now[FREQ_W-1:W0_SHIFT];
   assign w_kept_o = ref_kept[FREQ_W-1:W0_SHIFT];
@@ -134,7 +141,7 @@ module pcr_cfo_tracker
       .gains_i     (gains_i),
       .polar_i     (polar_i),
       .dphi_i      (dphi_i),
-      .ref_i       (ref_now),
+      .ref_i       (fold_ref),
       .live_o      (detector_live),
       .measure_o   (detector_measure),
       .eps_w_o     (detector_eps_w),
@@ -349,6 +356,7 @@ module pcr_cfo_tracker
   `PCR_ASSERT(seed_ramp_a, valid_i && !restart && !w_live_q && !bypass_i |=> ref_q == $past
                            (ref_ramp))
   `PCR_ASSERT(bypass_zero_a, valid_i && bypass_i |-> ref_now == '0 && !seed_pending_q)
+  `PCR_ASSERT(fold_ref_a, valid_i && !bypass_i |-> fold_ref == ref_now)
   `PCR_ASSERT(step_copy_a, detector_live |-> v_step_q == r_q + detector_ndref + detector_eps_w)
   `PCR_ASSERT(shift_w_copy_a, detector_live |-> v_shift_w_q == (detector_measure ? v_now_w : '0))
   `PCR_ASSERT(shift_r_copy_a, detector_live |-> v_shift_r_q == (detector_measure ? v_now_r : '0))

@@ -228,7 +228,7 @@ A valid beat with ``sb.first`` clears the tracker as it passes the input. The cl
 * The beat counter restarts at 0, which restarts the gear, and lane 0 of beat 0 is paired with a predecessor that is treated as zero magnitude, so its pair is masked out.
 * The ramp selects ``B(0) = 0``.
 
-With ``sb.settings.bypass`` set, ``W0`` is 0, the REF register is loaded with 0 on every beat and the fold stage takes no beat as live. ``V`` and ``R`` keep their cleared value, ``w`` is 0 and the phase passes through unrotated. The bypass belongs to the active settings, which change only on a beat with ``sb.first``, so a bypassed beat without ``sb.first`` always finds 0 in the REF register and no pending seed. The input select of the reference therefore does not look at the bypass, which keeps it off the path into the fold stage.
+With ``sb.settings.bypass`` set, ``W0`` is 0, the REF register is loaded with 0 on every beat and the fold stage takes no beat as live. ``V`` and ``R`` keep their cleared value, ``w`` is 0 and the phase passes through unrotated. The bypass belongs to the active settings, which change only on a beat with ``sb.first``, so a bypassed beat without ``sb.first`` always finds 0 in the REF register and no pending seed. The input select of the reference therefore does not look at the bypass. The detector also folds a clear beat against ``INIT_OFFSET << 4`` whatever the bypass, because a bypassed run takes no beat as live and its folds are discarded. The bypass then reaches only the ramp and the registers of the tracker, and never the fold stage.
 
 Seed
 ----
@@ -292,6 +292,9 @@ Checks
    * - ``seed_ramp_a``
      - ``pcr_cfo_tracker``
      - without a live W the reference advances by the held rate
+   * - ``fold_ref_a``
+     - ``pcr_cfo_tracker``
+     - outside a bypassed run the detector folds against ``REF(n)``
    * - ``rate_ramp_a``, ``bypass_rate_a``
      - ``pcr_cfo_tracker``
      - without a live W the ramp rate is the held rate shifted, and a bypassed beat has ``u = 0``
