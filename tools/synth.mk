@@ -5,4 +5,5 @@ synth_run = gatesyn tools/synth.tcl top=$(TOP) files=$(RTL_F) sdc=$(SYN_SDC) out
   $(foreach pattern,$(SYN_DONT_USE),'dont_use=$(pattern)') $(2)
 
 # log messages read by the report script
-SYN_REPORT_OPTIONS := --fail-code SDC-002 --fail-code SDC-006 --estimate-code FLOW-040 --relaxed-code FLOW-042
+SYN_REPORT_OPTIONS := --fail-code SDC-002 --fail-code SDC-006 --estimate-code FLOW-040 --relaxed-code FLOW-042 \
+  --no-failing-line 'no path is found'
