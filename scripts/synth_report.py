@@ -91,11 +91,12 @@ def parse_paths(text):
     return paths
 
 
-def parse_failing_ends(text):
+def parse_failing_ends(text, none_line):
     ends = []
-    for line in text.splitlines():
-        if not line.strip():
-            continue
+    lines = [line for line in text.splitlines() if line.strip()]
+    if none_line and [line.strip() for line in lines] == [none_line]:
+        return ends
+    for line in lines:
         match = re.match(r"Endpoint (\S+), slack (\S+), from (\S+)", line)
         if not match:
             raise ReportError(f"failing_ends.rpt: unread line {line!r}")
@@ -154,6 +155,7 @@ def main():
     parser.add_argument("--fail-code", action="append", default=[], help="log message code that fails the run")
     parser.add_argument("--estimate-code", help="log message code of the closing layout estimate")
     parser.add_argument("--relaxed-code", help="log message code of a clock that was out of reach")
+    parser.add_argument("--no-failing-line", help="sole line of the failing endpoint report when none fails")
     options = parser.parse_args()
     folder = options.folder
 
@@ -165,7 +167,7 @@ def main():
         )
         results = parse_results(read(folder, "results.rpt"))
         paths = parse_paths(read(folder, "paths.rpt"))
-        failing = parse_failing_ends(read(folder, "failing_ends.rpt"))
+        failing = parse_failing_ends(read(folder, "failing_ends.rpt"), options.no_failing_line)
         cell_count, cell_area, flops = parse_cells(read(folder, "cells.rpt"))
         design_area = number(read(folder, "area.rpt"), r"^area ([0-9.]+)", "area.rpt")
         estimate = read(folder, "estimate.rpt")
