@@ -164,7 +164,7 @@ Checker code is excluded as a class: every line inside an ```ifndef SYNTHESIS`` 
 Results
 -------
 
-No run of ``make coverage`` has completed yet. At commit 6e69d11 the coverage builds succeeded, but most top-level tests and several burst tests failed against the reference model (data of run beat 0, and the edges of ``STATUS.GATE`` and ``BURST_COUNT``), and a failing run writes no coverage.
+``make coverage`` on commit 6e69d11, built with ``-Wno-WIDTHEXPAND`` added because the burst testbench of that commit did not build without it, failed: 53 runs passed and 46 failed against the reference model (data of run beat 0 in most top-level tests, the edges of ``STATUS.GATE`` and ``BURST_COUNT`` in several burst tests, a tracker assertion in ``cfo_seed`` and 14 MSDD unit tests), and a failing run writes no coverage. The eleven runs that wrote coverage (ten top-level and burst tests and the preamble unit suite) give 1993 of 2026 lines (98.4 %) and 732 of 774 branches (94.6 %). It took 66 minutes on a shared machine, most of it in the five builds. The runs alone took about 10 minutes for the top-level and burst tests with ``JOBS=2`` and under 2 minutes for each unit suite.
 
 The figures below were taken with ``scripts/coverage_report.py`` and the exclusions above from Verilator coverage runs of working versions of the RTL before that commit: 35 passing top-level and burst runs, and the tracker unit suite. The MSDD and preamble unit suites, the cover code and the two tests above were not part of these runs, so the figures are not a result of ``make coverage`` and do not count as one.
 
@@ -253,7 +253,7 @@ The lines and branches without a hit, by cause:
      - a few lines each
      - these units changed after the runs, so the lines no longer match the source
 
-The ten runs that passed at commit 6e69d11 (``latency``, ``wrap``, ``dr04``, ``dr13``, ``burst_basic``, ``burst_lane47``, ``burst_reset_mid``, ``burst_regs_midburst``, ``burst_seed`` and ``burst_sync_timeout``) give 1995 of 2034 lines (98.1 %) and 733 of 776 branches (94.5 %) of the RTL, counted by ``scripts/coverage_report.py`` on their coverage files, and hit every bin of ``settings_cg.modulation``, ``settings_cg.lsel``, ``settings_cg.modulation_x_lsel``, ``gear_cg.gear`` and ``gear_cg.restart``. The other points had bins without a hit, most of which the failing tests and the two tests above are written to reach:
+The runs that passed at commit 6e69d11 (``latency``, ``wrap``, ``dr04``, ``dr13``, ``burst_basic``, ``burst_lane47``, ``burst_reset_mid``, ``burst_regs_midburst``, ``burst_seed``, ``burst_sync_timeout`` and the preamble unit suite) hit every bin of ``sync_cg.lane`` and of ``settings_cg.modulation``, ``settings_cg.lsel``, ``settings_cg.modulation_x_lsel``, ``gear_cg.gear`` and ``gear_cg.restart``. The other points had bins without a hit, most of which the failing tests and the two tests above are written to reach:
 
 .. list-table::
    :header-rows: 1
@@ -264,8 +264,6 @@ The ten runs that passed at commit 6e69d11 (``latency``, ``wrap``, ``dr04``, ``d
      - bypass on, alignment between and at the limit, writes above the limit
    * - ``open_cg.lane``
      - 32 of 48 lanes
-   * - ``sync_cg.lane``
-     - last lane
    * - ``burst_cg.gate_close``, ``burst_cg.search_end``, ``report_cg.kind``
      - gate closing in the preamble and the sync search, search ended by the gate, truncated report
    * - ``report_cg.out_of_range``
