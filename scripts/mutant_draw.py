@@ -224,11 +224,33 @@ def pick_test(unit, plan):
     return tests[0]
 
 
+def locate(row):
+    """Current line of a row's old text, None once the line is gone or ambiguous."""
+    path = Path(row["file"])
+    if not path.exists():
+        return None
+    lines = [line.split("//")[0].strip() for line in path.read_text().splitlines()]
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def main():
     table = Path(sys.argv[1])
     plan_file = Path(sys.argv[2])
-    rows = read_table(table)
-    done = {row["unit"] for row in rows}
+    rows = []
+    # ids of rows that left are never given again
+    next_id = max((int(row["id"]) for row in read_table(table)), default=0) + 1
+    for row in read_table(table):
+        number = locate(row)
+        if number is None:
+            print(f"row {row['id']} left: its line in {row['file']} is gone")
+            continue
+        row["line"] = str(number)
+        rows.append(row)
+    used = {(row["file"], row["old"]) for row in rows}
     plan = [line.split("\t")[0] for line in plan_file.read_text().splitlines()]
     tracked = subprocess.run(["git", "ls-files", "rtl"], capture_output=True, text=True,
                              check=True).stdout.split()
@@ -241,26 +263,32 @@ def main():
     for unit, (control, data) in SHARES.items():
         files = sorted(name for name in tracked if re.fullmatch(rf"rtl/pcr_{unit}(_\w+)?\.sv", name)
                        and (unit in UNIT_SUITE or name in built))
-        if unit in done or not files:
+        if not files:
             continue
-        test = pick_test(unit, plan)
         pool = {(name, number): (kind, old, faults)
                 for name in files for number, kind, old, faults in candidates(Path(name))}
         for kind, count in (("control", control), ("data", data)):
+            # a unit only tops up its share, so rows already drawn keep their place
+            missing = count - sum(row["unit"] == unit and row["kind"] == kind for row in rows)
+            if missing <= 0:
+                continue
+            test = pick_test(unit, plan)
             keys = [f"{name}:{number}" for (name, number), value in sorted(pool.items())
-                    if value[0] == kind]
+                    if value[0] == kind and (name, value[1]) not in used]
             drawn = subprocess.run(["shuf", f"--random-source={random_source}"],
                                    input="\n".join(keys) + "\n", capture_output=True, text=True,
-                                   check=True).stdout.split()[:count]
-            if len(drawn) < count:
+                                   check=True).stdout.split()[:missing]
+            if len(drawn) < missing:
                 sys.exit(f"{unit} has only {len(drawn)} {kind} lines to draw from")
             for key in drawn:
                 name, number = key.rsplit(":", 1)
                 _, old, faults = pool[(name, int(number))]
-                row_id = len(rows) + 1
+                row_id = next_id
+                next_id += 1
                 operator, new = faults[(row_id - 1) % len(faults)]
                 rows.append(dict(zip(HEADER, [str(row_id), unit, kind, name, number, operator, old,
                                               new, test])))
+                used.add((name, old))
     random_source.unlink()
 
     out = io.StringIO()

@@ -17,6 +17,9 @@ from mutant_draw import read_table  # noqa: E402
 FAILURE = re.compile(r"^(TEST \S+ FAILED|%Error|ERROR)", re.M)
 KEPT_LINES = 2000
 WAIVED = "waived"
+PROOF = "eqy:"
+EQUIVALENT = "equivalent"
+PROOF_LIMIT = 1800
 MAX_WAIVERS = 2
 
 
@@ -76,6 +79,30 @@ def run_test(copy, test, limit):
     return "crashed", [f"exit status {status}"], seconds
 
 
+def run_proof(copy, test):
+    """Prove the planted copy equal to the unchanged one, which lies beside it as base."""
+    config = test[len(PROOF):]
+    if not (copy / config).exists():
+        return "no such proof", [config], 0.0
+    start = time.time()
+    try:
+        done = subprocess.run(["eqy", "-f", config, "-d", "build/eqy"], cwd=copy, capture_output=True,
+                              text=True, timeout=PROOF_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "time-out", [f"after {PROOF_LIMIT} s"], time.time() - start
+    except FileNotFoundError:
+        return "no proof", ["eqy is not on PATH"], 0.0
+    seconds = time.time() - start
+    log = done.stdout + done.stderr
+    (copy / "build").mkdir(exist_ok=True)
+    (copy / "build/proof.log").write_text(log)
+    # eqy ends with 0 on an undecided partition too, so only its summary line counts
+    if done.returncode == 0 and re.search(r"Successfully proved designs equivalent", log):
+        return EQUIVALENT, [], seconds
+    failed = [line for line in log.splitlines() if "Could not prove" in line or "ERROR" in line]
+    return "no proof", (failed or [f"exit status {done.returncode}"])[:1], seconds
+
+
 def plant(copy, row):
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
@@ -96,7 +123,8 @@ def main():
     table, out = Path(sys.argv[1]), Path(sys.argv[2]).resolve()
     wanted = set(sys.argv[3:])
     rows = [row for row in read_table(table) if not wanted or {row["id"], row["unit"]} & wanted]
-    waivers = [row["id"] for row in read_table(table) if row["test"] == WAIVED]
+    waivers = [row["id"] for row in read_table(table)
+               if row["test"] == WAIVED or row["test"].startswith(PROOF)]
     known = {}
     for line in Path("dv/known_failures.txt").read_text().splitlines():
         name, _, reason = line.partition(" ")
@@ -112,7 +140,7 @@ def main():
 
     # every test must pass on the unchanged design first
     baseline = {}
-    for test in sorted({row["test"] for row in rows} - {WAIVED}):
+    for test in sorted({row["test"] for row in rows if not row["test"].startswith(PROOF)} - {WAIVED}):
         copy = out / ("baseline-" + test)
         shutil.copytree(base, copy)
         result, evidence, seconds = run_test(copy, test, 1800)
@@ -123,6 +151,12 @@ def main():
     def one(row):
         if row["test"] == WAIVED:
             return row, WAIVED, [], 0.0
+        if row["test"].startswith(PROOF):
+            copy = out / ("m" + row["id"])
+            shutil.copytree(base, copy)
+            if not plant(copy, row):
+                return row, "line gone", [], 0.0
+            return (row, *run_proof(copy, row["test"]))
         result, seconds = baseline[row["test"]]
         if result != "survived":
             return row, "no baseline", [], 0.0
@@ -143,7 +177,8 @@ def main():
                   f"{result:<12} {seconds:5.0f} s  {' '.join(evidence)}", flush=True)
     print(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
     print(f"wall time {time.time() - started:.0f} s")
-    survivors = sum(count for result, count in counts.items() if result not in ("killed", WAIVED, "known"))
+    survivors = sum(count for result, count in counts.items()
+                    if result not in ("killed", WAIVED, EQUIVALENT, "known"))
     if len(waivers) > MAX_WAIVERS:
         print(f"error: {len(waivers)} rows waived, at most {MAX_WAIVERS} allowed")
     sys.exit(1 if survivors or len(waivers) > MAX_WAIVERS else 0)
