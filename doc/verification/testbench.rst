@@ -409,6 +409,6 @@ The file lists ``dv/tb/burst_sim.f`` and ``dv/tb/burst_verilator.f`` hold the so
 Results
 -------
 
-Against the same RTL on the simulator, ``burst_basic``, ``burst_reset_mid``, ``burst_sync_timeout``, ``burst_gate_close_payload``, ``burst_regs_midburst`` and ``burst_seed`` pass. ``burst_lane47``, ``burst_lookalike``, ``burst_back_to_back``, ``burst_gate_close_preamble`` and ``burst_fifo_full`` fail on reads during traffic, where ``BURST_COUNT`` counts a burst start and ``STATUS.GATE`` follows the gate earlier than at *t* + 9 and *t* + 8. ``burst_bubbles``, ``burst_ring_subsets`` and ``burst_clipped_pol`` fail on data and reliability (envelope rules), and ``burst_disable_cut`` fails because no closing beat and no report follow a disable. On Verilator 5.052, ``burst_basic``, ``burst_fifo_full``, ``burst_disable_cut``, ``burst_ring_subsets`` and ``burst_clipped_pol`` gave the same results with the first differences at the same edges, against the RTL of commit f8fb6b4 and its working tree. The continuous tests ``ring_subsets``, ``saturation_exact``, ``overdriven_pol`` (seed 64) and ``dr15`` gave the same results on Verilator as on the simulator against the RTL of commit 1d92305, with the same first differences and the same numbers of compared beats, nibbles and reliabilities.
+Against the same RTL on the simulator, ``burst_basic``, ``burst_reset_mid``, ``burst_sync_timeout``, ``burst_gate_close_payload``, ``burst_regs_midburst`` and ``burst_seed`` pass. ``burst_lane47``, ``burst_lookalike``, ``burst_back_to_back``, ``burst_gate_close_preamble`` and ``burst_fifo_full`` fail on reads during traffic, where ``BURST_COUNT`` counts a burst start and ``STATUS.GATE`` follows the gate earlier than at *t* + 9 and *t* + 8. ``burst_bubbles``, ``burst_ring_subsets`` and ``burst_clipped_pol`` fail on data and reliability (envelope rules), and ``burst_disable_cut`` fails because no closing beat and no report follow a disable. On Verilator 5.052, ``burst_lookalike``, ``burst_disable_cut`` and ``burst_ring_subsets`` gave the same results with the first differences at the same edges against the same RTL, as did ``burst_basic``, ``burst_fifo_full`` and ``burst_clipped_pol`` against the RTL of commit f8fb6b4. The continuous tests ``ring_subsets``, ``saturation_exact``, ``overdriven_pol`` (seed 64) and ``dr15`` gave the same results on Verilator as on the simulator against the RTL of commit 1d92305, with the same first differences and the same numbers of compared beats, nibbles and reliabilities.
 
 With the reference model in place of the design every burst test passes except ``burst_clipped_pol``, whose decode check fails on the algorithm as specified: in the burst at 0 Rs and 47 degrees every outer point of part A on polarization 0 clips, so the substituted lanes of the blind samples hold inner symbols only, the envelope of the preamble is about half its value, and the payload decisions that the decision-directed samples then follow are wrong.
