@@ -277,6 +277,6 @@ The runs that passed at commit 6e69d11 (``latency``, ``wrap``, ``dr04``, ``dr13`
    * - ``reset_cg.state``, ``burst_reset_cg.state``
      - reset while idle and in the drain, and in the preamble, sync search and payload at the output stage
 
-The two tests for coverage were run only in the simulator, on the committed RTL before they were added. ``burst_reset_states`` with seed 57 and ``burst_reports`` with seeds 57 and 58 passed their own checks and the model comparison. ``burst_reports`` with seed 56 failed: a ``STATUS`` read completing at edge 89, at the opening of the gate, returned 0x1 where the model gives 0x5, so the block and the model place the ``STATUS.GATE`` edge one clock apart. In the same runs the tracker assertion ``gear_thermometer_a`` failed, as it did in every burst test on that RTL. Neither test has run under coverage yet.
+The two tests for coverage were run only in the simulator, on the committed RTL before they were added. ``burst_reset_states`` with seed 57 and ``burst_reports`` with seeds 57 and 58 passed their own checks and the model comparison. ``burst_reports`` with seed 56 failed: a ``STATUS`` read completing at edge 89, at the opening of the gate, returned 0x1 where the model gives 0x5, so the block and the model place the ``STATUS.GATE`` edge one clock apart. In the same runs the tracker assertion ``gear_thermometer_a`` failed, as it did in every burst test on that RTL. Under coverage on Verilator at commit 38b8532, seed 57 of both tests passed and seed 56 of ``burst_reports`` failed in the same way. The two passing runs hit every bin of ``reset_cg.state`` and ``burst_reset_cg.state`` and the empty bin of ``fifo_cg.push_meets_pop``, but not the bins of ``irq_cg.cause`` for ``IRQ_EN``, although ``irq_o`` followed ``IRQ_EN`` in the test, so the edge attribution of that covergroup is to be checked.
 
 The bins ahead of the burst-start beat are also hit by the idle input before the first burst of a test, so they say less than the bins behind it.
