@@ -4,6 +4,9 @@ rtl/pcr_mem.sv
 rtl/pcr_regs_fifo.sv
 rtl/pcr_regs.sv
 rtl/pcr_ingress_compress.sv
+rtl/pcr_ingress_scale.sv
+rtl/pcr_substitute.sv
+rtl/pcr_ingress_envelope.sv
 rtl/pcr_ingress_gate.sv
 rtl/pcr_ingress.sv
 rtl/pcr_cordic_lane.sv
@@ -24,5 +27,6 @@ rtl/pcr_msdd_decide.sv
 rtl/pcr_msdd_refine.sv
 rtl/pcr_msdd.sv
 rtl/pcr_slice.sv
+rtl/pcr_amp.sv
 rtl/pcr_egress.sv
 rtl/pcr_top.sv

@@ -10,6 +10,7 @@ module pcr_cordic
     input  logic                                            valid_i,
     input  sample_t   [NUM_POL-1:0][LANES-1:0]              sample_i,
     input  logic      [NUM_POL-1:0][LANES-1:0]              sat_i,
+    input  logic                                            sb_valid_i,
     input  sideband_t                                       sb_i,
     output logic                                            valid_o,
     output polar_t    [NUM_POL-1:0][LANES-1:0]              polar_o,
@@ -18,6 +19,12 @@ module pcr_cordic
 );
 
   localparam int unsigned STAGES = LAT_CORDIC - 1;
+  localparam int unsigned SB_FIRST = LAT_SIDEBAND + 1;
+  localparam int unsigned BIAS_FIRST = SB_FIRST + 1;
+
+  if (BIAS_FIRST > STAGES) begin : g_bad_sideband
+    $error("pcr_cordic needs the sideband before its last stage");
+  end
   localparam int unsigned THRESHOLD_W = 13;
   localparam int unsigned BIAS_W = 20;
   localparam int unsigned MAG_SHIFT = 7;
@@ -29,47 +36,48 @@ module pcr_cordic
   endfunction
 
   logic [STAGES:1] valid_q;
-  sideband_t sb_q[1:STAGES];
+  sideband_t sb_q[SB_FIRST:STAGES];
   logic [NUM_POL-1:0][LANES-1:0] sat_q[1:STAGES];
   logic [NUM_POL-1:0][THRESHOLD_W-1:0] inner_threshold_q;
   logic [NUM_POL-1:0][THRESHOLD_W-1:0] outer_threshold_q;
-  logic signed [NUM_POL-1:0][BIAS_W-1:0] bias_inner_q[2:STAGES];
-  logic signed [NUM_POL-1:0][BIAS_W-1:0] bias_outer_q[2:STAGES];
-  logic [NUM_POL-1:0] outer_allowed_q[2:STAGES];
+  logic signed [NUM_POL-1:0][BIAS_W-1:0] bias_inner_q[BIAS_FIRST:STAGES];
+  logic signed [NUM_POL-1:0][BIAS_W-1:0] bias_outer_q[BIAS_FIRST:STAGES];
+  logic [NUM_POL-1:0] outer_allowed_q[BIAS_FIRST:STAGES];
 
-  // control and per-beat pipeline
+  // control and per-beat pipeline, with the sideband joining its beat LAT_SIDEBAND stages in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      for (int stage = 1; stage <= STAGES; stage++) sb_q[stage] <= '0;
+      for (int stage = SB_FIRST; stage <= STAGES; stage++) sb_q[stage] <= '0;
     end else begin
       valid_q <= {valid_q[STAGES-1:1], valid_i};
-      if (valid_i) sb_q[1] <= sb_i;
-      for (int stage = 2; stage <= STAGES; stage++) begin
+      if (sb_valid_i) sb_q[SB_FIRST] <= sb_i;
+      for (int stage = SB_FIRST + 1; stage <= STAGES; stage++) begin
         if (valid_q[stage-1]) sb_q[stage] <= sb_q[stage-1];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      sat_q[1] <= sat_i;
+    if (valid_i) sat_q[1] <= sat_i;
+    for (int stage = 2; stage <= STAGES; stage++) begin
+      if (valid_q[stage-1]) sat_q[stage] <= sat_q[stage-1];
+    end
+    if (sb_valid_i) begin
       for (int pol = 0; pol < NUM_POL; pol++) begin
         inner_threshold_q[pol] <= threshold_tentative(sb_i.env[pol], 1'b0);
         outer_threshold_q[pol] <= threshold_tentative(sb_i.env[pol], 1'b1);
       end
     end
-    if (valid_q[1]) begin
-      sat_q[2] <= sat_q[1];
+    if (valid_q[SB_FIRST]) begin
       for (int pol = 0; pol < NUM_POL; pol++) begin
-        bias_inner_q[2][pol] <= ring_bias(inner_threshold_q[pol]);
-        bias_outer_q[2][pol] <= ring_bias(outer_threshold_q[pol]);
-        outer_allowed_q[2][pol] <= outer_threshold_q[pol] <= MAG_LIMIT;
+        bias_inner_q[BIAS_FIRST][pol] <= ring_bias(inner_threshold_q[pol]);
+        bias_outer_q[BIAS_FIRST][pol] <= ring_bias(outer_threshold_q[pol]);
+        outer_allowed_q[BIAS_FIRST][pol] <= outer_threshold_q[pol] <= MAG_LIMIT;
       end
     end
-    for (int stage = 3; stage <= STAGES; stage++) begin
+    for (int stage = BIAS_FIRST + 1; stage <= STAGES; stage++) begin
       if (valid_q[stage-1]) begin
-        sat_q[stage] <= sat_q[stage-1];
         bias_inner_q[stage] <= bias_inner_q[stage-1];
         bias_outer_q[stage] <= bias_outer_q[stage-1];
         outer_allowed_q[stage] <= outer_allowed_q[stage-1];
@@ -142,7 +150,7 @@ module pcr_cordic
         for (int lane = 0; lane < LANES; lane++) begin
           polar_o[pol][lane].phase <= phase[pol][lane];
           polar_o[pol][lane].mag   <= mag[pol][lane];
-          polar_o[pol][lane].ring  <= ring[pol][lane];
+          polar_o[pol][lane].ring  <= sat_q[STAGES][pol][lane] ? RING_MIDDLE : ring[pol][lane];
           polar_o[pol][lane].zero  <= zero[pol][lane];
           polar_o[pol][lane].sat   <= sat_q[STAGES][pol][lane];
         end
@@ -175,5 +183,6 @@ module pcr_cordic
       FirstStepFromZero,
       valid_o && sb_o.first |-> dphi_o[0][0] == polar_o[0][0].phase && dphi_o[1][0] == polar_o[1][0].phase)
   `PCR_ASSERT(RingLegal, valid_o |-> ring_legal)
+  `PCR_ASSERT(SidebandJoins, sb_valid_i == valid_q[LAT_SIDEBAND])
 
 endmodule

@@ -11,7 +11,9 @@ module pcr_egress
     input  logic                                             valid_i,
     input  logic      [NUM_POL-1:0][LANES-1:0][NIBBLE_W-1:0] nibble_i,
     input  logic      [NUM_POL-1:0][LANES-1:0][   REL_W-1:0] rel_i,
+    input  logic      [NUM_POL-1:0][LANES-1:0]               sat_i,
     input  sideband_t                                        sb_i,
+    input  logic                                             cut_i,
     output logic                                             m_tvalid_o,
     output logic      [LANES*8-1:0]                          m_tdata_o,
     output logic      [  LANES-1:0]                          m_tkeep_o,
@@ -32,15 +34,16 @@ module pcr_egress
   logic                       marker;
   logic                       last;
 
-  // byte j holds both polarizations of lane j, pol 0 in the low nibble, and lanes
-  // outside the payload are zero
+  // byte j holds both polarizations of lane j, pol 0 in the low nibble, lanes outside the
+  // payload are zero, and a saturated symbol has reliability 0
   always_comb begin
     tdata_d = '0;
     tuser_d = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int pol = 0; pol < NUM_POL; pol++) begin
         tdata_d[BYTE_W*lane+NIBBLE_W*pol+:NIBBLE_W] = keep[lane] ? nibble_i[pol][lane] : '0;
-        tuser_d[REL_W*(NUM_POL*lane+pol)+:REL_W] = keep[lane] ? rel_i[pol][lane] : '0;
+        tuser_d[REL_W*(NUM_POL*lane+pol)+:REL_W] =
+            keep[lane] && !sat_i[pol][lane] ? rel_i[pol][lane] : '0;
       end
     end
     tuser_d[START_BIT] = marker;
@@ -87,9 +90,16 @@ module pcr_egress
       return mask;
     endfunction
 
+    localparam int unsigned CUT_DELAY = LATENCY_BURST - LAT_INGRESS - LAT_EGRESS;
+
     egress_e               mode_q;
     egress_e               mode_d;
     egress_e               mode;
+    logic    [CUT_DELAY:1] cut_q;
+    logic                  cut;
+    logic    [    W_W-1:0] last_w_q;
+    logic    [       15:0] last_sat_q;
+    logic                  last_out_of_range_q;
     logic    [INDEX_W-1:0] base_q;
     logic    [INDEX_W-1:0] base_d;
     logic    [INDEX_W-1:0] base;
@@ -111,6 +121,23 @@ module pcr_egress
     logic                  truncate;
     logic                  report_valid_d;
     report_t               report_d;
+
+    // the end of a run reaches the egress on the slot after its last beat
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) cut_q <= '0;
+      else cut_q <= {cut_q[CUT_DELAY-1:1], cut_i};
+    end
+
+    assign cut = cut_q[CUT_DELAY];
+
+    // per-burst results of the last beat, for the report of a burst cut by a disable
+    always_ff @(posedge clk_i) begin
+      if (valid_i) begin
+        last_w_q <= sb_i.burst.w;
+        last_sat_q <= sb_i.burst.sat_count;
+        last_out_of_range_q <= sb_i.burst.out_of_range;
+      end
+    end
 
     // a burst start clears the egress for its own beat
     assign mode = sb_i.first ? EGRESS_SEARCH : mode_q;
@@ -202,8 +229,31 @@ module pcr_egress
       endcase
 
       if (!valid_i) begin
+        mode_d = mode_q;
         deliver = 1'b0;
+        keep = '0;
+        marker = 1'b0;
+        last = 1'b0;
         report_valid_d = 1'b0;
+        report_d = '0;
+        report_d.offset = last_w_q;
+        report_d.sat = last_sat_q;
+        report_d.out_of_range = last_out_of_range_q;
+
+        // a cut burst ends with a no-sync report before its payload and with an empty last
+        // beat inside it
+        if (cut && mode_q == EGRESS_SEARCH) begin
+          mode_d = EGRESS_IDLE;
+          report_valid_d = 1'b1;
+          report_d.nosync = 1'b1;
+        end else if (cut && mode_q == EGRESS_PAYLOAD) begin
+          mode_d = EGRESS_IDLE;
+          deliver = 1'b1;
+          last = 1'b1;
+          report_valid_d = 1'b1;
+          report_d.lock = lock_q;
+          report_d.truncated = 1'b1;
+        end
       end
     end
 
@@ -214,12 +264,14 @@ module pcr_egress
         remaining_q <= '0;
         marker_q    <= 1'b0;
         lock_q      <= '0;
-      end else if (valid_i) begin
-        mode_q      <= mode_d;
-        base_q      <= base_d;
-        remaining_q <= remaining_d;
-        marker_q    <= marker_d;
-        lock_q      <= lock_d;
+      end else begin
+        if (valid_i || cut) mode_q <= mode_d;
+        if (valid_i) begin
+          base_q      <= base_d;
+          remaining_q <= remaining_d;
+          marker_q    <= marker_d;
+          lock_q      <= lock_d;
+        end
       end
     end
 
@@ -234,6 +286,8 @@ module pcr_egress
       end
     end
 
+    `PCR_ASSERT(CutBetweenBeats, cut |-> !valid_i)
+    `PCR_ASSERT(CutLast, cut |=> $stable(base_q) && mode_q == EGRESS_IDLE)
     `PCR_ASSERT(SyncLaneInRange,
                 valid_i && sb_i.burst.sync |-> sb_i.burst.sync_lane < LANE_W'(LANES))
     `PCR_ASSERT(CloseLaneInRange,
@@ -258,6 +312,9 @@ module pcr_egress
     assign last = 1'b0;
     assign report_valid_o = 1'b0;
     assign report_o = '0;
+
+    logic unused_cut;
+    assign unused_cut = cut_i;
 
     `PCR_ASSERT(KeepAllLanes, m_tvalid_o |-> &m_tkeep_o)
     `PCR_ASSERT(NoLast, !m_tlast_o)

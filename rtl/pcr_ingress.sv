@@ -6,24 +6,29 @@ module pcr_ingress
     parameter int unsigned LANES = 48,
     parameter bit          BURST = 1'b0
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                s_tvalid_i,
-    input  logic      [LANES*40-1:0]            s_tdata_i,
-    input  logic                                enable_i,
-    input  settings_t                           settings_i,
-    input  gate_t                               gate_i,
-    output logic                                active_o,
-    output logic                                draining_o,
-    output logic                                gate_o,
-    output logic                                burst_start_o,
-    output logic                                count_valid_o,
-    output logic      [         7:0]            sat_count_o,
-    output logic      [         7:0]            zero_count_o,
-    output logic                                valid_o,
-    output sample_t   [ NUM_POL-1:0][LANES-1:0] sample_o,
-    output logic      [ NUM_POL-1:0][LANES-1:0] sat_o,
-    output sideband_t                           sb_o
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   s_tvalid_i,
+    input  logic      [LANES*40-1:0]               s_tdata_i,
+    input  logic                                   enable_i,
+    input  settings_t                              settings_i,
+    input  gate_t                                  gate_i,
+    output logic                                   active_o,
+    output logic                                   draining_o,
+    output logic                                   gate_o,
+    output logic                                   burst_start_o,
+    output logic                                   count_valid_o,
+    output logic      [         7:0]               sat_count_o,
+    output logic      [         7:0]               zero_count_o,
+    output logic                                   valid_o,
+    output sample_t   [ NUM_POL-1:0][   LANES-1:0] sample_o,
+    output logic      [ NUM_POL-1:0][   LANES-1:0] sat_o,
+    output logic                                   sb_valid_o,
+    output sideband_t                              sb_o,
+    output logic                                   cut_o,
+    input  logic                                   dd_valid_i,
+    input  logic      [ NUM_POL-1:0][SAMPLE_W-1:0] dd_sample_i,
+    input  logic      [ NUM_POL-1:0]               dd_present_i
 );
 
   localparam int unsigned SYMBOLS = NUM_POL * LANES;
@@ -37,70 +42,14 @@ module pcr_ingress
   localparam int unsigned EST_W = 10;
   localparam int unsigned PRODUCT_W = 16;
   localparam int unsigned COMPARE_W = 15;
-  localparam int unsigned PAIR_W = EST_W + 1;
-  localparam int unsigned ENV_SCALE = 57 * 48 / LANES;
-  localparam int unsigned SCALE_BITS = $clog2(ENV_SCALE + 1) + 1;
-  localparam int unsigned AVERAGE_W = ENV_W + 7;
-  localparam int unsigned SCALED_W = AVERAGE_W + 7;
-  localparam int unsigned X_ROWS = 3;
-  localparam int unsigned UPPER_W = AVERAGE_W - 2;
-  localparam int unsigned FAST_BEATS = 5;
-  localparam int unsigned BEAT_W = 3;
   localparam int unsigned BURST_SAT_W = 16;
+  localparam int unsigned LAST = LAT_INGRESS + LAT_SIDEBAND;
 
   localparam logic signed [IQ_W-1:0] IQ_MIN = -(2 ** (IQ_W - 1));
   localparam logic signed [IQ_W-1:0] IQ_MAX = 2 ** (IQ_W - 1) - 1;
 
   if (LANES < 2 || 48 % LANES != 0) begin : g_bad_lanes
     $error("pcr_ingress supports lane counts that divide 48");
-  end
-
-  // the envelope scale in non-adjacent form, digits -1, 0 or 1
-  function automatic int scale_digit(input int unsigned position);
-    int remaining;
-    int digit;
-    remaining = ENV_SCALE;
-    digit = 0;
-    for (int unsigned step = 0; step <= position; step++) begin
-      digit = (remaining % 2 == 0) ? 0 : 2 - remaining % 4;
-      remaining = (remaining - digit) / 2;
-    end
-    return digit;
-  endfunction
-
-  function automatic int unsigned terms_below(input int unsigned below);
-    int unsigned terms;
-    terms = 0;
-    for (int unsigned position = 0; position < below; position++) begin
-      if (scale_digit(position) != 0) terms++;
-    end
-    return terms;
-  endfunction
-
-  function automatic int unsigned top_term();
-    int unsigned top;
-    top = 0;
-    for (int unsigned position = 0; position < SCALE_BITS; position++) begin
-      if (scale_digit(position) != 0) top = position;
-    end
-    return top;
-  endfunction
-
-  function automatic int unsigned negative_terms();
-    int unsigned count;
-    count = 0;
-    for (int unsigned position = 0; position < SCALE_BITS; position++) begin
-      if (scale_digit(position) < 0) count++;
-    end
-    return count;
-  endfunction
-
-  localparam int unsigned SCALE_TERMS = terms_below(SCALE_BITS);
-  localparam int unsigned SCALE_TOP = top_term();
-  localparam int unsigned SCALE_BIAS = 2 * negative_terms();
-
-  if (SCALE_BIAS >= 2 ** SCALE_TOP) begin : g_bad_scale
-    $error("pcr_ingress cannot place the scale correction");
   end
 
   function automatic logic [ABS_W-1:0] magnitude(input logic signed [IQ_W-1:0] value);
@@ -205,8 +154,8 @@ module pcr_ingress
   end
 
   // stage 1: input register
-  logic [5:1] valid_q;
-  logic [5:1] first_q;
+  logic [LAST:1] valid_q;
+  logic [LAST:1] first_q;
   sample_t [NUM_POL-1:0][LANES-1:0] input_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -214,8 +163,8 @@ module pcr_ingress
       valid_q <= '0;
       first_q <= '0;
     end else begin
-      valid_q <= {valid_q[4:1], accept};
-      first_q <= {first_q[4:1], beat_first};
+      valid_q <= {valid_q[LAST-1:1], accept};
+      first_q <= {first_q[LAST-1:1], beat_first};
     end
   end
 
@@ -296,7 +245,9 @@ module pcr_ingress
   logic [NUM_POL-1:0][LANES-1:0][EST_W-1:0] estimate_d;
   logic [NUM_POL-1:0][LANES-1:0][EST_W-1:0] estimate_q;
   logic [NUM_POL-1:0][LANES-1:0] sat_d;
+  logic [NUM_POL-1:0][LANES-1:0] usable_d;
   logic [NUM_POL-1:0][LANES-1:0] stage3_sat_q;
+  logic [NUM_POL-1:0][LANES-1:0] stage3_usable_q;
   sample_t [NUM_POL-1:0][LANES-1:0] stage3_sample_q;
   logic [1:0][COUNT_W-1:0] sat_count_rows;
   logic [1:0][COUNT_W-1:0] zero_count_rows;
@@ -351,23 +302,6 @@ module pcr_ingress
     return left[COMPARE_W-1] ^ right[COMPARE_W-1] ^ carry_generate[COMPARE_W-2];
   endfunction
 
-  // sum of two estimates with a prefix carry, to stay inside stage 3
-  function automatic logic [PAIR_W-1:0] pair_sum(input logic [EST_W-1:0] left,
-                                                 input logic [EST_W-1:0] right);
-    logic [EST_W-1:0] carry_generate;
-    logic [EST_W-1:0] carry_propagate;
-    carry_generate  = left & right;
-    carry_propagate = left ^ right;
-    for (int span = 1; span < EST_W; span *= 2) begin
-      for (int position = EST_W - 1; position >= span; position--) begin
-        carry_generate[position] = carry_generate[position] ||
-            (carry_propagate[position] && carry_generate[position-span]);
-        carry_propagate[position] = carry_propagate[position] && carry_propagate[position-span];
-      end
-    end
-    return {carry_generate[EST_W-1], (left ^ right) ^ {carry_generate[EST_W-2:0], 1'b0}};
-  endfunction
-
   // the larger of 30*mx + 12*mn and 25*mx + 20*mn wins once 8*mn >= 5*mx,
   // and either beats 32*mx once 6*mn >= mx, so the estimate is one mux deep
   always_comb begin
@@ -419,6 +353,7 @@ module pcr_ingress
         else estimate_d[pol][lane] = EST_W'(edge_sum >> 5);
         sat_d[pol][lane] = is_full_scale(aligned_q[pol][lane].i) ||
             is_full_scale(aligned_q[pol][lane].q);
+        usable_d[pol][lane] = !sat_d[pol][lane] && aligned_q[pol][lane] != '0;
       end
     end
   end
@@ -427,6 +362,7 @@ module pcr_ingress
     if (valid_q[2]) begin
       estimate_q <= estimate_d;
       stage3_sat_q <= sat_d;
+      stage3_usable_q <= usable_d;
       stage3_sample_q <= aligned_q;
     end
   end
@@ -443,302 +379,52 @@ module pcr_ingress
     end
   end
 
-  // stage 4: lane sum times the envelope scale, left as three rows
-  logic [NUM_POL-1:0][X_ROWS-1:0][SCALED_W-1:0] scaled_d;
-  logic [NUM_POL-1:0][X_ROWS-1:0][SCALED_W-1:0] scaled_q;
+  // stages 4 and 5: the aligned beat leaves the unit
   logic [NUM_POL-1:0][LANES-1:0] stage4_sat_q;
   sample_t [NUM_POL-1:0][LANES-1:0] stage4_sample_q;
 
-  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_lane_sum
-    logic [LANES-1:0][SCALED_W-1:0] lane_terms;
-    logic [1:0][SCALED_W-1:0] lane_rows;
-    logic [2*SCALE_TERMS-1:0][SCALED_W-1:0] scaled_terms;
-
-    always_comb begin
-      for (int lane = 0; lane < LANES; lane++) lane_terms[lane] = SCALED_W'(estimate_q[pol][lane]);
-    end
-
-    pcr_ingress_compress #(
-        .OPERANDS(LANES),
-        .WIDTH   (SCALED_W)
-    ) u_lanes (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .valid_i  (valid_q[3]),
-        .operand_i(lane_terms),
-        .row_o    (lane_rows)
-    );
-
-    // subtracted terms are inverted, and their +1 corrections ride in the
-    // empty low bits of the highest term
-    for (genvar position = 0; position < SCALE_BITS; position++) begin : g_scale
-      if (scale_digit(position) > 0) begin : g_add
-        localparam int unsigned TERM = terms_below(position);
-        localparam logic [SCALED_W-1:0] BIAS = (position == SCALE_TOP) ? SCALED_W'(SCALE_BIAS) : '0;
-        assign scaled_terms[2*TERM]   = (lane_rows[0] << position) | BIAS;
-        assign scaled_terms[2*TERM+1] = lane_rows[1] << position;
-      end else if (scale_digit(position) < 0) begin : g_subtract
-        localparam int unsigned TERM = terms_below(position);
-        assign scaled_terms[2*TERM]   = ~(lane_rows[0] << position);
-        assign scaled_terms[2*TERM+1] = ~(lane_rows[1] << position);
-      end
-    end
-
-    // the last reduction to two rows happens in stage 5, beside the envelope state
-    pcr_ingress_compress #(
-        .OPERANDS(2 * SCALE_TERMS),
-        .WIDTH   (SCALED_W),
-        .ROWS    (X_ROWS)
-    ) u_scale (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .valid_i  (valid_q[3]),
-        .operand_i(scaled_terms),
-        .row_o    (scaled_d[pol])
-    );
-  end
-
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
-      scaled_q <= scaled_d;
       stage4_sample_q <= stage3_sample_q;
       stage4_sat_q <= stage3_sat_q;
     end
-  end
-
-  // envelope gain of the beat
-  typedef struct packed {
-    logic start;
-    logic fast;
-    logic slow;
-  } gain_t;
-
-  localparam gain_t GAIN_START = '{start: 1'b1, fast: 1'b0, slow: 1'b0};
-
-  logic [BEAT_W-1:0] beat_q;
-  logic [BEAT_W-1:0] beat_d;
-  logic [BEAT_W-1:0] beat_counted;
-  logic [BEAT_W-1:0] beat_before;
-  logic twice_q;
-  logic twice_d;
-  logic twice_before;
-  gain_t gain_d;
-  gain_t [NUM_POL-1:0] gain_q;
-  logic burst_open;
-
-  // beats of the run or burst that have left stage 5, saturating, and whether the start
-  // was a burst start, whose next beat loads the envelope again
-  assign beat_counted = beat_q != '1 ? beat_q + 1'b1 : beat_q;
-  assign beat_d = first_q[4] || burst_open ? BEAT_W'(1) : beat_counted;
-  assign twice_d = burst_open || (twice_q && !first_q[4]);
-  assign beat_before = valid_q[4] ? beat_d : beat_q;
-  assign twice_before = valid_q[4] ? twice_d : twice_q;
-
-  always_comb begin
-    gain_d.start = first_q[3] || (twice_before && beat_before == BEAT_W'(1));
-    gain_d.slow = !gain_d.start &&
-        beat_before > BEAT_W'(twice_before ? FAST_BEATS + 1 : FAST_BEATS);
-    gain_d.fast = !gain_d.start && !gain_d.slow;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q  <= '0;
-      twice_q <= 1'b0;
-      gain_q  <= {NUM_POL{GAIN_START}};
-    end else begin
-      if (valid_q[4]) begin
-        beat_q  <= beat_d;
-        twice_q <= twice_d;
-      end
-      if (valid_q[3]) gain_q <= {NUM_POL{gain_d}};
-    end
-  end
-
-  // carry out of a six bit sum, as a prefix of generate and propagate bits
-  function automatic logic carry_out(input logic [5:0] left, input logic [5:0] right);
-    logic [5:0] carry_generate;
-    logic [5:0] carry_propagate;
-    carry_generate  = left & right;
-    carry_propagate = left | right;
-    for (int span = 1; span < 6; span *= 2) begin
-      for (int position = 5; position >= span; position--) begin
-        carry_generate[position] = carry_generate[position] ||
-            (carry_propagate[position] && carry_generate[position-span]);
-        carry_propagate[position] = carry_propagate[position] && carry_propagate[position-span];
-      end
-    end
-    return carry_generate[5];
-  endfunction
-
-  // the adder that closes the envelope loop, written as a parallel prefix because synthesis
-  // built a ripple chain there
-  function automatic logic [AVERAGE_W-1:0] prefix_sum(
-      input logic [AVERAGE_W-1:0] left, input logic [AVERAGE_W-1:0] right, input logic carry);
-    logic [AVERAGE_W-1:0] half_sum;
-    logic [AVERAGE_W-1:0] carry_generate;
-    logic [AVERAGE_W-1:0] carry_propagate;
-    half_sum = left ^ right;
-    carry_generate = left & right;
-    carry_propagate = half_sum;
-    carry_generate[0] = carry_generate[0] || (carry_propagate[0] && carry);
-    for (int span = 1; span < AVERAGE_W; span *= 2) begin
-      for (int position = AVERAGE_W - 1; position >= span; position--) begin
-        carry_generate[position] = carry_generate[position] ||
-            (carry_propagate[position] && carry_generate[position-span]);
-        carry_propagate[position] = carry_propagate[position] && carry_propagate[position-span];
-      end
-    end
-    return half_sum ^ {carry_generate[AVERAGE_W-2:0], carry};
-  endfunction
-
-  // stage 5: envelope average, E + ((U - E) >>> g) with U = (X >> 6) << 4 and X the sum of
-  // the three scaled rows, split so that one adder closes the loop
-  logic [NUM_POL-1:0][AVERAGE_W-1:0] average_q;
-  logic [NUM_POL-1:0][AVERAGE_W-1:0] average_d;
-
-  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_average
-    logic [X_ROWS-1:0][SCALED_W-1:0] rows;
-    logic [AVERAGE_W-1:0] average;
-    logic [6:0] low_sum;
-    logic [6:0] low_majority;
-    logic into_bit6;
-    logic out_of_bit6;
-    logic bit6;
-    logic [X_ROWS:0][UPPER_W-1:0] load_terms;
-    logic [X_ROWS+2:0][UPPER_W-1:0] fast_terms;
-    logic [X_ROWS+2:0][AVERAGE_W-1:0] slow_terms;
-    logic [1:0][UPPER_W-1:0] load_total;
-    logic [1:0][UPPER_W-1:0] fast_total;
-    logic [1:0][AVERAGE_W-1:0] slow_total;
-    logic fast_carry;
-    logic slow_carry;
-    logic [2:0] fast_low;
-    logic [UPPER_W-1:0] load_upper;
-    logic [UPPER_W-1:0] fast_upper;
-    logic [AVERAGE_W-1:0] average_load;
-    logic [AVERAGE_W-1:0] average_fast;
-    logic [AVERAGE_W-1:0] average_slow;
-
-    assign rows = scaled_q[pol];
-    assign average = average_q[pol];
-
-    // floor((x0 + x1 + x2) / 2^k) is the sum of each row shifted by k plus the carry out of
-    // the low k bits, 0 to 2, which one 3:2 level splits into an early bit (the majority at
-    // bit k - 1) and a late one (the carry of a short prefix)
-    assign low_sum = rows[0][6:0] ^ rows[1][6:0] ^ rows[2][6:0];
-    assign low_majority = (rows[0][6:0] & rows[1][6:0]) | (rows[0][6:0] & rows[2][6:0]) |
-        (rows[1][6:0] & rows[2][6:0]);
-    assign into_bit6 = carry_out(low_sum[5:0], {low_majority[4:0], 1'b0});
-    assign out_of_bit6 = (low_sum[6] && low_majority[5]) ||
-        ((low_sum[6] || low_majority[5]) && into_bit6);
-    assign bit6 = low_sum[6] ^ low_majority[5] ^ into_bit6;
-
-    // each gain has its own reduction and adder, and the gain selects among the results, so
-    // no select sits in front of the loop; the late carry bits enter only the final adders,
-    // in the empty low bit of the carry row and as carry-in
-    always_comb begin
-      for (int row = 0; row < X_ROWS; row++) begin
-        load_terms[row]   = UPPER_W'(rows[row] >> 6);
-        fast_terms[2+row] = UPPER_W'(rows[row] >> 6);
-        slow_terms[2+row] = AVERAGE_W'(rows[row] >> 7);
-      end
-      load_terms[X_ROWS] = UPPER_W'(low_majority[5]);
-      fast_terms[0] = UPPER_W'(average >> 2);
-      fast_terms[1] = UPPER_W'(~(average >> 2) >> 2);
-      fast_terms[X_ROWS+2] = UPPER_W'(low_majority[5]);
-      slow_terms[0] = average;
-      slow_terms[1] = ~(average >> 5);
-      slow_terms[X_ROWS+2] = AVERAGE_W'(low_majority[6]);
-    end
-
-    // the fast gain leaves bits 1:0 to the envelope state alone
-    assign fast_carry = average[1:0] == '0;
-    assign fast_low   = 3'(average[1:0]) + {1'b0, ~average[3:2]} + 3'(fast_carry);
-    assign slow_carry = bit6 ? average[4:0] <= 5'd16 : average[4:0] == '0;
-
-    pcr_ingress_compress #(
-        .OPERANDS(X_ROWS + 1),
-        .WIDTH   (UPPER_W)
-    ) u_load (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .valid_i  (valid_q[4]),
-        .operand_i(load_terms),
-        .row_o    (load_total)
-    );
-
-    pcr_ingress_compress #(
-        .OPERANDS(X_ROWS + 3),
-        .WIDTH   (UPPER_W)
-    ) u_fast (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .valid_i  (valid_q[4]),
-        .operand_i(fast_terms),
-        .row_o    (fast_total)
-    );
-
-    pcr_ingress_compress #(
-        .OPERANDS(X_ROWS + 3),
-        .WIDTH   (AVERAGE_W)
-    ) u_slow (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .valid_i  (valid_q[4]),
-        .operand_i(slow_terms),
-        .row_o    (slow_total)
-    );
-
-    assign load_upper = UPPER_W'(prefix_sum(
-        AVERAGE_W'(load_total[0]), AVERAGE_W'(load_total[1] | UPPER_W'(into_bit6)), 1'b0
-    ));
-    assign fast_upper = UPPER_W'(prefix_sum(
-        AVERAGE_W'(fast_total[0]), AVERAGE_W'(fast_total[1] | UPPER_W'(fast_low[2])), into_bit6
-    ));
-    assign average_load = AVERAGE_W'({load_upper, 4'b0000});
-    assign average_fast = {fast_upper[AVERAGE_W-3:0], fast_low[1:0]};
-    assign average_slow = prefix_sum(
-        slow_total[0], slow_total[1] | AVERAGE_W'(out_of_bit6), slow_carry
-    );
-
-    // a burst start found in this stage loads the envelope like beat 0 of a run
-    always_comb begin
-      if (gain_q[pol].start || burst_open) average_d[pol] = average_load;
-      else if (gain_q[pol].slow) average_d[pol] = average_slow;
-      else average_d[pol] = average_fast;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      average_q <= '0;
-    end else if (valid_q[4]) begin
-      average_q <= average_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
       sample_o <= stage4_sample_q;
       sat_o <= stage4_sat_q;
     end
   end
 
+  assign valid_o = valid_q[LAT_INGRESS];
+
+  // a disable ends a burst on the slot after the last accepted beat, which is the slot of a
+  // beat at the edge where the state goes draining
+  logic [LAT_INGRESS:1] cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cut_q <= '0;
+    else cut_q <= {cut_q[LAT_INGRESS-1:1], BURST && run_q == RUN_ACTIVE && !enable_i};
+  end
+
+  assign cut_o = cut_q[LAT_INGRESS];
+
   // burst gate, burst settings and the saturation count of the burst
+  logic burst_open;
   logic burst_first_q;
-  logic gate_close;
-  logic [5:0] gate_close_lane;
+  logic gate_close_q;
+  logic [5:0] gate_close_lane_q;
+  logic gate_q;
   logic [BURST_SAT_W-1:0] burst_sat_q;
   settings_t burst_settings_q;
+  mod_e beat_modulation;
 
   if (BURST) begin : g_burst
-    settings_t [4:1] beat_settings_q;
+    settings_t [LAST-1:1] beat_settings_q;
     gate_t [3:1] beat_gate_q;
-    logic [LANES-1:0][PAIR_W-1:0] pair_d;
-    logic [LANES-1:0][PAIR_W-1:0] pair_q;
-    logic [7:0] beat_sat_q;
+    logic [LAST-1:4][7:0] beat_sat_q;
     logic [BURST_SAT_W:0] sat_total;
+    logic gate_close;
+    logic [5:0] gate_close_lane;
+    logic gate_open;
 
     // settings and gate controls as they were when the beat was accepted
     always_ff @(posedge clk_i) begin
@@ -746,57 +432,56 @@ module pcr_ingress
         beat_settings_q[1] <= settings_i;
         beat_gate_q[1] <= gate_i;
       end
-      for (int stage = 2; stage <= 4; stage++) begin
+      for (int stage = 2; stage < LAST; stage++) begin
         if (valid_q[stage-1]) beat_settings_q[stage] <= beat_settings_q[stage-1];
       end
       for (int stage = 2; stage <= 3; stage++) begin
         if (valid_q[stage-1]) beat_gate_q[stage] <= beat_gate_q[stage-1];
       end
-      if (valid_q[3]) beat_sat_q <= sat_count_o;
-    end
-
-    // the gate sums the estimates of both polarizations per symbol, added in stage 3 so the
-    // energy trees have half the rows and load registers of their own
-    always_comb begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        pair_d[lane] = pair_sum(estimate_d[0][lane], estimate_d[1][lane]);
+      if (valid_q[3]) beat_sat_q[4] <= sat_count_o;
+      for (int stage = 5; stage < LAST; stage++) begin
+        if (valid_q[stage-1]) beat_sat_q[stage] <= beat_sat_q[stage-1];
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (valid_q[2]) pair_q <= pair_d;
-    end
-
     pcr_ingress_gate #(
-        .LANES (LANES),
-        .PAIR_W(PAIR_W)
+        .LANES(LANES),
+        .EST_W(EST_W)
     ) u_gate (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .valid_i     (valid_q[3]),
         .clear_i     (activate),
         .restart_i   (first_q[3]),
-        .pair_i      (pair_q),
+        .estimate_i  (estimate_q),
         .gate_i      (beat_gate_q[3]),
         .open_o      (burst_open),
         .close_o     (gate_close),
         .close_lane_o(gate_close_lane),
-        .gate_open_o (gate_o)
+        .gate_open_o (gate_open)
     );
 
-    assign sat_total = (BURST_SAT_W + 1)'(burst_sat_q) + (BURST_SAT_W + 1)'(beat_sat_q);
+    assign sat_total = (BURST_SAT_W + 1)'(burst_sat_q) + (BURST_SAT_W + 1)'(beat_sat_q[LAST-1]);
+    assign beat_modulation = burst_open ? beat_settings_q[LAST-1].modulation :
+        burst_settings_q.modulation;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         burst_first_q <= 1'b0;
+        gate_close_q <= 1'b0;
+        gate_close_lane_q <= '0;
+        gate_q <= 1'b0;
         burst_sat_q <= '0;
         burst_settings_q <= '0;
       end else begin
         burst_first_q <= burst_open;
-        if (valid_q[4]) begin
+        gate_close_q <= gate_close;
+        gate_close_lane_q <= gate_close_lane;
+        gate_q <= gate_open;
+        if (valid_q[LAST-1]) begin
           if (burst_open) begin
-            burst_sat_q <= BURST_SAT_W'(beat_sat_q);
-            burst_settings_q <= beat_settings_q[4];
+            burst_sat_q <= BURST_SAT_W'(beat_sat_q[LAST-1]);
+            burst_settings_q <= beat_settings_q[LAST-1];
           end else begin
             burst_sat_q <= sat_total[BURST_SAT_W] ? '1 : sat_total[BURST_SAT_W-1:0];
           end
@@ -805,34 +490,61 @@ module pcr_ingress
     end
   end else begin : g_continuous
     assign burst_open = 1'b0;
-    assign gate_close = 1'b0;
-    assign gate_close_lane = '0;
-    assign gate_o = 1'b0;
     assign burst_first_q = 1'b0;
+    assign gate_close_q = 1'b0;
+    assign gate_close_lane_q = '0;
+    assign gate_q = 1'b0;
     assign burst_sat_q = '0;
     assign burst_settings_q = '0;
+    assign beat_modulation = active_q.modulation;
 
     logic unused_gate;
     assign unused_gate = ^gate_i;
   end
 
+  assign gate_o = gate_q;
   assign burst_start_o = burst_first_q;
-  assign valid_o = valid_q[5];
 
-  // the burst build takes ALIGN from the run and the rest from the burst
+  // envelope, updated in the last stage with the gate events of the beat
+  logic [NUM_POL-1:0][ENV_W-1:0] env;
+
+  pcr_ingress_envelope #(
+      .LANES(LANES),
+      .BURST(BURST),
+      .EST_W(EST_W)
+  ) u_envelope (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (valid_q[3]),
+      .estimate_i  (estimate_q),
+      .usable_i    (stage3_usable_q),
+      .update_i    (valid_q[LAST-1]),
+      .clear_i     (first_q[LAST-1] || burst_open),
+      .burst_i     (burst_open),
+      .qpsk_i      (beat_modulation == MOD_QPSK),
+      .dd_valid_i  (dd_valid_i),
+      .dd_sample_i (dd_sample_i),
+      .dd_present_i(dd_present_i),
+      .env_o       (env)
+  );
+
+  // the sideband follows its beat by LAT_SIDEBAND clocks; the burst build takes ALIGN from
+  // the run and the rest from the burst
+  assign sb_valid_o = valid_q[LAST];
+
   always_comb begin
     sb_o = '0;
-    for (int pol = 0; pol < NUM_POL; pol++) sb_o.env[pol] = average_q[pol][AVERAGE_W-1-:ENV_W];
+    sb_o.env = env;
     if (BURST) begin
       sb_o.first = burst_first_q;
       sb_o.settings = burst_settings_q;
       sb_o.settings.delay0 = active_q.delay0;
       sb_o.settings.delay1 = active_q.delay1;
-      sb_o.burst.gate_close = gate_close;
-      sb_o.burst.gate_close_lane = gate_close_lane;
+      sb_o.burst.gate_close = gate_close_q;
+      sb_o.burst.gate_close_lane = gate_close_lane_q;
       sb_o.burst.sat_count = burst_sat_q;
     end else begin
-      sb_o.first = first_q[5];
+      sb_o.first = first_q[LAST];
       sb_o.settings = active_q;
     end
   end
@@ -857,26 +569,9 @@ module pcr_ingress
       end
     end
   end
-
-  // the envelope update as the algorithm chapter writes it
-  logic [NUM_POL-1:0][AVERAGE_W-1:0] average_plain;
-
-  always_comb begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      logic [SCALED_W-1:0] scaled;
-      logic signed [AVERAGE_W+1:0] target;
-      logic signed [AVERAGE_W+1:0] state;
-      scaled = scaled_q[pol][0] + scaled_q[pol][1] + scaled_q[pol][2];
-      target = (AVERAGE_W + 2)'((scaled >> 6) << 4);
-      state  = (AVERAGE_W + 2)'(average_q[pol]);
-      if (gain_q[pol].start || burst_open) average_plain[pol] = AVERAGE_W'(target);
-      else if (gain_q[pol].slow) average_plain[pol] = AVERAGE_W'(state + ((target - state) >>> 5));
-      else average_plain[pol] = AVERAGE_W'(state + ((target - state) >>> 2));
-    end
-  end
 `endif
 
-  `PCR_ASSERT_KNOWN(ValidKnown, valid_o)
+  `PCR_ASSERT_KNOWN(ValidKnown, {valid_o, sb_valid_o, cut_o})
   `PCR_ASSERT_KNOWN(RunKnown, {run_q, drain_q, waiting_q, count_valid_o, gate_o, burst_start_o})
   `PCR_ASSERT(RunLegal, run_q inside {RUN_IDLE, RUN_ACTIVE, RUN_DRAINING})
   `PCR_ASSERT(IdleNeverDrains, run_q == RUN_IDLE |=> run_q != RUN_DRAINING)
@@ -897,20 +592,17 @@ module pcr_ingress
   `PCR_ASSERT(SettingsHeldInRun, (|valid_q) |=> $stable(active_q) && $stable(delay_select_q))
   `PCR_ASSERT(OneDelaySelected, $onehot(delay_select_q[0]) && $onehot(delay_select_q[1]))
   `PCR_ASSERT(HistoryOnValid, !valid_q[1] |=> $stable(history_q))
-  `PCR_ASSERT(AverageOnValid, !valid_q[4] |=> $stable(average_q))
   `PCR_ASSERT(EstimateExact, valid_q[2] |-> estimate_d == estimate_plain)
-  `PCR_ASSERT(AverageExact, valid_q[4] |-> average_d == average_plain)
-  `PCR_ASSERT(BeatIndexOnValid, !valid_q[4] |=> $stable(beat_q) && $stable(twice_q))
-  `PCR_ASSERT(GainOnValid, !valid_q[3] |=> $stable(gain_q))
-  `PCR_ASSERT(GainCopiesAgree, gain_q == {NUM_POL{gain_q[0]}})
-  `PCR_ASSERT(GainOneHot, $onehot(gain_q[0]))
-  `PCR_ASSERT(BurstStartIsValid, burst_first_q |-> valid_o)
-  `PCR_ASSERT(CloseIsValid, gate_close |-> valid_o)
-  `PCR_ASSERT(BurstSettingsOnStart, !(valid_q[4] && burst_open) |=> $stable(burst_settings_q))
-  `PCR_ASSERT(BurstSatOnValid, !valid_q[4] |=> $stable(burst_sat_q))
+  `PCR_ASSERT(CutFollowsBeats, cut_o |-> !valid_o && $past(run_q) == RUN_DRAINING)
+  `PCR_ASSERT(OpenIsValid, burst_open |-> valid_q[LAST-1])
+  `PCR_ASSERT(BurstStartIsValid, burst_first_q |-> sb_valid_o)
+  `PCR_ASSERT(CloseIsValid, gate_close_q |-> sb_valid_o)
+  `PCR_ASSERT(BurstSettingsOnStart, !(valid_q[LAST-1] && burst_open) |=> $stable(burst_settings_q))
+  `PCR_ASSERT(BurstSatOnValid, !valid_q[LAST-1] |=> $stable(burst_sat_q))
 
   if (!BURST) begin : g_continuous_checks
     `PCR_ASSERT(ContinuousNoBurst, sb_o.burst == '0)
+    `PCR_ASSERT(ContinuousNoCut, !cut_o)
   end
 
 endmodule

@@ -29,6 +29,13 @@ package pcr_pkg;
   localparam int unsigned LATENCY_BURST = LATENCY_CONT + LAT_DELAY;
   localparam int unsigned DRAIN_CLOCKS = LATENCY_CONT + 2;
 
+  // the ingress sideband trails its beat, and the decided envelope sample returns to the
+  // ingress ENV_LAG valid beats after its own beat
+  localparam int unsigned LAT_SIDEBAND = 5;
+  localparam int unsigned LAT_AMP = 3;
+  localparam int unsigned ENV_LAG = LAT_CORDIC + LAT_DELAY + LAT_CFO + LAT_MSDD + LAT_SLICE + 8;
+  localparam int unsigned SAMPLE_W = 15;
+
   // tracker
   localparam int unsigned TRACK_LAG = 8;
   localparam int unsigned FOLD_W = 14;

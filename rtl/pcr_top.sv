@@ -29,51 +29,59 @@ module pcr_top
 );
 
   // registers and run control
-  logic                                               enable;
-  settings_t                                          settings;
-  logic                                               active;
-  logic                                               draining;
-  logic signed [    W_W-1:0]                          w_est;
-  logic                                               count_valid;
-  logic        [        7:0]                          sat_count;
-  logic        [        7:0]                          zero_count;
-  gate_t                                              gate_controls;
-  logic                                               gate_open;
-  logic                                               burst_start;
-  logic                                               report_valid;
-  report_t                                            report;
+  logic                                                  enable;
+  settings_t                                             settings;
+  logic                                                  active;
+  logic                                                  draining;
+  logic signed [    W_W-1:0]                             w_est;
+  logic                                                  count_valid;
+  logic        [        7:0]                             sat_count;
+  logic        [        7:0]                             zero_count;
+  gate_t                                                 gate_controls;
+  logic                                                  gate_open;
+  logic                                                  burst_start;
+  logic                                                  report_valid;
+  report_t                                               report;
 
   // ingress to converter
-  logic                                               ingress_valid;
-  sample_t     [NUM_POL-1:0][LANES-1:0]               ingress_sample;
-  logic        [NUM_POL-1:0][LANES-1:0]               ingress_sat;
-  sideband_t                                          ingress_sb;
+  logic                                                  ingress_valid;
+  sample_t     [NUM_POL-1:0][   LANES-1:0]               ingress_sample;
+  logic        [NUM_POL-1:0][   LANES-1:0]               ingress_sat;
+  logic                                                  ingress_sb_valid;
+  sideband_t                                             ingress_sb;
+  logic                                                  ingress_cut;
 
   // converter to tracker, through the delay line in the burst build
-  logic                                               cordic_valid;
-  polar_t      [NUM_POL-1:0][LANES-1:0]               cordic_polar;
-  logic        [NUM_POL-1:0][LANES-1:0][ PHASE_W-1:0] cordic_dphi;
-  sideband_t                                          cordic_sb;
-  logic                                               track_valid;
-  polar_t      [NUM_POL-1:0][LANES-1:0]               track_polar;
-  logic        [NUM_POL-1:0][LANES-1:0][ PHASE_W-1:0] track_dphi;
-  sideband_t                                          track_sb;
+  logic                                                  cordic_valid;
+  polar_t      [NUM_POL-1:0][   LANES-1:0]               cordic_polar;
+  logic        [NUM_POL-1:0][   LANES-1:0][ PHASE_W-1:0] cordic_dphi;
+  sideband_t                                             cordic_sb;
+  logic                                                  track_valid;
+  polar_t      [NUM_POL-1:0][   LANES-1:0]               track_polar;
+  logic        [NUM_POL-1:0][   LANES-1:0][ PHASE_W-1:0] track_dphi;
+  sideband_t                                             track_sb;
 
   // tracker to detectors
-  logic                                               cfo_valid;
-  polar_t      [NUM_POL-1:0][LANES-1:0]               cfo_polar;
-  sideband_t                                          cfo_sb;
+  logic                                                  cfo_valid;
+  polar_t      [NUM_POL-1:0][   LANES-1:0]               cfo_polar;
+  sideband_t                                             cfo_sb;
 
   // detectors to slicer
-  logic        [NUM_POL-1:0]                          msdd_valid;
-  polar_t      [NUM_POL-1:0][LANES-1:0]               msdd_polar;
-  sideband_t   [NUM_POL-1:0]                          msdd_sb;
+  logic        [NUM_POL-1:0]                             msdd_valid;
+  polar_t      [NUM_POL-1:0][   LANES-1:0]               msdd_polar;
+  sideband_t   [NUM_POL-1:0]                             msdd_sb;
 
   // slicer to output
-  logic                                               slice_valid;
-  logic        [NUM_POL-1:0][LANES-1:0][NIBBLE_W-1:0] slice_nibble;
-  logic        [NUM_POL-1:0][LANES-1:0][   REL_W-1:0] slice_rel;
-  sideband_t                                          slice_sb;
+  logic                                                  slice_valid;
+  logic        [NUM_POL-1:0][   LANES-1:0][NIBBLE_W-1:0] slice_nibble;
+  logic        [NUM_POL-1:0][   LANES-1:0][   REL_W-1:0] slice_rel;
+  sideband_t                                             slice_sb;
+
+  // decided envelope samples back to the ingress
+  logic        [NUM_POL-1:0][   LANES-1:0]               slice_sat;
+  logic                                                  amp_valid;
+  logic        [NUM_POL-1:0][SAMPLE_W-1:0]               amp_sample;
+  logic        [NUM_POL-1:0]                             amp_present;
 
   pcr_regs #(
       .LANES(LANES),
@@ -128,22 +136,28 @@ module pcr_top
       .valid_o      (ingress_valid),
       .sample_o     (ingress_sample),
       .sat_o        (ingress_sat),
-      .sb_o         (ingress_sb)
+      .sb_valid_o   (ingress_sb_valid),
+      .sb_o         (ingress_sb),
+      .cut_o        (ingress_cut),
+      .dd_valid_i   (amp_valid),
+      .dd_sample_i  (amp_sample),
+      .dd_present_i (amp_present)
   );
 
   pcr_cordic #(
       .LANES(LANES)
   ) u_cordic (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (ingress_valid),
-      .sample_i(ingress_sample),
-      .sat_i   (ingress_sat),
-      .sb_i    (ingress_sb),
-      .valid_o (cordic_valid),
-      .polar_o (cordic_polar),
-      .dphi_o  (cordic_dphi),
-      .sb_o    (cordic_sb)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (ingress_valid),
+      .sample_i  (ingress_sample),
+      .sat_i     (ingress_sat),
+      .sb_valid_i(ingress_sb_valid),
+      .sb_i      (ingress_sb),
+      .valid_o   (cordic_valid),
+      .polar_o   (cordic_polar),
+      .dphi_o    (cordic_dphi),
+      .sb_o      (cordic_sb)
   );
 
   if (BURST) begin : g_preamble
@@ -229,6 +243,21 @@ module pcr_top
       .sb_o    (slice_sb)
   );
 
+  pcr_amp #(
+      .LANES(LANES)
+  ) u_amp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (msdd_valid[0]),
+      .polar_i      (msdd_polar),
+      .slice_valid_i(slice_valid),
+      .nibble_i     (slice_nibble),
+      .sat_o        (slice_sat),
+      .valid_o      (amp_valid),
+      .sample_o     (amp_sample),
+      .present_o    (amp_present)
+  );
+
   pcr_egress #(
       .LANES(LANES),
       .BURST(BURST)
@@ -238,7 +267,9 @@ module pcr_top
       .valid_i       (slice_valid),
       .nibble_i      (slice_nibble),
       .rel_i         (slice_rel),
+      .sat_i         (slice_sat),
       .sb_i          (slice_sb),
+      .cut_i         (ingress_cut),
       .m_tvalid_o    (m_tvalid_o),
       .m_tdata_o     (m_tdata_o),
       .m_tkeep_o     (m_tkeep_o),
@@ -254,17 +285,30 @@ module pcr_top
 
   logic               accepted;
   logic [LATENCY-1:0] accepted_q;
+  logic               cut;
+  logic [LATENCY-1:0] cut_q;
+  logic               unused_cut;
 
+  // the slot after the last beat of a run, where a cut burst ends
   assign accepted = s_tvalid_i && enable && !draining;
+  assign cut = BURST && active && !enable;
+  assign unused_cut = ^cut_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) accepted_q <= '0;
-    else accepted_q <= {accepted_q[LATENCY-2:0], accepted};
+    if (!rst_ni) begin
+      accepted_q <= '0;
+      cut_q <= '0;
+    end else begin
+      accepted_q <= {accepted_q[LATENCY-2:0], accepted};
+      cut_q <= {cut_q[LATENCY-2:0], cut};
+    end
   end
 
-  // the burst build delivers a subset of the beats, each at the same distance
+  // the burst build delivers a subset of the beats and the closing beat of a cut burst, each
+  // at the same distance
   if (BURST) begin : g_burst_latency
-    `PCR_ASSERT(DeliveredLatency, m_tvalid_o |-> accepted_q[LATENCY-1])
+    `PCR_ASSERT(DeliveredLatency, m_tvalid_o |-> accepted_q[LATENCY-1] || cut_q[LATENCY-1])
+    `PCR_ASSERT(CutBeatEmpty, m_tvalid_o && cut_q[LATENCY-1] |-> m_tkeep_o == '0 && m_tlast_o)
   end else begin : g_continuous_latency
     `PCR_ASSERT(FixedLatency, m_tvalid_o == accepted_q[LATENCY-1])
   end
