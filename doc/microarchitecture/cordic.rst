@@ -29,6 +29,10 @@ Ports
      - in
      - ``logic [NUM_POL-1:0][LANES-1:0]``
      - saturation flags, passed through
+   * - ``sb_valid_i``
+     - in
+     - ``logic``
+     - sideband of the beat that entered ``LAT_SIDEBAND`` = 5 clocks earlier
    * - ``sb_i``
      - in
      - ``sideband_t``
@@ -60,14 +64,14 @@ Pipeline
      - logic
      - registers loaded
    * - 1
-     - pre-rotation and micro-rotation 0, zero detect, tentative thresholds ``T1`` and ``T2`` from ``sb_i.env``
-     - ``X``, ``Y``, ``Z``, zero flag, thresholds
+     - pre-rotation and micro-rotation 0, zero detect
+     - ``X``, ``Y``, ``Z``, zero flag
    * - 2
-     - micro-rotation 1 on ``X`` and ``Y``, ring biases ``64 - 128*T``
-     - ``X``, ``Y``, ``Z``, direction of micro-rotation 1, biases
+     - micro-rotation 1 on ``X`` and ``Y``
+     - ``X``, ``Y``, ``Z``, direction of micro-rotation 1
    * - 3 to 11
-     - micro-rotations 2 to 10 on ``X`` and ``Y``, one per stage, and the ``Z`` step of the micro-rotation before
-     - ``X``, ``Y``, ``Z``, direction
+     - micro-rotations 2 to 10 on ``X`` and ``Y``, one per stage, and the ``Z`` step of the micro-rotation before, in stage 6 the tentative thresholds ``T1`` and ``T2`` from ``sb_i.env`` and in stage 7 the ring biases ``64 - 128*T``
+     - ``X``, ``Y``, ``Z``, direction, sideband from stage 6, thresholds, biases
    * - 12
      - micro-rotation 11 on ``X``, ``Z`` step of micro-rotation 10
      - ``X``, ``Z``, direction of micro-rotation 11
@@ -75,7 +79,7 @@ Pipeline
      - phase rounding with the ``Z`` step of micro-rotation 11, magnitude scaling, ring compares, zero handling, phase steps
      - ``polar_o``, ``dphi_o``, ``valid_o``, ``sb_o``, last phase
 
-A micro-rotation is one 15 bit add or subtract on ``X`` and on ``Y`` in parallel, selected by the sign of ``Y``, with a 14 bit constant add on ``Z``. Each stage holds one of them, because two 15 bit carry chains in series, the second selected by the sign from the first, do not fit the clock. The saturation flags, the sideband and the per-beat biases travel beside the converters and load only on valid beats.
+A micro-rotation is one 15 bit add or subtract on ``X`` and on ``Y`` in parallel, selected by the sign of ``Y``, with a 14 bit constant add on ``Z``. Each stage holds one of them, because two 15 bit carry chains in series, the second selected by the sign from the first, do not fit the clock. The saturation flags, the sideband and the per-beat biases travel beside the converters and load only on valid beats. The ingress computes the envelope of a beat five clocks after the beat itself leaves the ingress, so the sideband joins its beat at stage 6, loaded when ``sb_valid_i`` is high. Nothing in the unit needs the sideband before the output stage, and the thresholds have six stages left to become biases.
 
 The sign of ``Y`` drives the add or subtract selection of every bit of ``X`` and ``Y``, and this fan-out is the largest part of a stage after the carry chain. ``Z`` therefore takes its step one stage later, from a copy of the sign registered beside the next ``X`` and ``Y``, so that the sign bit of ``Y`` drives only the ``X`` and ``Y`` adders. ``Z`` feeds nothing but the phase, so the delay changes no value. A copy of the sign registered in the same stage as ``Y`` would be merged with it by synthesis. The step of micro-rotation 11 (``±1``) is folded into the phase rounding, which adds 9 or 7 instead of 8.
 
@@ -86,7 +90,7 @@ Output stage
 
 The phase is ``uwrap10((Z ± 1 + 8) >> 4)``, formed as ``Z[13:4]`` plus one when ``Z[3:0]`` is at least 7 (step +1) or 9 (step -1), where ``Z`` is the 14 bit angle before micro-rotation 11. The magnitude is ``(13*X + 64) >> 7`` with ``13*X`` written as three shifted terms, limited to 511. ``X`` stays below 4,800 for every input, so the limit is never reached, and it is kept to match the specification.
 
-The ring compares do not wait for the magnitude. Stage 2 turns each threshold into a bias ``64 - 128*T``, and the class follows from the sign of ``13*X + bias`` computed beside the magnitude adder. ``rho < T1`` is the same as ``13*X + 64 - 128*T1 < 0``. ``rho >= T2`` is the same test against ``T2``, and it is suppressed when ``T2`` exceeds 511 because the limited magnitude can never reach it. A zero-magnitude symbol has ``X`` = 0 and gets the class of ``rho`` = 0. The class is computed for QPSK as well.
+The ring compares do not wait for the magnitude. Stage 7 turns each threshold into a bias ``64 - 128*T``, and the class follows from the sign of ``13*X + bias`` computed beside the magnitude adder. ``rho < T1`` is the same as ``13*X + 64 - 128*T1 < 0``. ``rho >= T2`` is the same test against ``T2``, and it is suppressed when ``T2`` exceeds 511 because the limited magnitude can never reach it. A zero-magnitude symbol has ``X`` = 0 and gets the class of ``rho`` = 0. A saturated symbol gets class middle, selected by its flag at the output register, so it never counts as diagonal in the tracker or in pass 1 of the MSDD. The class is computed for QPSK as well.
 
 A zero-magnitude input (I = Q = 0) forces phase 0 and ``rho`` 0 and sets the zero flag, whatever the iterations give.
 
@@ -120,7 +124,7 @@ The unit was synthesized alone for the ASAP7 slow corner (RVT cells) with a 1.66
    * - micro-rotation 11 to ``last_x_q``
      - +654 ps
      - +702 ps
-   * - ``sb_i.env`` to the outer threshold
+   * - ``sb_i.env`` to the outer threshold (before the sideband moved to stage 4)
      - +270 ps
      - +106 ps
    * - output stage to ``polar_o``
@@ -132,4 +136,4 @@ At 48 lanes the unit has 290,039 cells, 52,306 flip-flops and 40,416 um2. With t
 Assertions
 ----------
 
-The unit checks that ``valid_o`` is known after reset, that a zero flag comes with phase 0 and magnitude 0, that every ring class is legal, that ``dphi`` of lane 0 on a ``first`` beat equals its phase, and that the last-phase register changes only on valid beats. Each converter checks that the pre-rotation leaves ``X`` non-negative and that a zero input keeps ``X`` at 0.
+The unit checks that ``valid_o`` is known after reset, that a zero flag comes with phase 0 and magnitude 0, that every ring class is legal, that ``dphi`` of lane 0 on a ``first`` beat equals its phase, that the last-phase register changes only on valid beats, and that ``sb_valid_i`` comes exactly ``LAT_SIDEBAND`` clocks after ``valid_i``. Each converter checks that the pre-rotation leaves ``X`` non-negative and that a zero input keeps ``X`` at 0.

@@ -33,10 +33,18 @@ Ports
      - in
      - ``logic [NUM_POL-1:0][LANES-1:0][2:0]``
      - reliabilities
+   * - ``sat_i``
+     - in
+     - ``logic [NUM_POL-1:0][LANES-1:0]``
+     - saturation flags of the beat, from ``pcr_amp``
    * - ``sb_i``
      - in
      - ``sideband_t``
      - uses ``first``, and in the burst build ``settings.payload_len`` and the ``burst`` fields ``gate_close``, ``gate_close_lane``, ``sync``, ``sync_lane``, ``nosync``, ``sat_count``, ``w`` and ``out_of_range``
+   * - ``cut_i``
+     - in
+     - ``logic``
+     - end of a run from the ingress, in the slot after its last beat as it leaves the ingress, unused in the continuous build
    * - ``m_tvalid_o``
      - out
      - ``logic``
@@ -69,7 +77,7 @@ Ports
 Continuous build
 ----------------
 
-Every valid beat is delivered. The start marker is ``sb_i.first`` of the beat, so it is set on the first output beat of each run. ``m_tkeep_o`` has every bit set and ``m_tlast_o`` is low on every beat.
+Every valid beat is delivered. The reliability of a saturated symbol is replaced by 0 in both builds. The start marker is ``sb_i.first`` of the beat, so it is set on the first output beat of each run. ``m_tkeep_o`` has every bit set and ``m_tlast_o`` is low on every beat.
 
 Between beats, while ``m_tvalid_o`` is low, ``m_tdata_o``, ``m_tkeep_o``, ``m_tuser_o`` and ``m_tlast_o`` are all zero. The same holds during reset and in the first clock after it, and in the burst build for every beat that is not delivered. A receiver can therefore compare the output ports in every clock, not only on valid beats.
 
@@ -102,6 +110,12 @@ The unit follows each burst with a small state machine that advances only on val
    * - payload
      - ``gate_close`` at a lane before the last payload symbol
      - the closing beat with ``m_tkeep_o`` zero and ``m_tlast_o``, truncated report, back to idle
+   * - search
+     - cut (no beat)
+     - no-sync report, back to idle
+   * - payload
+     - cut (no beat)
+     - the closing beat with ``m_tkeep_o`` zero and ``m_tlast_o``, truncated report, back to idle
 
 A sync on the last lane leaves no payload lane in its beat. That beat is not delivered, and the start marker goes with lane 0 of the next valid beat. A beat without a payload lane is never delivered, except the closing beat of a truncated burst, which carries neither data nor start marker. Lanes outside ``m_tkeep_o`` are zero in ``m_tdata_o`` and ``m_tuser_o``. A gate close at or after the last payload symbol leaves the burst complete. Sync and no-sync events outside the search state are ignored, because the preamble unit gives at most one per burst.
 
@@ -130,7 +144,7 @@ Report
    * - ``out_of_range``
      - ``sb_i.burst.out_of_range`` of the end-of-burst beat
 
-A burst cut off by a disable gives no report from this unit, but the unit stays in its search or payload state until the next ``sb_i.first``, because no sideband field marks the first beat of a run in the burst build. Payload beats of the next run that arrive before its first burst start would then be delivered.
+A disable ends the run after its last accepted beat. The ingress marks the slot of a beat accepted at the edge after that beat on ``cut_i``, and the unit delays the mark by ``LATENCY_BURST - LAT_INGRESS - LAT_EGRESS`` clocks, so it arrives in the first clock after the last beat of the run has passed and never together with a beat. The cut ends a burst in the search or payload state as the table shows and leaves every other state alone. Its report takes ``offset``, ``sat`` and ``out_of_range`` from the last valid beat, which the unit keeps for that purpose, and its lock index from the state. The symbol index and the payload counter do not move on the cut, and the next run starts in the idle state.
 
 Timing
 ------
@@ -169,3 +183,5 @@ Assertions
      - a no-sync report has lock 0 and is not truncated
    * - ``ReportValidKnown``, ``StateKnown``
      - report valid and the state are never unknown after reset
+   * - ``CutBetweenBeats``, ``CutLast``
+     - a cut never meets a beat, keeps the symbol index and leaves the unit idle

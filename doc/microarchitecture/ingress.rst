@@ -1,7 +1,9 @@
 Ingress
 =======
 
-``pcr_ingress`` registers the input stream, decides which beats belong to a run, aligns the two polarizations, flags saturated symbols and computes the envelope of each polarization. It also holds the run state machine and the active copy of the settings, and in the burst build the burst gate. The arithmetic is that of the Ingress section of the algorithm chapter and of the burst gate of the burst chapter, bit for bit. The unit has exactly ``LAT_INGRESS`` = 5 register stages from ``s_tdata_i`` to ``sample_o`` and ``sb_o`` in both builds, and a bubble passes as a bubble.
+``pcr_ingress`` registers the input stream, decides which beats belong to a run, aligns the two polarizations, flags saturated symbols and computes the envelope of each polarization. It also holds the run state machine and the active copy of the settings, and in the burst build the burst gate. The envelope is computed in ``pcr_ingress_envelope`` from the blind sample of the beat and from the decision-directed samples that ``pcr_amp`` forms beside the slicer. The arithmetic is that of the Ingress section of the algorithm chapter and of the burst gate of the burst chapter, bit for bit.
+
+The aligned beat leaves the unit after exactly ``LAT_INGRESS`` = 5 register stages on ``valid_o``, ``sample_o`` and ``sat_o``. Its sideband leaves ``LAT_SIDEBAND`` = 5 clocks later on ``sb_valid_o`` and ``sb_o``, after stage 10, because the gate state and the envelope update need five stages more than the data. The converter takes the sideband in its own stage 6, so the latency of both builds does not grow. A bubble passes as a bubble on both outputs.
 
 Ports
 -----
@@ -40,11 +42,11 @@ Ports
    * - ``gate_o``
      - out
      - ``logic``
-     - gate open after the last beat that left the unit (``STATUS.GATE``), low in the continuous build
+     - gate open after the last beat that left stage 9, registered once more (``STATUS.GATE``), low in the continuous build
    * - ``burst_start_o``
      - out
      - ``logic``
-     - one pulse per burst-start beat, with that beat on ``valid_o``, low in the continuous build
+     - one pulse per burst-start beat, with its sideband on ``sb_valid_o``, low in the continuous build
    * - ``count_valid_o``
      - out
      - ``logic``
@@ -65,10 +67,22 @@ Ports
      - out
      - ``logic [NUM_POL-1:0][LANES-1:0]``
      - saturation flags of the aligned symbols
+   * - ``sb_valid_o``
+     - out
+     - ``logic``
+     - sideband valid, ``valid_o`` delayed by ``LAT_SIDEBAND`` clocks
    * - ``sb_o``
      - out
      - ``sideband_t``
      - ``first``, ``env`` of the beat, the settings of the run or burst, and in the burst build ``gate_close``, ``gate_close_lane`` and ``sat_count``
+   * - ``cut_o``
+     - out
+     - ``logic``
+     - end of a run in the slot after its last beat, aligned with ``valid_o``, low in the continuous build
+   * - ``dd_valid_i``, ``dd_sample_i``, ``dd_present_i``
+     - in
+     - ``logic``, ``logic [NUM_POL-1:0][SAMPLE_W-1:0]``, ``logic [NUM_POL-1:0]``
+     - decision-directed sample of a beat and whether the beat had a usable symbol, from ``pcr_amp``
 
 ``LANES`` must divide 48. In the continuous build ``sb_o.first`` marks beat 0 of a run and ``sb_o.burst`` is zero. In the burst build ``sb_o.first`` marks the burst-start beat, and beat 0 of a run is marked only inside the unit.
 
@@ -103,6 +117,8 @@ The drain length ``N`` is ``DRAIN_CLOCKS`` (``LATENCY_CONT`` + 2) in the continu
 
 Beat 0 of a run is the first beat accepted after the activation edge, which may come later than that edge. A flag set at activation and cleared by the first accepted beat marks it, and the flag travels with the beat. The active copy is read directly by the pipeline. It can change only at activation, which comes more than ``N`` clocks after the last accepted beat of the previous run, so every beat in the unit belongs to the run whose settings it carries. In the continuous build the active copy is placed on ``sb_o.settings``. In the burst build only its ``ALIGN`` fields are, and the other fields come from the burst settings described below.
 
+In the burst build the unit also marks the end of a run for the output formatter. In the clock where the state is active and ``enable_i`` is low, a beat at the coming edge would be the first one refused, and a flag set there travels down ``LAT_INGRESS`` stages to ``cut_o`` beside the data valid bits. It therefore leaves the unit in the slot that a beat accepted at edge *E* + 1 would take, one slot after the last beat of the run.
+
 Pipeline
 --------
 
@@ -119,16 +135,31 @@ Pipeline
      - raw saturation and zero flags, lane rotator, then ``|I|`` and ``|Q|`` (11 bit) of the aligned symbols and their compare
      - aligned beat, ``mx`` and ``mn`` per aligned symbol, raw flags
    * - 3
-     - magnitude estimate ``a``, saturation flags of the aligned beat, flag counts as carry-save trees with a 7 bit final add
+     - magnitude estimate ``a``, saturation and usable flags of the aligned beat, flag counts as carry-save trees with a 7 bit final add
      - ``a`` per aligned symbol, aligned flags, ``sat_count_o``, ``zero_count_o``, ``count_valid_o``
    * - 4
-     - lane sums and scaling by 57*48/LANES in carry-save form, gain of the beat, in the burst build the gate energies and their threshold compares
-     - scaled sum as three rows, gain, and in the burst build the quiet and loud flags of every lane
+     - substitution of unusable symbols, in the burst build the pair sums of the gate
+     - substituted ``a``, pair sums
    * - 5
-     - envelope load, fast and slow updates (19 bit, one final add each) and the gain select, in the burst build the gate state machine, the burst start and the burst counts
-     - ``sample_o``, ``sat_o``, ``valid_o``, envelope state, beat index, gate state, burst settings, sideband events
+     - lane sum of the substituted ``a`` (carry-save pair), gate energies
+     - ``sample_o``, ``sat_o``, ``valid_o``, lane sum rows, energy pairs
+   * - 6
+     - scaling by 57*48/LANES and final add of the blind sample ``u``, gate threshold compares
+     - ``u``, loud and quiet flags
+   * - 7
+     - gate lane positions
+     - ``u`` again, lane positions of the gate
+   * - 8
+     - gate tables per lane
+     - ``u`` again, tables of the gate
+   * - 9
+     - gate state
+     - ``u`` again, gate mode, count and events
+   * - 10
+     - envelope update, queue read, burst start, burst settings and counts
+     - envelope state, ``sb_o``, ``sb_valid_o``, ``burst_start_o``, ``gate_o``
 
-Stage 1 loads ``s_tdata_i`` with no logic in front of the register. The flag counts leave stage 3, so a beat accepted at edge *t* raises ``count_valid_o`` after edge *t* + 2 and the register block adds it at edge *t* + 3. The gate decides in stage 5, so a burst-start beat accepted at edge *t* raises ``burst_start_o`` after edge *t* + 4, and ``gate_o`` changes at the same edge.
+Stage 1 loads ``s_tdata_i`` with no logic in front of the register. The flag counts leave stage 3, so a beat accepted at edge *t* raises ``count_valid_o`` after edge *t* + 2 and the register block adds it at edge *t* + 3. The gate decides in stage 9 and the burst start is registered in stage 10, so a burst-start beat accepted at edge *t* raises ``burst_start_o`` after edge *t* + 9, and ``gate_o`` changes at the same edge.
 
 Lane alignment
 --------------
@@ -138,33 +169,47 @@ Each polarization is delayed by ``D`` symbols, ``D`` = min(``DELAY``, 47, ``LANE
 Magnitude estimate
 ------------------
 
-The estimate is computed on the aligned symbols, so the envelope and the gate use the same values. The rotator, the absolute values and their compare share stage 2. The maximum of three terms is found without comparing the terms. The term ``(30*mx + 12*mn) >> 5`` is at least ``mx`` exactly when ``6*mn >= mx``, and ``(25*mx + 20*mn) >> 5`` is at least the first term exactly when ``8*mn >= 5*mx``. Stage 3 evaluates both conditions beside the two sums and selects with one mux. Each condition is the sign of a sum of three rows (``mx - 6*mn - 1`` and ``8*mn - 5*mx``), taken from one level of 3:2 counters and a 15 bit carry prefix, because synthesis built the plain compares as ripple chains that set the length of the stage. The estimate is at most 720 and takes 10 bits.
+The estimate is computed on the aligned symbols, so the envelope and the gate use the same values. Stage 3 also flags each aligned symbol as usable when it is neither saturated nor zero (I = Q = 0), and zeros that the alignment inserts at a run start are therefore not usable. The rotator, the absolute values and their compare share stage 2. The maximum of three terms is found without comparing the terms. The term ``(30*mx + 12*mn) >> 5`` is at least ``mx`` exactly when ``6*mn >= mx``, and ``(25*mx + 20*mn) >> 5`` is at least the first term exactly when ``8*mn >= 5*mx``. Stage 3 evaluates both conditions beside the two sums and selects with one mux. Each condition is the sign of a sum of three rows (``mx - 6*mn - 1`` and ``8*mn - 5*mx``), taken from one level of 3:2 counters and a 15 bit carry prefix, because synthesis built the plain compares as ripple chains that set the length of the stage. The estimate is at most 720 and takes 10 bits.
 
 Envelope
 --------
 
-Stage 4 reduces the ``LANES`` estimates of a polarization to a carry-save pair (nine levels of 3:2 counters at 48 lanes) and multiplies the pair by the constant 57*48/LANES (57 at 48 lanes, 684 at 4 lanes) in a second tree. The constant is written in non-adjacent form (57 = 64 - 8 + 1), subtracted terms enter inverted, and their +1 corrections are placed in the empty low bits of the highest term. The second tree stops at three rows, two levels at 48 lanes, so stage 4 has eleven levels of counters. The scaled sum ``X`` is below 2^21 but the rows are held on 26 bits, because the inverted rows make their sum wrap. Stage 5 uses the rows shifted right by at most 7 bits and truncated to 19 bits, where a wrap at bit 26 drops out.
+The envelope of each polarization is computed in ``pcr_ingress_envelope`` from the estimates and usable flags of stage 3.
 
-Stage 5 closes the envelope loop with one carry-save reduction and one 19 bit adder for each of the three cases: the load of ``U``, the fast gain and the slow gain. The gain of the beat, registered one-hot as the beat enters stage 5, selects among the three results, so no select sits in front of the loop. With ``X = x0 + x1 + x2``, ``X >> k`` equals the sum of the three rows shifted by ``k`` plus the carry out of their low ``k`` bits, which is 0 to 2. One level of 3:2 counters on the low bits splits it into an early bit (the majority at bit ``k`` - 1), which enters the reduction, and a late bit (the carry of a six or seven bit prefix), which enters the final adder in the empty low bit of the carry row. For gain shift ``g`` and ``U = (X >> 6) << 4``, the update ``E + ((U - E) >>> g)`` is rewritten as ``E - (E >> g) + (U >> g) - b``, where the borrow ``b`` is 1 when the low ``g`` bits of ``U`` are smaller than those of ``E``. The six terms ``E``, ``~(E >> g)``, the three shifted rows and the early carry bit enter the reduction, and ``1 - b`` is the carry-in of the adder. With ``g`` = 2 the low two bits of the result depend on ``E`` alone, so they are added apart, their carry takes the empty low bit of the carry row and the late bit becomes the carry-in. The adders are written as parallel-prefix adders, because synthesis built ripple chains in the loop. Beat 0 of a run loads ``U``, beats 1 to 5 use ``g`` = 2 and later beats ``g`` = 5. A burst start loads ``U`` on the burst-start beat and again on the beat after it, and ``g`` = 2 follows for five beats. ``sb_o.env`` is bits 18 to 7 of the envelope state, which stage 5 loads together with the beat.
+Substitution
+  Stage 4 replaces the estimate of every unusable symbol by the estimate of the lowest usable lane above it, and lanes above the last usable lane take the lowest usable lane of the beat. ``pcr_substitute`` finds these lanes with a parallel suffix scan of (found, value) pairs in six levels of muxes at 48 lanes, and one more mux wraps the lanes above the last usable one. It also reports whether the beat has a usable symbol at all. The same module serves ``pcr_amp``.
 
-The beat index counts the valid beats that have left stage 5 since the last run start or burst start, saturating at 7, and a flag beside it records whether that start was a burst start. The gain of a beat entering stage 5 is taken from the index and the flag, counting the beat that leaves stage 5 in the same clock, so a burst start found in stage 5 sets the gain of the next beat although that beat has already passed stage 4.
+Blind sample
+  Stage 5 reduces the substituted estimates to a carry-save pair in nine levels of 3:2 counters. Stage 6 multiplies the pair by 57*48/LANES in ``pcr_ingress_scale``, which writes the constant in non-adjacent form, enters subtracted rows inverted and adds their +1 corrections as one constant operand. One 22 bit adder then gives ``57*S``, and bits 20 to 6 are ``u``. Stages 7 to 9 only hold ``u``, so that the gate state of the same beat is known when the envelope is updated.
+
+Update
+  Stage 10 keeps the 19 bit state ``E`` per polarization and a beat index that counts valid beats from the clear and stops at ``ENV_LAG``. The clear is beat 0 of a run or the burst start that the gate registered in stage 9. Only a clear can change the mode that the index gives, so each update registers the mode of the next beat, and the select in front of the adders is the registered mode gated by the clear. The update ``E + ((U - E) >>> g)`` is written as ``(U + (2^g - 1)*E) >> g``, which equals it for integers. Each gain has one level of 3:2 counters on ``U``, ``E << g`` and ``~E`` and one adder with carry-in 1, 21 bits for ``g`` = 2 and 24 bits for ``g`` = 5, and the mode selects among the load, the two sums and the held state. ``sb_o.env`` is bits 18 to 7 of the state.
+
+Decision-directed samples
+  ``pcr_amp`` sits beside the slicer. It carries ``rho`` and the saturation and zero flags of every symbol through ``LAT_SLICE`` stages, in step with the slicer, and then has three stages of its own: the ring of the slicer's nibble with the substitution, three masked lane sums of ``rho`` per polarization as carry-save pairs, and the weighted sum ``181*P_in + 81*P_mid + 60*P_out`` (each factor times 48/LANES) with one 24 bit adder, the shift by 6 and the limit at 32767. It also hands the delayed saturation flags to the output formatter, which clears the reliability of those symbols.
+
+Queue
+  A sample returns to the envelope ``RETURN`` clocks after the update of its beat, 44 in the burst build and 36 in the continuous build with the present unit latencies. It waits in a queue of ``ENV_LAG`` entries (53 entries of two 16 bit samples with their usable bit, 1,696 bits of flops behind the memory wrapper) until the update of the beat ``ENV_LAG`` valid beats later pops it. The read address runs one pop ahead, so the head is registered before its beat arrives. Because ``ENV_LAG`` is at least ``RETURN`` + 2, the entry that a pop needs was written at least two clocks earlier whatever the bubbles, and the queue never holds more than ``ENV_LAG`` entries. A clear empties the queue and drops every sample that returns within ``RETURN`` - 1 clocks after it, because those samples belong to beats before the clear. The queue is read on every beat from ``ENV_LAG`` on and in QPSK too, so the pointers never depend on the modulation.
 
 Burst gate
 ----------
 
-The gate exists only in the burst build. It works on the estimates ``a`` of the aligned symbols and follows the burst chapter, with every count and threshold taken per symbol in lane order.
+The gate exists only in the burst build, in ``pcr_ingress_gate``. It works on the estimates ``a`` of the aligned symbols and follows the burst chapter, with every count and threshold taken per symbol in lane order. The substitution does not apply to the gate.
 
 Energy
-  Stage 3 adds the estimates of the two polarizations of every symbol (11 bit, with a carry prefix) into registers of the gate's own, so the energy trees have half the rows and do not load the estimate registers of the lane sums. A history register holds these sums for the last 31 aligned symbols and is loaded on every valid beat in stage 4. It is cleared at activation, so the window holds zeros at a run start. For every lane a tree of 32 sums gives the energy as a carry-save pair in eight levels, and one more counter adds the threshold on 17 bits inverted. Bit 17 of the final sum plus one, taken from a carry prefix, is set exactly when the energy is at least the threshold. Stage 4 registers a loud flag (energy at least ``GATE_OPEN``) and a quiet flag (energy below ``GATE_CLOSE``) per lane, and ``GATE_HOLD`` + 1 with a mask of the lanes below it.
+  Stage 4 adds the estimates of the two polarizations of every symbol (11 bit) into registers of the gate's own, so the energy trees do not load the estimate registers, which also feed the envelope. A history register holds these sums for the last 31 aligned symbols and is loaded on every valid beat in stage 5. It is cleared at activation, so the window holds zeros at a run start. For every lane a tree of 32 sums gives the energy as a carry-save pair in eight levels, which stage 5 registers. In stage 6 one more counter adds the threshold on 17 bits inverted, and bit 17 of the final sum plus one, taken from a carry prefix, is set exactly when the energy is at least the threshold. Stage 6 registers a loud flag (energy at least ``GATE_OPEN``) and a quiet flag (energy below ``GATE_CLOSE``) per lane, and ``GATE_HOLD`` + 1 with a mask of the lanes below it.
+
+Lane positions
+  Stage 7 reduces everything that does not depend on the gate state to lane positions, with the value ``LANES`` for none: the number of leading quiet lanes, the number of trailing quiet lanes, the first lane that ends ``GATE_HOLD`` + 1 quiet lanes inside the beat, the first loud lane, the first loud lane above every lane, and ``GATE_HOLD``. Stage 8 turns them into tables with one entry per lane: the count value that reaches the hold at that lane (``GATE_HOLD`` minus the lane), whether the count may reach the hold there (the lane lies below the leading quiet lanes and below the first quiet window), whether a loud lane lies above it, and the counts that a closing at the lane or an opening at the next loud lane leaves. The state therefore needs no adder on the lane positions and no priority encoder.
 
 State
-  The state register holds the mode (waiting for quiet, armed, open) and the count of consecutive quiet symbols, saturating at 2^17 - 1. Reset and beat 0 of a run start the wait with a count of zero. A lane reaches the hold when the count carried into the beat plus the quiet lanes from lane 0 reach ``GATE_HOLD`` + 1, or when the ``GATE_HOLD`` + 1 lanes up to it are all quiet. A waiting gate becomes armed at the first lane that reaches the hold, and opens at the first loud lane after that lane. An armed gate opens at its first loud lane. An open gate closes at the first lane that reaches the hold. After an opening or a closing the count restarts from the next lane.
+  The state register holds the mode (waiting for quiet, armed, open) and the count of consecutive quiet symbols, saturating at 2^17 - 1. Reset and beat 0 of a run start the wait with a count of zero, written into the state while that beat is in stage 8, which keeps the restart out of the loop. The drain before every run leaves no other beat in stage 9 then. Stage 9 compares the count with the table entry of every lane at once, so the lane where the count reaches the hold comes out as a one-hot mask, and lane 0 is also reached by a count that has already passed the hold (a compare written as a carry prefix). The first reached lane is that lane, or the first lane that ends a quiet window when the count reaches no lane before it. A waiting gate becomes armed at the first reached lane, and opens at the first loud lane above it. An armed gate opens at its first loud lane. An open gate closes at the first reached lane. After an opening or a closing the count restarts from the next lane, as the smaller of the trailing quiet lanes and the lanes above the event. The mask selects the table entries with one level of AND-OR gates. The loop from the count register through the compares, the mask and the selection of the next count is the longest path of the stage.
 
 Events per beat
-  Stage 5 resolves one opening or one closing per beat. With ``GATE_HOLD`` of at least ``LANES`` - 1 the rules never give more than that, because two events are at least ``GATE_HOLD`` + 1 symbols apart. With a smaller ``GATE_HOLD`` a second change of mode in the same beat is left to the next beat, where it happens at lane 0 when that lane is still quiet. The wait that follows a closing and the armed state that follows the wait are changes of mode of this kind.
+  Stage 9 resolves one opening or one closing per beat. With ``GATE_HOLD`` of at least ``LANES`` - 1 the rules never give more than that, because two events are at least ``GATE_HOLD`` + 1 symbols apart. With a smaller ``GATE_HOLD`` a second change of mode in the same beat is left to the next beat, where it happens at lane 0 when that lane is still quiet. The wait that follows a closing and the armed state that follows the wait are changes of mode of this kind.
 
 Burst start
-  The beat that holds the opening lane is the burst-start beat. It sets ``sb_o.first`` and ``burst_start_o``, selects the load of ``U`` as the new envelope state, restarts the beat index, and copies the settings of the beat into the burst settings. The beat after it loads the envelope through the gain of stage 4. The settings and gate controls of every beat are sampled at the edge that accepts it and travel with it to stage 5. ``sb_o.settings`` carries the burst settings with ``delay0`` and ``delay1`` from the active copy of the run.
+  The beat that holds the opening lane is the burst-start beat. The gate registers the opening with the beat, and in stage 10 it sets ``sb_o.first`` and ``burst_start_o``, loads the envelope, restarts the beat index of the envelope, and copies the settings of the beat into the burst settings. The settings and gate controls of every beat are sampled at the edge that accepts it and travel with it. ``sb_o.settings`` carries the burst settings with ``delay0`` and ``delay1`` from the active copy of the run.
 
 Closing
   The beat that holds the closing lane sets ``sb_o.burst.gate_close`` and ``sb_o.burst.gate_close_lane``.
@@ -190,62 +235,37 @@ Cross-beat state
    * - history (last 47 lanes of the previous input beat)
      - valid beats in stage 1
      - read as zero on a run's first beat, reset
-   * - gain of the beat
-     - valid beats in stage 4
-     - reset
-   * - beat index, burst start flag
-     - valid beats in stage 5
+   * - beat index, next mode and burst flag of the envelope
+     - valid beats in stage 10
      - restart on a run's first beat and on a burst start, reset
    * - envelope state
-     - valid beats in stage 5
+     - valid beats in stage 10
      - overwritten by a run's first beat and by a burst start, reset
+   * - queue pointers, fill count, discard counter
+     - every clock
+     - a run's first beat and a burst start, reset
    * - gate history (last 31 sums of both polarizations)
-     - valid beats in stage 4
+     - valid beats in stage 5
      - activation, reset
    * - gate mode and quiet count
-     - valid beats in stage 5
-     - restart on a run's first beat, reset
+     - valid beats in stage 9
+     - restart on a run's first beat in stage 8, reset
    * - burst settings, burst saturation count
      - burst starts, and valid beats for the count
      - reset
 
-The data registers of the pipeline have no reset. Every valid and first bit and every register in the table above is reset.
+The data registers of the pipeline and the queue entries have no reset. Every valid and first bit and every register in the table above is reset.
 
 Timing
 ------
 
-Synthesis of the whole block at 48 lanes (ASAP7 slow corner, RVT cells, 1.667 ns clock) found two paths of the earlier structure too long: the lane sum of stage 4 (12 levels of counters behind the estimate registers) by 67 ps, and the envelope loop of stage 5 by 69 ps, most of it in the decode and fan-out of the encoded gain. Stage 4 now ends after eleven levels with three rows, which stage 5 takes without an extra level, the gain selects the result of the loop instead of its terms, and the loop adders and the estimate compares are written as carry prefixes.
-
-The unit was then synthesized alone at 48 lanes with a clock on ``clk_i`` and 20 % of the period as input and output delay on every other port. The slacks are those of synthesis with an ideal clock and wires estimated by fan-out, before layout.
-
-.. list-table::
-   :header-rows: 1
-
-   * - build
-     - path
-     - slack
-   * - continuous, earlier structure
-     - stage 5 loop, from the gain register
-     - -103 ps
-   * - continuous, earlier structure
-     - stage 4 lane sum
-     - -47 ps
-   * - continuous
-     - worst path (stage 2, rotator to ``mx`` and ``mn``)
-     - +89 ps
-   * - continuous
-     - stages 3, 4 and 5
-     - more than +110 ps
-   * - burst
-     - stage 4, gate energy to the loud and quiet flags
-     - -208 ps
-   * - burst
-     - stage 5 gate state
-     - -144 ps
-
-The continuous build meets the clock. The burst build does not: the energy of a lane needs eight levels of counters and a 17 bit compare after the pair sums, and the gate state machine needs the flags at the start of stage 5, which together take about one stage more than ``LAT_INGRESS`` = 5 leaves after the estimate. Runs of synthesis on designs that differ only in code outside the elaborated build gave slacks up to 90 ps apart on the envelope loop before its late carry bits were moved to the final adders, so the margins above are not large. The area of the unit is 17 475 um2 in the continuous build (17 131 um2 before the change) and 21 767 um2 in the burst build.
+TIMING_PLACEHOLDER
 
 Assertions
 ----------
 
-The unit checks that the run state is legal and follows the allowed transitions, that the drain lasts exactly as above, that no beat enters while ``enable_i`` is low or the unit drains, that first flags come only with a valid beat, that the active copy and rotator select do not change while a beat is in the unit, that the select is one-hot, that the counts are at most ``2*LANES`` and zero between beats, that the history, gain, beat index and envelope state change only on valid beats, that every estimate equals the maximum of the three terms computed plainly, and that every envelope update equals ``E + ((U - E) >>> g)`` computed plainly from the three rows. Every carry-save tree checks on valid beats that its rows add up to the plain sum of its operands. In the burst build the gate checks that its history is empty on a run's first beat, its loud and quiet flags against plain energy sums, checks the mode, the count and the events of every beat against a lane-by-lane walk of the rules whenever ``GATE_HOLD`` is at least ``LANES`` - 1, and checks that the burst settings change only on a burst start and that events come only with valid beats.
+The unit checks that the run state is legal and follows the allowed transitions, that the drain lasts exactly as above, that no beat enters while ``enable_i`` is low or the unit drains, that first flags come only with a valid beat, that the active copy and rotator select do not change while a beat is in the unit, that the select is one-hot, that the counts are at most ``2*LANES`` and zero between beats, that the history changes only on valid beats, that every estimate equals the maximum of the three terms computed plainly, and that a cut never comes with a beat. Every carry-save tree and every constant scaling checks on valid beats that its rows add up to the plain sum of its operands, and each substitution checks its lanes against a plain search.
+
+The envelope checks every update against ``E + ((U - E) >>> g)`` computed plainly, that its state and index change only on updates, that every returned sample arrives exactly ``RETURN`` clocks after the update of its beat, that every pop finds the queue not empty and its head equal to the oldest sample of a plain queue model, and that the queue never holds more than ``ENV_LAG`` samples. ``pcr_amp`` checks that its delay runs in step with the slicer and its sample against a plain weighted sum.
+
+In the burst build the gate checks that its history is empty on a run's first beat, its loud and quiet flags against plain energy sums, its openings, closings and closing lane against the lane masks of the earlier structure computed from the same flags, and the mode, the count and the events of every beat against a lane-by-lane walk of the rules whenever ``GATE_HOLD`` is at least ``LANES`` - 1. The unit checks that the burst settings change only on a burst start and that events come only with valid beats.
