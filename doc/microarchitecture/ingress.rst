@@ -259,7 +259,25 @@ The data registers of the pipeline and the queue entries have no reset. Every va
 Timing
 ------
 
-TIMING_PLACEHOLDER
+The unit alone was synthesized at 48 lanes in the burst build for the ASAP7 slow corner (RVT cells, 1.667 ns clock) by ``make synth`` with ``TOP=pcr_ingress``, a file list of the unit and its submodules, ``SYN_PARAMS='LANES=48 BURST=1'`` and a constraint file that gives 20 % of the period as input and output delay on every port but the clock. The slacks are those of the netlist with an ideal clock and wires estimated by fan-out, before layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - earlier structure
+     - this structure
+   * - gate energy and threshold compare
+     - -208 ps
+     - more than +40 ps (tree and compare in stages of their own)
+   * - gate state loop, count to count
+     - -144 ps
+     - -154 ps
+   * - envelope update loop
+     - more than +110 ps
+     - -11.8 ps
+
+The unit has 177,288 cells, 23,503 flip-flops and 25,358 um2, against 21,767 um2 before, and the layout estimate of synthesis meets the clock with 7 ps to spare. The burst build does not meet the clock by the netlist figure: 7 endpoints fail, all on the count loop of the gate state and the sum of the slow envelope gain. The count loop gave -11.5 ps, -55 ps and -154 ps in three runs of synthesis on nearly the same logic, so its margin is small either way. The continuous build, which has no gate, was not synthesized alone after the change.
 
 Assertions
 ----------
