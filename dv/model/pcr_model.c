@@ -7,8 +7,8 @@
 /* read visibility, counted back from the edge at which the read completes */
 #define COUNTER_READ_LAG 2
 #define COUNTER_ADD_DELAY 3
-#define GATE_STATUS_DELAY 8
-#define BURST_COUNT_DELAY 9
+#define GATE_STATUS_DELAY 9
+#define BURST_COUNT_DELAY 10
 #define STATUS_READ_LAG 1
 /* w is registered as its beat leaves the first tracker stage */
 #define W_EST_READ_DELAY (PCR_LAT_INGRESS + PCR_LAT_CORDIC + 1 + COUNTER_READ_LAG)

@@ -1345,8 +1345,8 @@ static void test_burst_registers(void) {
   pcr_model_free(bench.model);
 }
 
-/* BURST_COUNT counts a burst-start beat accepted at t from edge t + 9 and STATUS.GATE follows
-   it from t + 8, with reads showing the state after E - 2 */
+/* BURST_COUNT counts a burst-start beat accepted at t from edge t + 10 and STATUS.GATE follows
+   it from t + 9, with reads showing the state after E - 2 */
 static unsigned read_at(bench_t* bench, long long edge, int addr) {
   unsigned data = 0;
   pcr_model_apb_read(bench->model, edge, addr, &data);
@@ -1383,14 +1383,14 @@ static void test_burst_status_edges(void) {
   /* gate opens on the first loud beat */
   status_edge_beats(&bench, 1, 0);
   open_edge = bench.edge;
-  gate_before = read_at(&bench, open_edge + 9, 0x018) & 4u;
-  gate_after = read_at(&bench, open_edge + 10, 0x018) & 4u;
-  before = read_at(&bench, open_edge + 10, 0x060);
-  after = read_at(&bench, open_edge + 11, 0x060);
-  snprintf(name, sizeof name, "burst start at t: BURST_COUNT %u at t + 10, %u at t + 11", before,
+  gate_before = read_at(&bench, open_edge + 10, 0x018) & 4u;
+  gate_after = read_at(&bench, open_edge + 11, 0x018) & 4u;
+  before = read_at(&bench, open_edge + 11, 0x060);
+  after = read_at(&bench, open_edge + 12, 0x060);
+  snprintf(name, sizeof name, "burst start at t: BURST_COUNT %u at t + 11, %u at t + 12", before,
            after);
   check(before == 0 && after == 1, name);
-  snprintf(name, sizeof name, "gate opening at t: STATUS.GATE %u at t + 9, %u at t + 10",
+  snprintf(name, sizeof name, "gate opening at t: STATUS.GATE %u at t + 10, %u at t + 11",
            gate_before, gate_after);
   check(gate_before == 0 && gate_after == 4, name);
 
@@ -1399,9 +1399,9 @@ static void test_burst_status_edges(void) {
   bench.edge = open_edge + 10;
   status_edge_beats(&bench, 3, 2);
   close_edge = bench.edge;
-  gate_before = read_at(&bench, close_edge + 9, 0x018) & 4u;
-  gate_after = read_at(&bench, close_edge + 10, 0x018) & 4u;
-  snprintf(name, sizeof name, "gate closing at t: STATUS.GATE %u at t + 9, %u at t + 10",
+  gate_before = read_at(&bench, close_edge + 10, 0x018) & 4u;
+  gate_after = read_at(&bench, close_edge + 11, 0x018) & 4u;
+  snprintf(name, sizeof name, "gate closing at t: STATUS.GATE %u at t + 10, %u at t + 11",
            gate_before, gate_after);
   check(gate_before == 4 && gate_after == 0, name);
 
@@ -1411,18 +1411,18 @@ static void test_burst_status_edges(void) {
   bench_beat(&bench, tdata);
   status_edge_beats(&bench, 1, 0);
   open_edge = bench.edge;
-  pcr_model_apb_write(bench.model, open_edge + 9, 0x060, 0, 0);
-  after = read_at(&bench, open_edge + 13, 0x060);
-  snprintf(name, sizeof name, "BURST_COUNT cleared at t + 9 reads %u", after);
+  pcr_model_apb_write(bench.model, open_edge + 10, 0x060, 0, 0);
+  after = read_at(&bench, open_edge + 14, 0x060);
+  snprintf(name, sizeof name, "BURST_COUNT cleared at t + 10 reads %u", after);
   check(after == 0, name);
-  pcr_model_apb_write(bench.model, open_edge + 15, 0x060, 0, 0);
+  pcr_model_apb_write(bench.model, open_edge + 16, 0x060, 0, 0);
   bench.edge = open_edge + 15;
   status_edge_beats(&bench, 0, 3);
   status_edge_beats(&bench, 1, 0);
   open_edge = bench.edge;
-  pcr_model_apb_write(bench.model, open_edge + 8, 0x060, 0, 0);
-  after = read_at(&bench, open_edge + 13, 0x060);
-  snprintf(name, sizeof name, "BURST_COUNT cleared at t + 8 reads %u", after);
+  pcr_model_apb_write(bench.model, open_edge + 9, 0x060, 0, 0);
+  after = read_at(&bench, open_edge + 14, 0x060);
+  snprintf(name, sizeof name, "BURST_COUNT cleared at t + 9 reads %u", after);
   check(after == 1, name);
   pcr_model_free(bench.model);
 }
