@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL --top pcr_egress_formal +incdir+rtl rtl/pcr_pkg.sv rtl/pcr_egress.sv formal/pcr_formal_reset.sv formal/pcr_egress_check.sv formal/pcr_egress_formal.sv

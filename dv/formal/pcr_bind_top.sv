@@ -18,10 +18,13 @@ bind pcr_top pcr_latency_check #(
     .report_valid_i(report_valid)
 );
 
-bind pcr_egress pcr_egress_check u_egress_check (
+bind pcr_egress pcr_egress_check #(
+    .CUT_DELAY(BURST ? pcr_pkg::LATENCY_BURST - pcr_pkg::LAT_INGRESS - pcr_pkg::LAT_EGRESS : 0)
+) u_egress_check (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .valid_i       (valid_i),
+    .cut_i         (cut_i),
     .m_tvalid_o    (m_tvalid_o),
     .report_valid_o(report_valid_o)
 );

@@ -31,6 +31,7 @@ module pcr_egress_formal
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .valid_i       (valid_i),
+      .cut_i         (1'b0),
       .nibble_i      (nibble_i),
       .rel_i         (rel_i),
       .sb_i          (sb_i),
@@ -47,6 +48,7 @@ module pcr_egress_formal
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .valid_i       (valid_i),
+      .cut_i         (1'b0),
       .m_tvalid_o    (m_tvalid),
       .report_valid_o(report_valid)
   );

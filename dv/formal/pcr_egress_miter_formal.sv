@@ -55,6 +55,7 @@ module pcr_egress_miter_formal
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .valid_i       (copy == 0 ? valid_i[0] : valid_second),
+        .cut_i         (1'b0),
         .nibble_i      (copy == 0 ? nibble_i[0] : nibble_second),
         .rel_i         (copy == 0 ? rel_i[0] : rel_second),
         .sb_i          (copy == 0 ? sb_i[0] : sb_second),

@@ -54,20 +54,30 @@ module pcr_latency_check
   end
 
   logic [LATENCY-1:0] accepted_q;
+  logic [LATENCY-1:0] cut_q;
+  logic               slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) accepted_q <= '0;
-    else accepted_q <= {accepted_q[LATENCY-2:0], accepted};
+    if (!rst_ni) begin
+      accepted_q <= '0;
+      cut_q <= '0;
+    end else begin
+      accepted_q <= {accepted_q[LATENCY-2:0], accepted};
+      cut_q <= {cut_q[LATENCY-2:0], BURST && drain_start};
+    end
   end
+
+  // a burst cut by a disable closes in the slot after the run's last beat
+  assign slot = accepted_q[LATENCY-1] || cut_q[LATENCY-1];
 
   // formal form, one expression per clock
   egress_in_step :
   assert property (@(posedge clk_i) !rst_ni || egress_valid_i == accepted_q[LATENCY-2]);
   output_in_step :
   assert property (@(posedge clk_i)
-      !rst_ni || (BURST ? !m_tvalid_o || accepted_q[LATENCY-1] : m_tvalid_o == accepted_q[LATENCY-1]));
+      !rst_ni || (BURST ? !m_tvalid_o || slot : m_tvalid_o == accepted_q[LATENCY-1]));
   report_in_step :
-  assert property (@(posedge clk_i) !rst_ni || !report_valid_i || accepted_q[LATENCY-1]);
+  assert property (@(posedge clk_i) !rst_ni || !report_valid_i || slot);
 
   // a beat leaves during the drain, and a new run starts after it
   logic drained_q;
@@ -92,7 +102,7 @@ module pcr_latency_check
       !accepted |-> ##(LATENCY - 1) !egress_valid_i);
   OutputInStep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_tvalid_o || report_valid_i |-> accepted_q[LATENCY-1]);
+      m_tvalid_o || report_valid_i |-> slot);
   if (!BURST) begin : g_every_beat
     EveryBeatLeaves :
     assert property (@(posedge clk_i) disable iff (!rst_ni) accepted |-> ##LATENCY m_tvalid_o);
