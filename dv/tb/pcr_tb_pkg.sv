@@ -52,6 +52,10 @@ package pcr_tb_pkg;
     output longint edge_number
   );
   import "DPI-C" function int pcr_model_latency(chandle h);
+  import "DPI-C" function int pcr_model_irq(
+    chandle h,
+    longint edge_number
+  );
 
   // channel model
   import "DPI-C" function chandle pcr_channel_new(
@@ -296,6 +300,7 @@ package pcr_tb_pkg;
     // apb monitor, the lock lets a background reader share the bus with the test
     bit apb_busy;
     int access_clocks;
+    int irq_expected;
     bit apb_write;
     bit [11:0] apb_addr;
     bit [31:0] apb_wdata;
@@ -349,10 +354,13 @@ package pcr_tb_pkg;
           in_reset   = 1;
         end
         access_clocks = 0;
+        irq_expected  = 0;
         return;
       end
       in_reset = 0;
 
+      if (vif.irq !== 1'(irq_expected))
+        error($sformatf("irq %b, model %0d", vif.irq, irq_expected));
       check_output();
 
       if (vif.s_tvalid === 1'b1) begin
@@ -364,6 +372,7 @@ package pcr_tb_pkg;
       if (driven.exists(edge_count)) driven.delete(edge_count);
 
       monitor_apb();
+      irq_expected = pcr_model_irq(model, edge_count);
       drain_model();
     endfunction
 
