@@ -123,8 +123,8 @@ def main():
     table, out = Path(sys.argv[1]), Path(sys.argv[2]).resolve()
     wanted = set(sys.argv[3:])
     rows = [row for row in read_table(table) if not wanted or {row["id"], row["unit"]} & wanted]
-    waivers = [row["id"] for row in read_table(table)
-               if row["test"] == WAIVED or row["test"].startswith(PROOF)]
+    # a proof that passes settles its row, so only argued waivers and listed survivors count
+    waivers = [row["id"] for row in read_table(table) if row["test"] == WAIVED]
     known = {}
     for line in Path("dv/known_failures.txt").read_text().splitlines():
         name, _, reason = line.partition(" ")
@@ -172,6 +172,7 @@ def main():
             if result == "survived" and row["id"] in known:
                 result = "known"
                 evidence = [known[row["id"]]]
+                waivers.append(row["id"])
             counts[result] = counts.get(result, 0) + 1
             print(f"{row['id']:>3} {row['unit']:<8} {row['kind']:<8} {row['operator']:<17} "
                   f"{result:<12} {seconds:5.0f} s  {' '.join(evidence)}", flush=True)
