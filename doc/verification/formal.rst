@@ -91,7 +91,7 @@ Fixed latency
   The latency checker derives acceptance from the ports alone. ``CTRL.ENABLE`` follows the APB writes, and a disable of an active block drains it for ``LATENCY_CONT`` + 2 clocks (``LATENCY_BURST`` + 2 in the burst build), in which nothing is accepted. A beat is accepted when ``s_tvalid_i`` is high, the enable is set and the block is not draining. The checker reads the latencies from ``pcr_pkg``. Every accepted beat must reach the egress exactly ``LATENCY`` - 1 clocks later, and no other beat may, whatever the bubbles and APB traffic. In the continuous build ``m_tvalid_o`` must equal the acceptance ``LATENCY`` clocks earlier. In the burst build the egress proof shows that ``m_tvalid_o`` and the report push follow a beat at the egress input by one clock, so every delivered beat and every report leaves exactly ``LATENCY_BURST`` clocks after its input beat, and a beat that is not delivered reaches the egress, where delivery is decided, at the same distance as a delivered one.
 
 Burst isolation
-  The miter holds two copies of ``pcr_egress`` in the burst build. Both start from any state without a reset and take different inputs until the solver chooses a burst-start beat. From that beat on the second copy is driven from the inputs of the first, so the logic after the join is shared. Every output of both copies must then be equal from the clock in which the burst-start beat leaves, the delivered beats, markers and pushed reports included, so no egress state from before the burst-start beat reaches the next burst.
+  The miter holds two copies of ``pcr_egress`` in the burst build. Both start from any state without a reset and take different inputs until the solver chooses a burst-start beat. From that beat on the second copy is driven from the inputs of the first, so the logic after the join is shared. Every output of both copies must then be equal from the clock in which the burst-start beat leaves, the delivered beats, markers and pushed reports included, so no egress state from before the burst-start beat reaches the next burst. The end of a burst cut by a disable is excluded in one respect: the solver may not choose a burst-start beat while a cut is still on its way to the egress. A disable drains the block for ``LATENCY_BURST`` + 2 clocks before the next beat can be accepted, which is longer than the cut's delay to the egress, so this assumption holds at the top level, where it is argued and not proved. The cut input of both copies is held at zero, so the miter does not cover a cut that arrives after the join.
 
 Results
 -------

@@ -9,6 +9,7 @@ module pcr_egress_miter_formal
     input logic      [1:0]                                       valid_i,
     input logic      [1:0][NUM_POL-1:0][LANES-1:0][NIBBLE_W-1:0] nibble_i,
     input logic      [1:0][NUM_POL-1:0][LANES-1:0][   REL_W-1:0] rel_i,
+    input logic      [1:0][NUM_POL-1:0][LANES-1:0]               sat_i,
     input sideband_t [1:0]                                       sb_i
 );
 
@@ -37,11 +38,13 @@ module pcr_egress_miter_formal
   logic                                             valid_second;
   logic      [NUM_POL-1:0][LANES-1:0][NIBBLE_W-1:0] nibble_second;
   logic      [NUM_POL-1:0][LANES-1:0][   REL_W-1:0] rel_second;
+  logic      [NUM_POL-1:0][LANES-1:0]               sat_second;
   sideband_t                                        sb_second;
 
   assign valid_second = joined ? valid_i[0] : valid_i[1];
   assign nibble_second = joined ? nibble_i[0] : nibble_i[1];
   assign rel_second = joined ? rel_i[0] : rel_i[1];
+  assign sat_second = joined ? sat_i[0] : sat_i[1];
   assign sb_second = joined ? sb_i[0] : sb_i[1];
 
   start_beat :
@@ -58,6 +61,7 @@ module pcr_egress_miter_formal
         .cut_i         (1'b0),
         .nibble_i      (copy == 0 ? nibble_i[0] : nibble_second),
         .rel_i         (copy == 0 ? rel_i[0] : rel_second),
+        .sat_i         (copy == 0 ? sat_i[0] : sat_second),
         .sb_i          (copy == 0 ? sb_i[0] : sb_second),
         .m_tvalid_o    (m_tvalid[copy]),
         .m_tdata_o     (m_tdata[copy]),
@@ -68,6 +72,12 @@ module pcr_egress_miter_formal
         .report_o      (report[copy])
     );
   end
+
+  // the drain of a disable outlasts the cut's way to the egress, so no cut is in flight when a
+  // burst starts
+  no_cut_at_start :
+  assume property (@(posedge clk_i) !join_i || g_copy[0].u_egress.g_burst.cut_q == '0
+      && g_copy[1].u_egress.g_burst.cut_q == '0);
 
   // from the clock after the burst-start beat, when its output leaves
   logic entered_q = 1'b0;
