@@ -156,3 +156,158 @@ Changes after the reviews
      - minor
      - The delay is limited to min(47, LANES - 1).
      - model self-test at four lanes
+
+Review of the changed estimator
+-------------------------------
+
+The three-pass detector, the stepped tracker gears and the rate term of the ramp were reviewed by one reviewer who saw only the requirements and the algorithm, capture and performance chapters. The reviewer worked the arithmetic by hand and in throw-away scripts and ran no project model or test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E-1
+     - Counted by the chapters alone, the tracker's one-beat update needs 28-bit adders and the path from a beat's folds to ``REF`` eight beats later needs 11 to 13 stages, against one adder of 24 bits per stage and 8 clocks.
+     - serious
+     - The tracker holds ``W + 7R`` in carry-save form and cuts its adders into 7-bit parts (tracker chapter of the microarchitecture). The loop stage still misses the clock, which is listed as a known issue.
+     - ``make synth``, tracker unit tests
+   * - E-2
+     - A sweep of 80 GHz/µs from symbol 0 with an ideal measurement leaves a residual of up to 0.042 Rs in the first 34 beats, against a detector tolerance of about 0.008 Rs, whatever the acquisition pair, because the 8-beat lag alone gives 0.037 Rs before the rate is learned.
+     - serious
+     - Not fixed. The capture analysis now states the tolerance and the window. A frequency-aided detector or a shorter lag is needed, and the chirp targets are listed as missed.
+     - ``make chirp``, ``make burst_chirp``
+   * - E-3
+     - The envelope lag ``K`` was given as 46 beats from an MSDD latency of 10, while the MSDD has 17 stages, so the text and the formula disagree and the output bits depend on which is used.
+     - serious
+     - The algorithm chapter gives the formula with the present latencies (53 beats). ``K`` still moves with any retiming of the units it spans, which is listed as a known issue.
+     - model self-test, top-level tests
+   * - E-4
+     - Pass 1 needs 8 to 9 stages and passes 2 and 3 about 8 each at one adder per stage, against 6, 5 and 5.
+     - minor
+     - The RTL splits the windows, weights and normalization over its 17 stages in carry-save form and meets the clock in the detector alone.
+     - synthesis of ``pcr_msdd`` alone
+   * - E-5
+     - ``S * m`` and ``e * m`` multiply by a factor that depends on the data, which the rule for constant products does not cover.
+     - minor
+     - The RTL forms both as a sum of shifted copies selected by the bits of ``m``, and no multiplier is inferred.
+     - ``make elab``, ``make synth``
+   * - E-6
+     - The capture chapter analysed a recursion that compares the measurement with the prediction, but the specified one compares it with ``W(n-1)``, so its poles and its stability condition (``kr > kw``) differ. A ``GAIN`` of (7, 6) grows without bound.
+     - minor
+     - The capture chapter gives the poles of the specified recursion and the legal ``GAIN`` range. What the block does with an illegal value is not specified or tested.
+     - ``make capture``
+   * - E-7
+     - The known-carrier chain reaches 2e-3 at 16.36 dB, so the burst target leaves 0.61 dB, and the serial detector at L = 8 costs about that alone.
+     - serious
+     - The target stands. The loss budget in the performance chapter shows where the margin goes, and the 16-QAM target is listed as missed.
+     - ``make genie``, ``make acquisition``, ``make review``
+   * - E-8
+     - The performance chapter gave two figures for one configuration and quoted stale figures in two sections.
+     - minor
+     - The chapter was rewritten from one run of every target.
+     - ``make perf``
+   * - E-9
+     - Below L = 8 the look-ahead figure compares windows of 16 and 8 symbols with a serial detector of L taps.
+     - minor
+     - The chapter says that the figure measures window length there.
+     - ``make lookahead``
+   * - E-10
+     - The tracker sections do not define the state after a seed.
+     - minor
+     - The burst chapter defines it (seed binding), which the reviewer did not read.
+     - ``cfo_seed``, ``burst_seed``
+   * - E-11
+     - A burst starting on lane 47 passes lanes 0 to 46 of guard noise into the pass-1 taps, the tracker's first beat and the first decided envelope sample.
+     - minor
+     - Not fixed, listed as a known issue. The output still matches the model bit for bit.
+     - ``burst_lane47``
+   * - E-12
+     - The invariant of exact noise-free decoding has no stated start for an offset away from ``INIT_OFFSET``.
+     - minor
+     - Not fixed, listed as a known issue. The tests compare decoded bits from beat 128 on in that case.
+     - ``static_offset``, ``ring_subsets``
+   * - E-13
+     - Clipped QPSK symbols and clipped middle-ring symbols could still enter references.
+     - minor
+     - Partly fixed. A clipped 16-QAM symbol takes class middle, so it stays out of the tracker's pairs and the pass-1 reference, and every clipped symbol gets reliability 0. Clipped QPSK symbols and clipped middle-ring taps of passes 2 and 3 still enter, which is listed as a known issue.
+     - ``saturation_exact``, ``overdriven_pol``, ``burst_clipped_pol``
+   * - E-14
+     - The anchor starts at phase 0, while diagonal symbols at carrier phase 0 lie at 128, the worst start.
+     - minor
+     - Not changed. The symbols it affects precede the first decoded symbol of the run (L + 9 after the first diagonal one).
+     - ``dr02``, ``smoke``
+   * - E-15
+     - The capture chapter gave 0.037 Rs as the worst lag error on the sweep, against a simulated peak of 0.042 Rs.
+     - minor
+     - The chapter quotes the simulated peak.
+     - ``make chirp``
+
+Review of the landed design
+---------------------------
+
+A read of the landed RTL, testbench and documents found the faults below. Each was fixed at its cause, with a test that failed on the design before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L-1
+     - A noise-free 16-QAM payload of inner and middle symbols alone decodes wrongly, because the envelope is the mean magnitude, which sets the ring thresholds right only when the three rings are equally likely.
+     - serious
+     - After the blind start, the envelope follows a sample formed from the slicer's decided rings, applied ``K`` beats later and bound to its beat. Payloads of one or two rings decode exactly after a mixed lead-in or a preamble. A run that starts with inner and middle symbols alone is still 24 % low at its start, beyond what the decided rings correct within the test, and inner alone is the same signal as outer alone at a third of the amplitude.
+     - ``ring_subsets``, ``burst_ring_subsets``, ``dr02`` (listed as failing), ``middle_only`` (listed as failing)
+   * - L-2
+     - Saturated and zero-magnitude symbols moved the thresholds of their beat.
+     - serious
+     - Every unusable symbol takes the magnitude of the nearest usable lane above it in both envelope samples, so no divider is needed.
+     - ``dr15``, ``saturation_exact``
+   * - L-3
+     - The saturation flag changed no output, so the deliberate fault of the wrong polarization's flag survived.
+     - minor
+     - A saturated symbol takes class middle, so it never enters the tracker's pairs or the pass-1 reference, and it gets reliability 0.
+     - ``overdriven_pol``, mutant row 5
+   * - L-4
+     - The ring threshold factors were written twice, in opposite orders.
+     - minor
+     - One table in the package serves the detector and the slicer.
+     - ``make lint``, top-level tests
+   * - L-5
+     - The end of a burst cut by a disable was not specified at the egress.
+     - serious
+     - A burst in its payload ends with an empty closing beat with ``m_tlast_o`` and a truncated report, a burst in its preamble or sync search with a no-sync report, in the slot after the last accepted beat.
+     - ``burst_disable_cut``, ``make formal`` (latency)
+   * - L-6
+     - The model applied ``BURST_COUNT`` and ``STATUS.GATE`` at other edges than the specification, and the tests read them only after quiet.
+     - minor
+     - The model follows the burst chapter, and every burst test reads every readable register at random times during traffic and compares it with the model.
+     - every burst test
+   * - L-7
+     - The synthesis lint read only the continuous build.
+     - minor
+     - The burst build is read through a wrapper top in ``syn/`` that sets ``BURST``.
+     - ``make elab``
+   * - L-8
+     - The burst gate missed 600 MHz by 208 ps (energy compare) and 144 ps (state), and the tracker's rate path by 14.6 ps.
+     - serious
+     - The gate's sums, compare, lane positions and state each have a stage, and the tracker's ``W + 7R`` stays in carry-save form. The gate state loop and the tracker's loop stage still miss the clock, which is listed as a known issue.
+     - ``make synth``
+   * - L-9
+     - ``pcr_ingress.sv`` had 916 lines.
+     - minor
+     - The envelope, the decided sample, the substitution and the scaling are modules of their own.
+     - ``make lint``
+   * - L-10
+     - A stand-in put the model in place of the design in the burst testbench.
+     - minor
+     - The stand-in and its file list are removed.
+     - ``make test``

@@ -104,9 +104,9 @@ The burst build delivers only the payload of each burst, as the burst chapter de
    * - build
      - clocks
    * - continuous
-     - ``LATENCY_CONT`` = 36
+     - ``LATENCY_CONT`` = 43
    * - burst
-     - ``LATENCY_BURST`` = 44, for beats that are delivered
+     - ``LATENCY_BURST`` = 51, for beats that are delivered
 
 Runs and settings
 -----------------
