@@ -271,7 +271,7 @@ coverage: tools $(COV_DIR)/plan.tsv
 clean:
 	rm -rf $(BUILD)
 
-# synthesis of the continuous build for ASAP7 at the slow corner
+# synthesis of both builds for ASAP7 at the slow corner, one run each through synth-one
 
 SYN_DIR := $(BUILD)/synth
 SYN_SDC := syn/pcr_top.sdc
@@ -287,8 +287,12 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/synth.mk
 
-.PHONY: synth
-synth: tools $(RTL_F) $(SYN_SDC)
+.PHONY: synth synth-one
+synth: tools
+	@set -e; $(foreach build,$(SHIPPED),$(MAKE) --no-print-directory synth-one RTL_F=$($(build)_F) \
+	  'SYN_PARAMS=LANES=48 BURST=$($(build)_BURST)' SYN_DIR=$(BUILD)/synth/$(build);)
+
+synth-one: tools $(RTL_F) $(SYN_SDC)
 	@rm -rf $(SYN_DIR)
 	@mkdir -p $(SYN_DIR)
 	@echo "synthesis of $(TOP) $(SYN_PARAMS), log in $(SYN_DIR)/synth.log"
