@@ -22,7 +22,7 @@ RANDOM_INIT_SEED := 7
 
 include tools/tools.mk
 
-OPEN_TOOLS := verilator slang yosys sby gcc g++ python3 timeout shuf
+OPEN_TOOLS := verilator slang yosys sby eqy gcc g++ python3 timeout shuf
 
 # test suites: top level, then the unit testbenches
 SUITES := top cfo msdd pream burst
