@@ -99,7 +99,7 @@ Envelope
 
   Beat ``n`` carries ``ENV(n) = E(n) >> 7``, so the envelope applied to a beat includes that beat. The burst build loads on the burst-start beat and on the beat after it, so there the fast beats are ``2 <= n <= 6`` and the slow beats, with the samples of the table, start at ``n = 7``.
 
-  ``K`` is the package constant ``ENV_LAG = LAT_CORDIC + LAT_DELAY + LAT_CFO + LAT_MSDD + LAT_SLICE + 8`` in both builds (53 beats with the present unit latencies of 13, 8, 3, 17 and 4 clocks). It is derived from the unit latencies so that the decision of beat ``m`` has returned to the ingress before beat ``m + K`` reaches the envelope update, whatever the bubbles. It binds each decision-directed sample to a beat index, so bubbles never change which sample a beat uses. A sample of a beat before a clear never acts after it. In 16-QAM the blind mean therefore sets the amplitude for the first six beats, the envelope is held until beat ``K``, and from then on it follows the decisions.
+  ``K`` is the package constant ``ENV_LAG`` = 64 in both builds. It is a fixed number rather than a sum of unit latencies, so a retiming of the units leaves the envelope unchanged. The decision of beat ``m`` must have returned to the ingress before beat ``m + K`` reaches the envelope update, whatever the bubbles, and elaboration stops when the units outgrow it. It binds each decision-directed sample to a beat index, so bubbles never change which sample a beat uses. A sample of a beat before a clear never acts after it. In 16-QAM the blind mean therefore sets the amplitude for the first six beats, the envelope is held until beat ``K``, and from then on it follows the decisions.
 
   The decision-directed sample is right while the decisions are right, and the phase-dependent ring rule of the slicer keeps them right for an envelope error of about ±20 %. A signal of inner symbols alone is the same signal as one of outer symbols alone at a third of the amplitude, so no receiver can tell the two apart from the start of a continuous run. The blind mean is right at the start of a run when the three rings are about equally likely, and the envelope then stays right whatever the ring mix becomes. In the burst build the preamble fixes the amplitude, because part A holds a known mix of inner and outer symbols.
 

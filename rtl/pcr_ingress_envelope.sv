@@ -36,8 +36,11 @@ module pcr_ingress_envelope
       + LAT_SLICE + LAT_AMP + 1 - LAT_SIDEBAND;
   localparam int unsigned DISCARD_W = $clog2(RETURN);
 
-  if (ENV_LAG < RETURN + 2) begin : g_bad_lag
-    $error("ENV_LAG is shorter than the return of the decision-directed sample");
+  // the pop reads one entry ahead, so a sample must land two clocks before its beat updates
+  localparam int unsigned LOOP = RETURN + 2;
+
+  if (ENV_LAG < LOOP) begin : g_bad_lag
+    $error("ENV_LAG %0d is shorter than the decision loop of %0d clocks", ENV_LAG, LOOP);
   end
 
   // stage 4: unusable symbols take a usable symbol of the same beat

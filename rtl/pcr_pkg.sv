@@ -33,7 +33,10 @@ package pcr_pkg;
   // ingress ENV_LAG valid beats after its own beat
   localparam int unsigned LAT_SIDEBAND = 5;
   localparam int unsigned LAT_AMP = 3;
-  localparam int unsigned ENV_LAG = LAT_CORDIC + LAT_DELAY + LAT_CFO + LAT_MSDD + LAT_SLICE + 8;
+
+  // ENV_LAG is fixed rather than summed from the unit latencies, so retiming a unit leaves the
+  // envelope bits unchanged; pcr_ingress_envelope stops elaboration if the loop outgrows it
+  localparam int unsigned ENV_LAG = 64;
   localparam int unsigned SAMPLE_W = 15;
 
   // tracker

@@ -23,9 +23,9 @@
 #define PCR_MAX_L 8
 #define PCR_LAT_DELAY 8
 #define PCR_LATENCY_BURST (PCR_LATENCY_CONT + PCR_LAT_DELAY)
-/* beats from a slicer decision to the envelope update that uses it, in both builds */
-#define PCR_ENV_LAG \
-  (PCR_LAT_CORDIC + PCR_LAT_DELAY + PCR_LAT_CFO + PCR_LAT_MSDD + PCR_LAT_SLICE + 8)
+/* beats from a slicer decision to the envelope update that uses it, in both builds; fixed, as
+   ENV_LAG in rtl/pcr_pkg.sv */
+#define PCR_ENV_LAG 64
 #define PCR_REPORT_DEPTH 16
 #define PCR_GATE_SPAN 32
 #define PCR_SYNC_WORD 0x7D59BB49C5E51841ull

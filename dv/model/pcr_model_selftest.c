@@ -220,8 +220,8 @@ static void test_envelope_rules(void) {
            (long long)ingress.decided[0][1]);
   check(ingress.decided[0][1] == 8715 && ingress.decided_valid[0][1], name);
 
-  /* 16-QAM: load 534, held from beat 6 to 52 while the input doubles, then ud(0) of rho 67 on
-     thirds of inner, middle and outer: E(53) = 68400 + ((5393 << 4) - 68400) >> 5 */
+  /* 16-QAM: load 534, held from beat 6 to 63 while the input doubles, then ud(0) of rho 67 on
+     thirds of inner, middle and outer: E(64) = 68400 + ((5393 << 4) - 68400) >> 5 */
   pcr_ingress_clear(&ingress, LANES, 0, 0);
   for (beat = 0; beat <= PCR_ENV_LAG; beat++) {
     int amplitude = beat < 6 ? 100 : 200;
@@ -232,7 +232,7 @@ static void test_envelope_rules(void) {
   snprintf(name, sizeof name,
            "16-QAM envelope held until beat %d, then %d from the decisions, expected 538",
            PCR_ENV_LAG, env[0]);
-  check(PCR_ENV_LAG == 53 && held && env[0] == 538 && env[1] == 538, name);
+  check(PCR_ENV_LAG == 64 && held && env[0] == 538 && env[1] == 538, name);
 
   /* QPSK keeps the blind sample: E(6) = 68400 + ((8550 << 4) - 68400) >> 5 */
   pcr_ingress_clear(&ingress, LANES, 0, 0);
