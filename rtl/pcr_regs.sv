@@ -193,6 +193,8 @@ module pcr_regs
   burst_reg_t                        burst_d;
   burst_reg_t                        burst_q;
   select_e                           select;
+  select_e                           write_select_q;
+  logic                              write_pending_q;
   logic                              burst_select;
   logic                              address_error;
   logic                              access_wait;
@@ -264,8 +266,21 @@ module pcr_regs
   // access phase, first clock then completion
   assign access_wait = psel_i && penable_i && !pready_q;
   assign access_done = psel_i && penable_i && pready_q;
-  assign write_done = access_done && pwrite_i && !address_error;
+  assign write_done = access_done && write_pending_q;
   assign read_wait = access_wait && !pwrite_i && !address_error;
+
+  // A write is decoded in its first access clock and performed in the second, which keeps the
+  // address port off the register and counter inputs. APB4 holds the request stable until the
+  // transfer completes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_pending_q <= 1'b0;
+      write_select_q  <= SEL_NONE;
+    end else begin
+      write_pending_q <= access_wait && pwrite_i && !address_error;
+      if (access_wait) write_select_q <= select;
+    end
+  end
 
   // read mux
   always_comb begin
@@ -321,7 +336,7 @@ module pcr_regs
   always_comb begin
     config_d = config_q;
     if (write_done) begin
-      unique case (select)
+      unique case (write_select_q)
         SEL_CTRL: begin
           if (pstrb_i[0]) begin
             config_d.ctrl.enable = pwdata_i[CTRL_ENABLE_BIT];
@@ -349,7 +364,7 @@ module pcr_regs
   always_comb begin
     burst_d = burst_q;
     if (write_done) begin
-      unique case (select)
+      unique case (write_select_q)
         SEL_GATE_OPEN: begin
           burst_d.open_th = HALF_W'(merge(32'(burst_q.open_th), pwdata_i, strobe_mask));
         end
@@ -382,10 +397,10 @@ module pcr_regs
       counters_d.zeros = saturating_add(counters_q.zeros, zero_count_i);
     end
     if (burst_start_i) counters_d.bursts = saturating_add(counters_q.bursts, 8'd1);
-    if (write_done && select == SEL_BEAT_COUNT) counters_d.beats = '0;
-    if (write_done && select == SEL_SAT_COUNT) counters_d.saturated = '0;
-    if (write_done && select == SEL_ZERO_COUNT) counters_d.zeros = '0;
-    if (write_done && select == SEL_BURST_COUNT) counters_d.bursts = '0;
+    if (write_done && write_select_q == SEL_BEAT_COUNT) counters_d.beats = '0;
+    if (write_done && write_select_q == SEL_SAT_COUNT) counters_d.saturated = '0;
+    if (write_done && write_select_q == SEL_ZERO_COUNT) counters_d.zeros = '0;
+    if (write_done && write_select_q == SEL_BURST_COUNT) counters_d.bursts = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -560,6 +575,7 @@ module pcr_regs
   `PCR_ASSERT_KNOWN(ResponseKnown, {prdata_o, pslverr_o})
   `PCR_ASSERT_KNOWN(SettingsKnown, {enable_o, settings_o, gate_o})
   `PCR_ASSERT_KNOWN(IrqKnown, irq_o)
+  `PCR_ASSERT(WriteDecodeHolds, write_pending_q |-> access_done && write_select_q == select)
   `PCR_ASSERT(PopCompletes, fifo_pop |=> write_done && select == SEL_REPORT_POP)
   `PCR_ASSERT(ReportReadCompletes, report_read_q |-> pready_o && !pwrite_i)
   `PCR_ASSERT(ClearDiscardsDrop,
