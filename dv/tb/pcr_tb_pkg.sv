@@ -2336,6 +2336,130 @@ package pcr_tb_pkg;
     endtask
   endclass
 
+  // every ring subset after a lead-in of equally likely rings, at every L and at offsets across
+  // the blind capture range about INIT_OFFSET, and QPSK at the edges of that range
+  class test_ring_mix_lead extends pcr_test;
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats = 4 * 6 * 250;
+      min_nibbles = 4 * 6 * 150 * 90;
+      snoop_required = 1;
+    endfunction
+
+    task one_run(bit qpsk, int lsel, real init_rs, real delta_rs, int weights[4], int run);
+      bit  moved = delta_rs != 0.0;
+      real offset_rs = wrap_rs(init_rs + delta_rs);
+      int  errors_before = env.scoreboard.errors;
+      env.scoreboard.note($sformatf(
+                          "run %0d: %s L=%0d INIT_OFFSET %f Rs, offset %f Rs, ring weights %0d %0d %0d %0d",
+                          run,
+                          qpsk ? "QPSK" : "16-QAM",
+                          1 << lsel,
+                          init_rs,
+                          offset_rs,
+                          weights[0],
+                          weights[1],
+                          weights[2],
+                          weights[3]
+                          ));
+      mix_run(qpsk, lsel, init_rs, offset_rs, moved ? 96 : 8, moved ? 300 : 250, moved ? 96 : 1,
+              weights[0], weights[1], weights[2], weights[3], seed + run, 53.0 * run - 170.0,
+              110.0 - 37.0 * run);
+      if (env.scoreboard.errors != errors_before)
+        env.scoreboard.note($sformatf(
+                            "run %0d: %0d errors", run, env.scoreboard.errors - errors_before));
+    endtask
+
+    virtual task body();
+      // weights inner, middle+, middle-, outer
+      int weights[5][4] = '{
+          '{1, 1, 1, 0},
+          '{0, 1, 1, 0},
+          '{0, 0, 0, 1},
+          '{1, 0, 0, 0},
+          '{1, 0, 0, 1}
+      };
+      int uniform[4] = '{1, 1, 1, 1};
+      real init_rs[4] = '{0.0, 0.3, -0.45, 0.44};
+      real delta_rs[5] = '{-0.12, -0.06, 0.0, 0.07, 0.12};
+      real qpsk_init_rs[4] = '{0.45, -0.3, 0.0, 0.2};
+      real qpsk_delta_rs[4] = '{0.12, -0.12, 0.0, 0.09};
+      int run = 0;
+      for (int lsel = 0; lsel < 4; lsel++) begin
+        for (int subset = 0; subset < 5; subset++) begin
+          one_run(0, lsel, init_rs[lsel], delta_rs[(subset+lsel)%5], weights[subset], run);
+          run++;
+        end
+        one_run(1, lsel, qpsk_init_rs[lsel], qpsk_delta_rs[lsel], uniform, run);
+        run++;
+      end
+    endtask
+  endclass
+
+  // two-ring mixes from the start of a run, whose two magnitudes fix the amplitude, at every L
+  // at INIT_OFFSET, and at offsets from it with the decode check after acquisition
+  class test_ring_mix_start extends pcr_test;
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats = 18 * 200;
+      min_nibbles = 18 * 150 * 90;
+      snoop_required = 1;
+    endfunction
+
+    task one_run(int lsel, real init_rs, real delta_rs, int weights[4], int run);
+      bit  moved = delta_rs != 0.0;
+      real offset_rs = wrap_rs(init_rs + delta_rs);
+      int  errors_before = env.scoreboard.errors;
+      env.scoreboard.note($sformatf(
+                          "run %0d: 16-QAM from the start, L=%0d INIT_OFFSET %f Rs, offset %f Rs, ring weights %0d %0d %0d %0d",
+                          run,
+                          1 << lsel,
+                          init_rs,
+                          offset_rs,
+                          weights[0],
+                          weights[1],
+                          weights[2],
+                          weights[3]
+                          ));
+      env.new_channel(seed + run, 0);
+      pcr_channel_set_ring_weights(env.channel, weights[0], weights[1], weights[2], weights[3]);
+      pcr_channel_set_phase(env.channel, 41.0 * run - 150.0, 95.0 - 29.0 * run, 0.0);
+      pcr_channel_set_frequency(env.channel, offset_rs, 0.0);
+      env.configure(0, lsel, 0, 0, 0, GAIN_RESET, init_rs);
+      env.scoreboard.decode_mode = 1;
+      env.scoreboard.decode_from_beat = moved ? 96 : 1;
+      env.start_run();
+      env.send_snooped(env.channel, moved ? 250 : 200);
+      env.stop_run();
+      if (env.scoreboard.errors != errors_before)
+        env.scoreboard.note($sformatf(
+                            "run %0d: %0d errors", run, env.scoreboard.errors - errors_before));
+    endtask
+
+    virtual task body();
+      // weights inner, middle+, middle-, outer: rings equally likely for L = 1 and 2, points
+      // equally likely for L = 4 and 8
+      int weights[2][3][4] = '{
+          '{'{2, 1, 1, 0}, '{1, 0, 0, 1}, '{0, 1, 1, 2}},
+          '{'{1, 1, 1, 0}, '{1, 0, 0, 2}, '{0, 1, 1, 1}}
+      };
+      real init_rs[4] = '{0.0, 0.3, -0.45, 0.2};
+      int run = 0;
+      for (int lsel = 0; lsel < 4; lsel++) begin
+        for (int mix = 0; mix < 3; mix++) begin
+          one_run(lsel, init_rs[lsel], 0.0, weights[lsel/2][mix], run);
+          run++;
+        end
+      end
+      for (int mix = 0; mix < 3; mix++) begin
+        one_run(1, -0.2, 0.1, weights[0][mix], run);
+        run++;
+        one_run(3, 0.45, -0.11, weights[1][mix], run);
+        run++;
+      end
+    endtask
+  endclass
+
   function automatic pcr_test make_test(string name, pcr_env env, int seed);
     test_reg_reset reg_reset;
     test_static_offset static_offset;
@@ -2361,6 +2485,8 @@ package pcr_tb_pkg;
     test_middle_only middle_only;
     test_saturation_exact saturation_exact;
     test_overdriven_pol overdriven_pol;
+    test_ring_mix_lead ring_mix_lead;
+    test_ring_mix_start ring_mix_start;
     case (name)
       "reg_reset": begin
         reg_reset = new(env, seed);
@@ -2457,6 +2583,14 @@ package pcr_tb_pkg;
       "overdriven_pol": begin
         overdriven_pol = new(env, seed);
         return overdriven_pol;
+      end
+      "ring_mix_lead": begin
+        ring_mix_lead = new(env, seed);
+        return ring_mix_lead;
+      end
+      "ring_mix_start": begin
+        ring_mix_start = new(env, seed);
+        return ring_mix_start;
       end
       default: return null;
     endcase
