@@ -1377,6 +1377,99 @@ package pcr_tb_burst_pkg;
     endtask
   endclass
 
+  // every ring subset as the payload of bursts with a normal preamble, at each L and at offsets
+  // across the seeded capture range
+  class test_burst_ring_mix extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 4 * 6 * 2000 * 2;
+    endfunction
+
+    virtual task body();
+      // weights inner, middle+, middle-, outer
+      int weights[6][4] = '{
+          '{1, 1, 1, 0},
+          '{0, 1, 1, 0},
+          '{0, 0, 0, 1},
+          '{1, 0, 0, 0},
+          '{1, 0, 0, 1},
+          '{0, 1, 1, 1}
+      };
+      real offsets[6] = '{-0.25, -0.15, -0.05, 0.05, 0.15, 0.25};
+      int shift[4] = '{0, 3, 1, 4};
+      for (int lsel = 0; lsel < 4; lsel++) begin
+        int errors_before = env.scoreboard.errors;
+        env.new_burst_channel(seed + lsel, 0);
+        env.forget_bursts();
+        env.setup(0, lsel, lsel[0], 2000);
+        for (int burst = 0; burst < 6; burst++) begin
+          real offset = offsets[(burst+shift[lsel])%6];
+          env.guard_to_lane(env.random.range(0, TB_LANES - 1));
+          pcr_burst_channel_set_ring_weights(env.burst_channel, weights[burst][0],
+                                             weights[burst][1], weights[burst][2],
+                                             weights[burst][3]);
+          env.scoreboard.note($sformatf(
+                              "L=%0d burst %0d: offset %f Rs, ring weights %0d %0d %0d %0d",
+                              1 << lsel,
+                              burst,
+                              offset,
+                              weights[burst][0],
+                              weights[burst][1],
+                              weights[burst][2],
+                              weights[burst][3]
+                              ));
+          void'(env.add_burst(offset, 1.0, 2000));
+        end
+        env.guard_to_lane(0);
+        env.send_queued();
+        env.wait_burst_quiet();
+        for (int burst = 0; burst < 6; burst++) begin
+          env.require_delivered(burst, 2000);
+          env.expect_report(burst);
+        end
+        env.expect_empty();
+        if (env.scoreboard.errors != errors_before)
+          env.scoreboard.note(
+              $sformatf("L=%0d: %0d errors", 1 << lsel, env.scoreboard.errors - errors_before));
+      end
+    endtask
+  endclass
+
+  // QPSK payloads at each L and at offsets across the seeded capture range
+  class test_burst_qpsk_offsets extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 4 * 6 * 2000 * 2;
+    endfunction
+
+    virtual task body();
+      real offsets[6] = '{0.25, -0.2, 0.1, -0.25, 0.0, 0.2};
+      for (int lsel = 0; lsel < 4; lsel++) begin
+        int errors_before = env.scoreboard.errors;
+        env.new_burst_channel(seed + lsel, 1);
+        env.forget_bursts();
+        env.setup(1, lsel, !lsel[0], 2000);
+        for (int burst = 0; burst < 6; burst++) begin
+          real offset = offsets[(burst+lsel)%6];
+          env.guard_to_lane(env.random.range(0, TB_LANES - 1));
+          env.scoreboard.note($sformatf("L=%0d burst %0d: offset %f Rs", 1 << lsel, burst, offset));
+          void'(env.add_burst(offset, 1.0, 2000));
+        end
+        env.guard_to_lane(0);
+        env.send_queued();
+        env.wait_burst_quiet();
+        for (int burst = 0; burst < 6; burst++) begin
+          env.require_delivered(burst, 2000);
+          env.expect_report(burst);
+        end
+        env.expect_empty();
+        if (env.scoreboard.errors != errors_before)
+          env.scoreboard.note(
+              $sformatf("L=%0d: %0d errors", 1 << lsel, env.scoreboard.errors - errors_before));
+      end
+    endtask
+  endclass
+
   function automatic pcr_burst_test make_burst_test(string name, pcr_burst_env env, int seed);
     test_burst_basic basic;
     test_burst_lane47 lane47;
@@ -1393,6 +1486,8 @@ package pcr_tb_burst_pkg;
     test_burst_ring_subsets ring_subsets;
     test_burst_disable_cut disable_cut;
     test_burst_clipped_pol clipped_pol;
+    test_burst_ring_mix ring_mix;
+    test_burst_qpsk_offsets qpsk_offsets;
     case (name)
       "burst_basic": begin
         basic = new(env, seed);
@@ -1453,6 +1548,14 @@ package pcr_tb_burst_pkg;
       "burst_clipped_pol": begin
         clipped_pol = new(env, seed);
         return clipped_pol;
+      end
+      "burst_ring_mix": begin
+        ring_mix = new(env, seed);
+        return ring_mix;
+      end
+      "burst_qpsk_offsets": begin
+        qpsk_offsets = new(env, seed);
+        return qpsk_offsets;
       end
       default: return null;
     endcase
