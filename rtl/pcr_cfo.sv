@@ -21,33 +21,23 @@ module pcr_cfo
   localparam int unsigned ROT_SHIFT = RAMP_W - PHASE_W;
   localparam logic [RAMP_W-1:0] ROT_ROUND = RAMP_W'(1) << (ROT_SHIFT - 1);
   localparam logic [RAMP_W-1:0] ROT_UNIT = RAMP_W'(1) << ROT_SHIFT;
-  localparam int unsigned LOW_W = (RAMP_W + 2) / 3;
-  localparam int unsigned MID_W = (RAMP_W - LOW_W + 1) / 2;
-  localparam int unsigned HIGH_W = RAMP_W - LOW_W - MID_W;
-  localparam int unsigned UPPER = LOW_W + MID_W;
 
-  // wide sums are cut in three, with both results formed for the upper parts. Synthesis
-  // builds ripple adders wherever its layout estimate allows, and a full chain misses
-  // the clock in the netlist timing.
-  function automatic logic [RAMP_W-1:0] add_split(input logic [RAMP_W-1:0] a,
-                                                  input logic [RAMP_W-1:0] b);
-    logic [   LOW_W:0] low;
-    logic [   MID_W:0] mid;
-    logic [   MID_W:0] mid_plus;
-    logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] high_plus;
-    logic              mid_carry;
-    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
-    mid = {1'b0, a[UPPER-1:LOW_W]} + {1'b0, b[UPPER-1:LOW_W]};
-    mid_plus = (MID_W + 1)'(({1'b0, a[UPPER-1:LOW_W], 1'b1} + {1'b0, b[UPPER-1:LOW_W], 1'b1}) >> 1);
-    high = a[RAMP_W-1:UPPER] + b[RAMP_W-1:UPPER];
-    high_plus = HIGH_W'(({a[RAMP_W-1:UPPER], 1'b1} + {b[RAMP_W-1:UPPER], 1'b1}) >> 1);
-    mid_carry = low[LOW_W] ? mid_plus[MID_W] : mid[MID_W];
-    return {
-      mid_carry ? high_plus : high,
-      low[LOW_W] ? mid_plus[MID_W-1:0] : mid[MID_W-1:0],
-      low[LOW_W-1:0]
-    };
+  // Sums take a Kogge-Stone carry network. Synthesis builds ripple chains from a plain sum
+  // wherever its layout estimate allows, and those miss the clock in the netlist report.
+  function automatic logic [RAMP_W:0] add_fast(input logic [RAMP_W-1:0] a,
+                                               input logic [RAMP_W-1:0] b);
+    logic [RAMP_W-1:0] carry_generate;
+    logic [RAMP_W-1:0] carry_propagate;
+    carry_generate  = a & b;
+    carry_propagate = a ^ b;
+    for (int span = 1; span < RAMP_W; span *= 2) begin
+      for (int position = RAMP_W - 1; position >= span; position--) begin
+        carry_generate[position] = carry_generate[position]
+            | (carry_propagate[position] & carry_generate[position-span]);
+        carry_propagate[position] = carry_propagate[position] & carry_propagate[position-span];
+      end
+    end
+    return {carry_generate[RAMP_W-1], a ^ b ^ {carry_generate[RAMP_W-2:0], 1'b0}};
   endfunction
 
   function automatic int unsigned count_ones(input int unsigned value);
@@ -182,7 +172,8 @@ module pcr_cfo
     if (!rst_ni) begin
       ramp_q <= '0;
     end else if (valid_i) begin
-      ramp_q <= sb_i.first ? add_split(start_sum, start_carry) : add_split(ramp_sum, ramp_carry);
+      ramp_q <= sb_i.first ? RAMP_W'(add_fast(start_sum, start_carry)) :
+          RAMP_W'(add_fast(ramp_sum, ramp_carry));
     end
   end
 
@@ -202,9 +193,10 @@ module pcr_cfo
   end
 
   // c1 capture w(n), u(n) and B(n)
-  // The c2 trees read w and u from one copy per quarter of the lanes, which keeps the fan-out of
-  // each copy bit near 50 loads instead of 200.
-  localparam int unsigned COPIES = 4;
+  // The c2 trees read w and u from one copy per eighth of the lanes, which keeps the fan-out of
+  // each copy bit near 25 loads instead of 200. Four copies still left the rate bits behind two
+  // stages of buffers, and the low carry of the rotation missed the clock.
+  localparam int unsigned COPIES = 8;
   localparam int unsigned COPY_LANES = (LANES + COPIES - 1) / COPIES;
 
   logic                                       valid1_q;
@@ -319,8 +311,9 @@ module pcr_cfo
         .carry_o  (theta_carry)
     );
 
-    assign theta_low = (ROT_SHIFT + 1)'(theta_sum[ROT_SHIFT-1:0])
-        + (ROT_SHIFT + 1)'(theta_carry[ROT_SHIFT-1:0]);
+    assign theta_low = (ROT_SHIFT + 1)'(add_fast(
+        RAMP_W'(theta_sum[ROT_SHIFT-1:0]), RAMP_W'(theta_carry[ROT_SHIFT-1:0])
+    ));
     assign rot_sum[lane] = theta_sum[RAMP_W-1:ROT_SHIFT];
     assign rot_carry[lane] = theta_carry[RAMP_W-1:ROT_SHIFT];
     assign rot_low_carry[lane] = theta_low[ROT_SHIFT];

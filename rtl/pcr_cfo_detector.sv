@@ -38,34 +38,24 @@ module pcr_cfo_detector
   localparam int unsigned REF_SHIFT = 12;
   localparam int unsigned SHIFT_MIN = 2;
   localparam int unsigned SHIFT_MAX = 8;
-  localparam int unsigned PART_W = 7;
-  localparam int unsigned PARTS = (FREQ_W + PART_W - 1) / PART_W;
 
-  // Wide sums are cut into parts of seven bits, with both results formed for every part and
-  // selected by the carry of the part below. Synthesis builds ripple adders wherever its layout
-  // estimate allows, and a longer chain misses the clock.
-  function automatic logic [FREQ_W-1:0] add_split(input logic [FREQ_W-1:0] a,
-                                                  input logic [FREQ_W-1:0] b, input logic carry);
-    logic        [FREQ_W-1:0] result;
-    logic        [PART_W-1:0] part_a;
-    logic        [PART_W-1:0] part_b;
-    logic        [  PART_W:0] plain;
-    logic        [  PART_W:0] plus;
-    logic                     carry_in;
-    int unsigned              offset;
-    result   = '0;
-    carry_in = carry;
-    offset   = 0;
-    for (int part = 0; part < PARTS; part++) begin
-      part_a = PART_W'(a >> offset);
-      part_b = PART_W'(b >> offset);
-      plain  = {1'b0, part_a} + {1'b0, part_b};
-      plus   = (PART_W + 1)'(({1'b0, part_a, 1'b1} + {1'b0, part_b, 1'b1}) >> 1);
-      result |= FREQ_W'(carry_in ? plus[PART_W-1:0] : plain[PART_W-1:0]) << offset;
-      carry_in = carry_in ? plus[PART_W] : plain[PART_W];
-      offset += PART_W;
+  // Wide sums take a Kogge-Stone carry network. Synthesis builds ripple chains from a plain sum
+  // wherever its layout estimate allows, and those miss the clock in the netlist report.
+  function automatic logic [FREQ_W-1:0] add_fast(input logic [FREQ_W-1:0] a,
+                                                 input logic [FREQ_W-1:0] b, input logic carry);
+    logic [FREQ_W-1:0] carry_generate;
+    logic [FREQ_W-1:0] carry_propagate;
+    carry_generate = a & b;
+    carry_propagate = a ^ b;
+    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry);
+    for (int span = 1; span < FREQ_W; span *= 2) begin
+      for (int position = FREQ_W - 1; position >= span; position--) begin
+        carry_generate[position] = carry_generate[position]
+            | (carry_propagate[position] & carry_generate[position-span]);
+        carry_propagate[position] = carry_propagate[position] & carry_propagate[position-span];
+      end
     end
-    return result;
+    return a ^ b ^ {carry_generate[FREQ_W-2:0], carry};
   endfunction
 
   // symbol classes and pair mask
@@ -279,8 +269,8 @@ module pcr_cfo_detector
   logic   [COUNT_W-1:0] count;
   recip_t               reciprocal;
 
-  assign total = tree_sum_q + tree_carry_q;
-  assign count = tree_count_sum_q + tree_count_carry_q;
+  assign total = SUM_W'(add_fast(FREQ_W'(tree_sum_q), FREQ_W'(tree_carry_q), 1'b0));
+  assign count = COUNT_W'(add_fast(FREQ_W'(tree_count_sum_q), FREQ_W'(tree_count_carry_q), 1'b0));
   assign reciprocal = recip(7'(count));
 
   // e*m is up to three shifted terms of e, at most one of them negated, and each term
@@ -387,7 +377,7 @@ module pcr_cfo_detector
       total_low_q      <= term_low;
       total_negated_q  <= terms.mid_negated || terms.low_negated;
       total_nonzero_q  <= count != '0;
-      total_ndref_q    <= add_split(tree_ref_q, ~tree_ref_next_q, 1'b1);
+      total_ndref_q    <= add_fast(tree_ref_q, ~tree_ref_next_q, 1'b1);
       total_ref_next_q <= tree_ref_next_q;
       total_kw_q       <= tree_kw_q;
       total_kr_q       <= tree_kr_q;
@@ -408,7 +398,7 @@ module pcr_cfo_detector
       .carry_o  (product_carry)
   );
 
-  assign eps = add_split(product_sum, product_carry, total_negated_q);
+  assign eps = add_fast(product_sum, product_carry, total_negated_q);
 
   // The loop reads eps >>> kw of this stage a beat ahead. The shift is cut in two one-hot steps
   // of four, by kw[3:2] here behind the adder and by kw[1:0] in front of the step tree, and the

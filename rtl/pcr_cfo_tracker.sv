@@ -25,34 +25,24 @@ module pcr_cfo_tracker
 );
 
   localparam int unsigned W0_SHIFT = FREQ_W - W_W;
-  localparam int unsigned PART_W = 7;
-  localparam int unsigned PARTS = (FREQ_W + PART_W - 1) / PART_W;
 
-  // Wide sums are cut into parts of seven bits, with both results formed for every part and
-  // selected by the carry of the part below. Synthesis builds ripple adders wherever its layout
-  // estimate allows, and a longer chain misses the clock.
-  function automatic logic [FREQ_W-1:0] add_split(input logic [FREQ_W-1:0] a,
-                                                  input logic [FREQ_W-1:0] b, input logic carry);
-    logic        [FREQ_W-1:0] result;
-    logic        [PART_W-1:0] part_a;
-    logic        [PART_W-1:0] part_b;
-    logic        [  PART_W:0] plain;
-    logic        [  PART_W:0] plus;
-    logic                     carry_in;
-    int unsigned              offset;
-    result   = '0;
-    carry_in = carry;
-    offset   = 0;
-    for (int part = 0; part < PARTS; part++) begin
-      part_a = PART_W'(a >> offset);
-      part_b = PART_W'(b >> offset);
-      plain  = {1'b0, part_a} + {1'b0, part_b};
-      plus   = (PART_W + 1)'(({1'b0, part_a, 1'b1} + {1'b0, part_b, 1'b1}) >> 1);
-      result |= FREQ_W'(carry_in ? plus[PART_W-1:0] : plain[PART_W-1:0]) << offset;
-      carry_in = carry_in ? plus[PART_W] : plain[PART_W];
-      offset += PART_W;
+  // Wide sums take a Kogge-Stone carry network. Synthesis builds ripple chains from a plain sum
+  // wherever its layout estimate allows, and those miss the clock in the netlist report.
+  function automatic logic [FREQ_W-1:0] add_fast(input logic [FREQ_W-1:0] a,
+                                                 input logic [FREQ_W-1:0] b, input logic carry);
+    logic [FREQ_W-1:0] carry_generate;
+    logic [FREQ_W-1:0] carry_propagate;
+    carry_generate = a & b;
+    carry_propagate = a ^ b;
+    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry);
+    for (int span = 1; span < FREQ_W; span *= 2) begin
+      for (int position = FREQ_W - 1; position >= span; position--) begin
+        carry_generate[position] = carry_generate[position]
+            | (carry_propagate[position] & carry_generate[position-span]);
+        carry_propagate[position] = carry_propagate[position] & carry_propagate[position-span];
+      end
     end
-    return result;
+    return a ^ b ^ {carry_generate[FREQ_W-2:0], carry};
   endfunction
 
   // a seed restarts the tracker at the valid beat after the one that carried it
@@ -76,7 +66,7 @@ module pcr_cfo_tracker
       seed_pending_q <= seed_i && !bypass_i;
       if (seed_i) begin
         seed_ref_q  <= {w_seed_i, W0_SHIFT'(0)};
-        seed_next_q <= add_split({w_seed_i, W0_SHIFT'(0)}, r_seed_i, 1'b0);
+        seed_next_q <= add_fast({w_seed_i, W0_SHIFT'(0)}, r_seed_i, 1'b0);
         seed_rate_q <= r_seed_i;
       end
     end
@@ -204,9 +194,9 @@ module pcr_cfo_tracker
   logic [FREQ_W-1:0] r_next;
   logic [FREQ_W-1:0] step_next;
 
-  assign v_next = add_split(v_sum, v_carry, 1'b1);
-  assign r_next = add_split(r_sum, r_carry, 1'b1);
-  assign step_next = add_split(step_sum, step_carry, 1'b1);
+  assign v_next = add_fast(v_sum, v_carry, 1'b1);
+  assign r_next = add_fast(r_sum, r_carry, 1'b1);
+  assign step_next = add_fast(step_sum, step_carry, 1'b1);
 
   // The copies for the next beat are shifted in two one-hot steps whose first select already
   // carries its measurement. V is zero whenever the loop beat is not live, because only a clear
@@ -319,8 +309,8 @@ module pcr_cfo_tracker
   logic [FREQ_W-1:0] ref_ramp;
   logic [FREQ_W-1:0] ref_loop;
 
-  assign ref_ramp = add_split(ref_q, hold_rate_q, 1'b0);
-  assign ref_loop = add_split(ref_sum_q, ref_carry_q, 1'b1);
+  assign ref_ramp = add_fast(ref_q, hold_rate_q, 1'b0);
+  assign ref_loop = add_fast(ref_sum_q, ref_carry_q, 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

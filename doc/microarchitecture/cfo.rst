@@ -83,7 +83,7 @@ The constant operand also holds -2^14, which makes the registered upper bits add
 
 Magnitude, ring, zero and saturation flags and the sideband are copied from stage to stage untouched. An assertion compares them at the output with the input three clocks earlier.
 
-``u`` is 18 bits and reaches 24 bits by sign extension before any shift, so the rate term wraps with the ramp. c1 registers ``w`` and ``u`` four times, and each copy feeds the trees of a quarter of the lanes. A single copy would drive about 200 tree inputs from every bit, and its buffer tree made c2 miss the clock in synthesis. ``w_est_o`` is loaded from the c1 register when the beat moves on to c2, so it shows ``w(n)`` from the second clock after beat ``n`` was at the input until the next valid beat replaces it. It is reset to zero.
+``u`` is 18 bits and reaches 24 bits by sign extension before any shift, so the rate term wraps with the ramp. c1 registers ``w`` and ``u`` eight times, and each copy feeds the trees of an eighth of the lanes. A single copy would drive about 200 tree inputs from every bit, and with four copies the buffers behind the rate bits still made the low carry of c2 miss the clock in synthesis. ``w_est_o`` is loaded from the c1 register when the beat moves on to c2, so it shows ``w(n)`` from the second clock after beat ``n`` was at the input until the next valid beat replaces it. It is reset to zero.
 
 Tracker pipeline
 ----------------
@@ -132,7 +132,7 @@ The loop stage holds the only one-beat feedback of the unit. Beside ``V`` and ``
 Wide adders
 -----------
 
-Synthesis builds plain ripple adders where its own estimate of the layout shows slack, and the report of the netlist, which times wires by fan-out, then finds the longer chains short of the clock. The 28 bit adders of the tracker (``V``, ``R``, the step, the reference, the seed, ``dref`` and ``eps``) are therefore cut into four parts of seven bits, with both sums formed for every part above the lowest and selected by the carry of the part below. The 24 bit adder of the ramp is written in three parts in the same way.
+Synthesis builds plain ripple adders where its own estimate of the layout shows slack, and the report of the netlist, which times wires by fan-out, then finds the longer chains short of the clock. Every carry-propagate adder of the unit is therefore written with a Kogge-Stone carry network: the 28 bit adders of the tracker (``V``, ``R``, the step, the reference, the seed, ``dref`` and ``eps``), the final adders of ``e`` and ``N``, the 24 bit adder of the ramp and the low carry of each lane in c2, which is the carry out of a 14 bit sum.
 
 Lag
 ---
@@ -306,7 +306,7 @@ Checks
      - the ramp register advances by ``LANES`` additions of ``w`` and by ``u << 6`` modulo 2^24
    * - ``copies_a``
      - ``pcr_cfo``
-     - the four c1 copies of ``w`` and ``u`` agree
+     - the eight c1 copies of ``w`` and ``u`` agree
    * - ``start_u_a``
      - ``pcr_cfo``
      - the ``u`` of the beat at the input is the one the ramp sums were formed with
