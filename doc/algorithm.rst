@@ -137,12 +137,14 @@ Reference and applied frequency
   with ``W(m) = W0`` and ``R(m) = R0`` for ``m < 0``. After a clear in the continuous build ``W0 = INIT_OFFSET << 4`` and ``R0 = 0``. The applied frequency is ``w(n) = REF(n) >>> 4`` and the ramp rate is ``u(n) = R(n-8) >>> 10`` (18 bit), taken from the same beat of the state as the reference. With the bypass set, ``REF(n) = 0`` and ``u(n) = 0`` for every beat and the state below stays at zero.
 
 Detector
-  A pair is the symbol ``k`` and its predecessor on one polarization, so a beat has ``2*LANES`` pairs. A pair is masked in when both symbols are diagonal. Each masked pair contributes::
+  A pair is the symbol ``k`` and its predecessor on one polarization, so a beat has ``2*LANES`` pairs. Every pair has the residual::
 
     f(k) = fold14((dphi(k) << 6) - (REF(n) >>> 12))
     fold14(v) = ((v + 8192) mod 16384) - 8192
 
-  ``e(n)`` is the sum of ``f`` over the masked pairs of both polarizations and ``N(n)`` their count. With ``N(n) > 0``, ``(m, s) = recip(N(n))`` and::
+  A diagonal pair has two diagonal symbols. A middle pair has two 16-QAM symbols of class middle that are neither zero magnitude nor saturated. When the beat has at least one diagonal pair on either polarization, the masked pairs are its diagonal pairs. Otherwise they are its middle pairs with ``-3072 <= f(k) < 3072`` (±16.9°). ``e(n)`` is the sum of ``f`` over the masked pairs of both polarizations and ``N(n)`` their count.
+
+  The two sub-points of the middle ring lie 53.13° apart, so after the fold a pair of opposite sub-points gives ``f`` near ±6712 (±36.87°) and a pair of the same sub-point gives ``f`` near 0. The window keeps only the latter, which measure the frequency like a diagonal pair. The middle pairs stand in only for a beat without a diagonal pair, so a signal with all rings keeps exactly the measurement of the diagonal pairs, and its loop gains and figures are unchanged. A run of middle-ring symbols alone is still tracked, but the window limits the pull-in. Pairs of the same sub-point leave the window when the residual offset exceeds 16.9° per symbol (0.047 Rs), and beyond 20° (0.055 Rs) pairs of opposite sub-points enter it, where the loop can settle 0.125 Rs away. The middle pairs are therefore meant to hold a rate that the diagonal pairs have acquired. With ``N(n) > 0``, ``(m, s) = recip(N(n))`` and::
 
     eps(n) = (e(n) * m) << (12 - s)      (28 bit)
 

@@ -58,10 +58,14 @@ module pcr_cfo_detector
     return a ^ b ^ {carry_generate[FREQ_W-2:0], carry};
   endfunction
 
-  // symbol classes and pair mask
+  // symbol classes and pairs
   logic [NUM_POL-1:0][LANES-1:0] diagonal;
-  logic [NUM_POL-1:0][LANES-1:0] pair_mask;
+  logic [NUM_POL-1:0][LANES-1:0] middle;
+  logic [NUM_POL-1:0][LANES-1:0] diagonal_pair;
+  logic [NUM_POL-1:0][LANES-1:0] middle_pair;
   logic [NUM_POL-1:0]            last_diagonal_q;
+  logic [NUM_POL-1:0]            last_middle_q;
+  logic                          any_diagonal;
 
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
@@ -70,25 +74,33 @@ module pcr_cfo_detector
             && (modulation_i == MOD_QPSK
                 || polar_i[pol][lane].ring == RING_INNER
                 || polar_i[pol][lane].ring == RING_OUTER);
+        middle[pol][lane] = !polar_i[pol][lane].zero && !polar_i[pol][lane].sat
+            && modulation_i == MOD_QAM16 && polar_i[pol][lane].ring == RING_MIDDLE;
       end
     end
   end
 
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
-      pair_mask[pol][0] = diagonal[pol][0] && last_diagonal_q[pol] && !first_i;
+      diagonal_pair[pol][0] = diagonal[pol][0] && last_diagonal_q[pol] && !first_i;
+      middle_pair[pol][0]   = middle[pol][0] && last_middle_q[pol] && !first_i;
       for (int lane = 1; lane < LANES; lane++) begin
-        pair_mask[pol][lane] = diagonal[pol][lane] && diagonal[pol][lane-1];
+        diagonal_pair[pol][lane] = diagonal[pol][lane] && diagonal[pol][lane-1];
+        middle_pair[pol][lane]   = middle[pol][lane] && middle[pol][lane-1];
       end
     end
   end
 
+  assign any_diagonal = |diagonal_pair;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_diagonal_q <= '0;
+      last_middle_q   <= '0;
     end else if (valid_i) begin
       for (int pol = 0; pol < NUM_POL; pol++) begin
         last_diagonal_q[pol] <= diagonal[pol][LANES-1];
+        last_middle_q[pol]   <= middle[pol][LANES-1];
       end
     end
   end
@@ -127,6 +139,14 @@ module pcr_cfo_detector
   end
 
   // fold against the reference
+  // A beat without a diagonal pair measures on its middle pairs instead. Only those within
+  // MIDDLE_WINDOW of the reference are kept, which are pairs of the same sub-point, because
+  // pairs of opposite sub-points fold to about 36.9 degrees either side.
+  localparam logic signed [FOLD_W-1:0] MIDDLE_WINDOW = 3072;
+
+  logic [NUM_POL-1:0][LANES-1:0][FOLD_W-1:0] residual;
+  logic [NUM_POL-1:0][LANES-1:0]             in_window;
+  logic [NUM_POL-1:0][LANES-1:0]             pair_mask;
   logic [NUM_POL-1:0][LANES-1:0][FOLD_W-1:0] fold;
   logic [ FOLD_W-1:0]                        ref_fold;
 
@@ -135,14 +155,18 @@ module pcr_cfo_detector
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        fold[pol][lane] = pair_mask[pol][lane]
-            ? {dphi_i[pol][lane][FOLD_W-DPHI_SHIFT-1:0], DPHI_SHIFT'(0)} - ref_fold : '0;
+        residual[pol][lane] = {dphi_i[pol][lane][FOLD_W-DPHI_SHIFT-1:0], DPHI_SHIFT'(0)} - ref_fold;
+        in_window[pol][lane] = $signed(residual[pol][lane]) >= -MIDDLE_WINDOW &&
+            $signed(residual[pol][lane]) < MIDDLE_WINDOW;
+        pair_mask[pol][lane] = (any_diagonal && diagonal_pair[pol][lane])
+            || (!any_diagonal && middle_pair[pol][lane] && in_window[pol][lane]);
+        fold[pol][lane] = pair_mask[pol][lane] ? residual[pol][lane] : '0;
       end
     end
   end
 
-  // first levels of the sum and count trees, six pairs per group
-  localparam int unsigned GROUP = 6;
+  // first levels of the sum and count trees, four pairs per group
+  localparam int unsigned GROUP = 4;
   localparam int unsigned GROUPS = (PAIRS + GROUP - 1) / GROUP;
 
   logic [GROUPS*GROUP-1:0][SUM_W-1:0] sum_operand;

@@ -98,7 +98,7 @@ The tracker has eight register stages, each enabled by ``valid_i``. A stage hold
      - logic
    * - fold
      - ``n``
-     - pair mask and ``f = fold14((dphi << 6) - (REF(n) >>> 12))`` for the ``2*LANES`` pairs, the first three 3:2 levels of the ``f`` and mask-bit trees in groups of six pairs, gear ``g(n)`` from the beat counter
+     - ``f = fold14((dphi << 6) - (REF(n) >>> 12))`` and the pair mask for the ``2*LANES`` pairs, the first two 3:2 levels of the ``f`` and mask-bit trees in groups of four pairs, gear ``g(n)`` from the beat counter
    * - tree
      - ``n+1``
      - the rest of both carry-save trees, capture of ``REF(n+1)`` beside ``REF(n)``, gain pair of the gear
@@ -120,6 +120,8 @@ The tracker has eight register stages, each enabled by ``valid_i``. A stage hold
    * - REF
      - ``n+7``
      - ``REF(n+8) = W(n) + 7*R(n)`` with one adder, and ``u(n+8) = R(n) >>> 10``
+
+The pair mask takes the diagonal pairs when the beat has any, and otherwise the middle pairs whose ``f`` lies in -3072 .. 3071. The flag of any diagonal pair is an OR of the diagonal pair bits, which depend on the ring and flag fields alone and are ready long before ``f``. Each pair then needs one AND-OR gate between its window test and the mask, and the groups of four pairs, one 3:2 level fewer than groups of six, make room for it in the fold stage. Two registers keep whether the last symbol of each polarization was diagonal or middle, for the pairs of lane 0.
 
 The fold and tree stages keep ``REF(n)``, and the total stage subtracts the ``REF(n+1)`` captured beside it. From the total stage on, every stage carries ``REF(n+1)``, the negated ``dref(n)``, the gain pair and a live bit beside the measurement. ``m`` is written as at most three shifted copies of ``e`` (8, 16, 2, 4 and 1 times, with at most one copy subtracted), and each copy is shifted left by ``12 - s`` as well before the total register. Each copy is therefore a one-hot select of ``e`` over the bit positions 2 .. 12, whose decode depends on the count alone and runs beside the adder of ``e``. The terms are sign-extended to 28 bits and wrap exactly as ``eps`` does. A subtracted copy enters complemented, and its +1 is the carry into the adder of the scale stage. ``12 - s`` lies in 2 .. 8 for a nonzero count, and the measurement of a zero count is discarded anyway.
 

@@ -525,7 +525,7 @@ static void data_path(pcr_model_t* st, const settings_t* settings,
     }
   }
 
-  pcr_cfo_model_beat(st->cfo, phase, dphi, zero, ring, mod, psi, w);
+  pcr_cfo_model_beat(st->cfo, phase, dphi, zero, sat, ring, mod, psi, w);
 
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     int base = pol * lanes;

@@ -39,7 +39,7 @@ void* pcr_cfo_model_new(int lanes);
 void pcr_cfo_model_clear(void* h, int bypass, int init_offset, int acq_kw, int acq_kr, int trk_kw,
                          int trk_kr, int gear_len);
 void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* zero,
-                        const int* ring, int mod, int* psi_out, int* w_out);
+                        const int* sat, const int* ring, int mod, int* psi_out, int* w_out);
 void pcr_cfo_model_seed(void* h, int w_seed, int r_seed);
 void pcr_cfo_model_free(void* h);
 

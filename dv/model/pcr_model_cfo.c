@@ -9,6 +9,8 @@
 /* the acquisition pair has reached any 4 bit tracking pair by gear 15 */
 #define GEAR_MAX 15
 #define BEAT_LIMIT 65535
+/* middle pairs count within this distance of the reference, in fold14 units */
+#define MIDDLE_WINDOW 3072
 
 typedef struct {
   int lanes;
@@ -24,6 +26,7 @@ typedef struct {
 
   int64_t ramp;
   int prev_diagonal[PCR_NUM_POL];
+  int prev_middle[PCR_NUM_POL];
   long long beat;
 } pcr_cfo_model_t;
 
@@ -60,6 +63,8 @@ void pcr_cfo_model_clear(void* h, int bypass, int init_offset, int acq_kw, int a
   st->ramp = 0;
   st->prev_diagonal[0] = 0;
   st->prev_diagonal[1] = 0;
+  st->prev_middle[0] = 0;
+  st->prev_middle[1] = 0;
   st->beat = 0;
 }
 
@@ -83,8 +88,13 @@ static int is_diagonal(int mod, int zero, int ring) {
   return mod == PCR_MOD_QPSK || ring != PCR_RING_MIDDLE;
 }
 
+/* a clipped symbol keeps no phase to measure on */
+static int is_middle(int mod, int zero, int sat, int ring) {
+  return !zero && !sat && mod == PCR_MOD_QAM16 && ring == PCR_RING_MIDDLE;
+}
+
 void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* zero,
-                        const int* ring, int mod, int* psi_out, int* w_out) {
+                        const int* sat, const int* ring, int mod, int* psi_out, int* w_out) {
   pcr_cfo_model_t* st = (pcr_cfo_model_t*)h;
   int lanes = st->lanes;
   int slot_now = (int)(st->beat & (PCR_TRACK_LAG - 1));
@@ -102,21 +112,41 @@ void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* z
   }
   w = pcr_asr(ref, 4);
 
-  /* detector */
-  for (pol = 0; pol < PCR_NUM_POL; pol++) {
-    int previous = st->prev_diagonal[pol];
-    for (lane = 0; lane < lanes; lane++) {
-      int index = pol * lanes + lane;
-      int diagonal = is_diagonal(mod, zero[index], ring[index]);
-      if (diagonal && previous) {
-        int64_t step = pcr_wrap(dphi[index], 10);
-        int64_t value = (step << 6) - pcr_asr(ref, 12);
-        error_sum += pcr_wrap(value, 14);
+  /* detector, on the middle pairs in a beat without a diagonal pair */
+  {
+    int64_t residual[PCR_NUM_POL * PCR_MAX_LANES];
+    int diagonal_pair[PCR_NUM_POL * PCR_MAX_LANES];
+    int middle_pair[PCR_NUM_POL * PCR_MAX_LANES];
+    int any_diagonal = 0;
+    int index;
+
+    for (pol = 0; pol < PCR_NUM_POL; pol++) {
+      int previous_diagonal = st->prev_diagonal[pol];
+      int previous_middle = st->prev_middle[pol];
+      for (lane = 0; lane < lanes; lane++) {
+        int diagonal, middle;
+        index = pol * lanes + lane;
+        diagonal = is_diagonal(mod, zero[index], ring[index]);
+        middle = is_middle(mod, zero[index], sat[index], ring[index]);
+        diagonal_pair[index] = diagonal && previous_diagonal;
+        middle_pair[index] = middle && previous_middle;
+        any_diagonal |= diagonal_pair[index];
+        residual[index] = pcr_wrap((pcr_wrap(dphi[index], 10) << 6) - pcr_asr(ref, 12), 14);
+        previous_diagonal = diagonal;
+        previous_middle = middle;
+      }
+      st->prev_diagonal[pol] = previous_diagonal;
+      st->prev_middle[pol] = previous_middle;
+    }
+    for (index = 0; index < PCR_NUM_POL * lanes; index++) {
+      int taken = any_diagonal ? diagonal_pair[index]
+                               : middle_pair[index] && residual[index] >= -MIDDLE_WINDOW &&
+                                     residual[index] < MIDDLE_WINDOW;
+      if (taken) {
+        error_sum += residual[index];
         pairs++;
       }
-      previous = diagonal;
     }
-    st->prev_diagonal[pol] = previous;
   }
 
   /* update */

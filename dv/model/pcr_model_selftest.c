@@ -2021,6 +2021,7 @@ static int ramp_mismatches(const int* phase, const int* psi, int64_t ramp, int64
 static void test_tracker_ramp(void) {
   static int phase[PCR_NUM_POL * LANES], dphi[PCR_NUM_POL * LANES];
   static int zero[PCR_NUM_POL * LANES], ring[PCR_NUM_POL * LANES], psi[PCR_NUM_POL * LANES];
+  static int sat[PCR_NUM_POL * LANES];
   static const int seeds[][2] = {{0, 1 << 20}, {0x012345, -(4771 << 10) - 77}, {-0x300000, 9999}};
   char name[160];
   int index, beat, w, run;
@@ -2035,12 +2036,12 @@ static void test_tracker_ramp(void) {
     void* h = pcr_cfo_model_new(LANES);
     memset(phase, 0, sizeof phase);
     pcr_cfo_model_clear(h, 0, 0, 2, 6, 7, 15, 64);
-    pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QPSK, psi, &w);
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, psi, &w);
     pcr_cfo_model_seed(h, 0, 1 << 20);
-    pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QPSK, psi, &w);
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, psi, &w);
     check(w == 0 && psi[0] == 0 && psi[23] == 22 && psi[47] == 1022 && psi[LANES + 23] == 22,
           "first beat after a seed of rate 2^20: lanes 0, 23 and 47 turned by 0, 1002 and 2");
-    pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QPSK, psi, &w);
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, psi, &w);
     check(w == 65536 && psi[0] == 1020 && psi[47] == 830,
           "second beat after a seed of rate 2^20: w 2^16, lanes 0 and 47 turned by 4 and 194");
     pcr_cfo_model_free(h);
@@ -2053,7 +2054,7 @@ static void test_tracker_ramp(void) {
     int bad_w = 0, bad_psi = 0;
     pcr_cfo_model_clear(h, 0, 0x000400, 2, 6, 7, 15, 64);
     for (index = 0; index < PCR_NUM_POL * LANES; index++) phase[index] = (int)(rng() & 1023);
-    pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QAM16, psi, &w);
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QAM16, psi, &w);
     bad_w += w != 0x000400;
     bad_psi += ramp_mismatches(phase, psi, 0, 0x000400, 0);
     ramp = wrap_bits(LANES * 0x000400, 24);
@@ -2062,7 +2063,7 @@ static void test_tracker_ramp(void) {
       int64_t ref = wrap_bits((w_seed << 4) + beat * r_seed, 28);
       int64_t expected_w = floor_shift(ref, 4);
       for (index = 0; index < PCR_NUM_POL * LANES; index++) phase[index] = (int)(rng() & 1023);
-      pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QAM16, psi, &w);
+      pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QAM16, psi, &w);
       bad_w += w != expected_w;
       bad_psi += ramp_mismatches(phase, psi, ramp, expected_w, u);
       ramp = wrap_bits(ramp + LANES * expected_w + 64 * u, 24);
@@ -2140,6 +2141,7 @@ static void test_tracker_gears(void) {
   static const int run_beats[] = {1400, 1400, 1400, 1400, 70000};
   static int phase[PCR_NUM_POL * LANES], dphi[PCR_NUM_POL * LANES];
   static int zero[PCR_NUM_POL * LANES], ring[PCR_NUM_POL * LANES], psi[PCR_NUM_POL * LANES];
+  static int sat[PCR_NUM_POL * LANES];
   char name[160];
   int run, index;
 
@@ -2167,7 +2169,7 @@ static void test_tracker_gears(void) {
       }
       frequency += sweep * LANES;
       expected_w = copy_beat(&t, dphi, zero, &u);
-      pcr_cfo_model_beat(h, phase, dphi, zero, ring, PCR_MOD_QPSK, psi, &w);
+      pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, psi, &w);
       bad_w += w != expected_w;
       bad_psi += ramp_mismatches(phase, psi, t.ramp, expected_w, u);
       t.ramp = wrap_bits(t.ramp + LANES * expected_w + 64 * u, 24);

@@ -156,8 +156,17 @@ def ring_of(magnitude, folded, modulation):
     return np.where(coordinate_max < 2 * d, 0, np.where(coordinate_min >= 2 * d, 2, 1))
 
 
-def tracker(received, modulation, lanes=48, kw=(1, 5), kr=(5, 11), gear=64, w0=0.0, bypass=False):
-    """The block's frequency tracker in floating point; returns the derotated phases."""
+# middle-ring pairs count only within this distance of the reference, which keeps pairs of the
+# same sub-point and drops those of opposite sub-points, 36.87 degrees away after the fold
+MIDDLE_WINDOW = 3072 / 16384 * np.pi / 2
+
+
+def tracker(received, modulation, lanes=48, kw=(1, 5), kr=(5, 11), gear=64, w0=0.0, bypass=False,
+            middle=True, window=MIDDLE_WINDOW):
+    """The block's frequency tracker in floating point; returns the derotated phases.
+
+    A beat without a diagonal pair measures on its middle-ring pairs instead, when middle is set.
+    """
     count = len(received) // lanes * lanes
     phase = np.angle(received[:count])
     magnitude = np.abs(received[:count])
@@ -167,8 +176,10 @@ def tracker(received, modulation, lanes=48, kw=(1, 5), kr=(5, 11), gear=64, w0=0
         diagonal = tentative != 1
     else:
         diagonal = np.ones(count, bool)
+    centre = ~diagonal & (magnitude > 0) if middle and modulation == "16qam" else np.zeros(count, bool)
     step = np.diff(phase, prepend=0.0)
     pair = diagonal & np.concatenate(([False], diagonal[:-1]))
+    middle_pair = centre & np.concatenate(([False], centre[:-1]))
     beats = count // lanes
     w_hist, r_hist = {}, {}
     w_prev, r_prev = w0, 0.0
@@ -178,10 +189,14 @@ def tracker(received, modulation, lanes=48, kw=(1, 5), kr=(5, 11), gear=64, w0=0
         applied[n] = ref
         if bypass:
             continue
-        mask = pair[n * lanes:(n + 1) * lanes]
+        beat = slice(n * lanes, (n + 1) * lanes)
+        residual = fold(step[beat] - 2 * np.pi * ref)
+        mask = pair[beat]
+        if not mask.any():
+            mask = middle_pair[beat] & (np.abs(residual) < window)
         gain_w, gain_r = (kw[0], kr[0]) if n < gear else (kw[1], kr[1])
         if mask.any():
-            residual = fold(step[n * lanes:(n + 1) * lanes][mask] - 2 * np.pi * ref)
+            residual = residual[mask]
             measured = ref + residual.mean() / (2 * np.pi)
             innovation = measured - w_prev
         else:

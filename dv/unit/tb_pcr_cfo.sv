@@ -53,6 +53,7 @@ module tb_pcr_cfo;
     input int phase[SYMBOLS],
     input int dphi[SYMBOLS],
     input int zero[SYMBOLS],
+    input int sat[SYMBOLS],
     input int ring[SYMBOLS],
     input int modulation,
     output int psi[SYMBOLS],
@@ -114,6 +115,7 @@ module tb_pcr_cfo;
   int phase_noise;
   int zero_percent;
   int zero_beat_percent;
+  int middle_percent;
   int previous_phase[NUM_POL];
   bit seed_pending;
   int seed_w;
@@ -152,6 +154,7 @@ module tb_pcr_cfo;
     phase_noise = 0;
     zero_percent = 0;
     zero_beat_percent = 0;
+    middle_percent = 0;
     seed_pending = 1'b0;
   endfunction
 
@@ -178,6 +181,7 @@ module tb_pcr_cfo;
         ring_e ring;
         int point;
         point = random_range(0, 3);
+        if (random_percent(middle_percent)) point = random_range(1, 2);
         if (run_settings.modulation == MOD_QPSK) begin
           angle = ANGLE_DIAGONAL;
           magnitude = random_range(60, 200);
@@ -329,6 +333,7 @@ module tb_pcr_cfo;
     int phase[SYMBOLS];
     int dphi[SYMBOLS];
     int zero[SYMBOLS];
+    int sat[SYMBOLS];
     int ring[SYMBOLS];
     int psi[SYMBOLS];
     int w;
@@ -347,10 +352,11 @@ module tb_pcr_cfo;
         phase[pol*LANES+lane] = int'(polar_i[pol][lane].phase);
         dphi[pol*LANES+lane]  = int'(dphi_i[pol][lane]);
         zero[pol*LANES+lane]  = int'(polar_i[pol][lane].zero);
+        sat[pol*LANES+lane]   = int'(polar_i[pol][lane].sat);
         ring[pol*LANES+lane]  = int'(polar_i[pol][lane].ring);
       end
     end
-    pcr_cfo_model_beat(model, phase, dphi, zero, ring, int'(sb_i.settings.modulation), psi, w);
+    pcr_cfo_model_beat(model, phase, dphi, zero, sat, ring, int'(sb_i.settings.modulation), psi, w);
     if (sb_i.burst.seed) begin
       pcr_cfo_model_seed(model, int'(sb_i.burst.w_seed), int'(sb_i.burst.r_seed));
     end
@@ -824,6 +830,53 @@ module tb_pcr_cfo;
     end_test();
   endtask
 
+  // middle-ring symbols alone after a short lead-in, so the tracker holds the offset on pairs
+  // of the same sub-point
+  task automatic run_middle();
+    if (!wanted("cfo_middle_pairs")) return;
+    begin_test("cfo_middle_pairs", 16);
+    run_settings = default_settings(MOD_QAM16);
+    start_carrier(0.04, 0.0);
+    phase_noise = 6;
+    add_beat(1'b1);
+    for (int beat = 1; beat < 10; beat++) add_beat(1'b0);
+    middle_percent = 100;
+    for (int beat = 10; beat < 300; beat++) add_beat(1'b0);
+    convergence_check = 1'b1;
+    convergence_start = 150;
+    convergence_target = offset_of(0.04);
+    convergence_tolerance = 1 << 14;
+    bubble_percent = 15;
+    drive_stimulus();
+    end_test();
+  endtask
+
+  // rare diagonal pairs, middle pairs from the first beat, clipped symbols and noise that
+  // reaches past the window
+  task automatic run_middle_mix();
+    if (!wanted("cfo_middle_mix")) return;
+    begin_test("cfo_middle_mix", 17);
+    run_settings = default_settings(MOD_QAM16);
+    start_carrier(-0.07, 0.0);
+    phase_noise = 20;
+    middle_percent = 97;
+    add_run(120);
+    run_settings = default_settings(MOD_QAM16);
+    run_settings.init_offset = W_W'(offset_of(0.01));
+    start_carrier(0.03, 0.00002);
+    phase_noise = 40;
+    middle_percent = 100;
+    zero_percent = 5;
+    add_run(120);
+    run_settings = default_settings(MOD_QPSK);
+    start_carrier(0.02, 0.0);
+    middle_percent = 100;
+    add_run(40);
+    bubble_percent = 10;
+    drive_stimulus();
+    end_test();
+  endtask
+
   task automatic run_wrap();
     if (!wanted("cfo_wrap")) return;
     begin_test("cfo_wrap", 11);
@@ -960,6 +1013,8 @@ module tb_pcr_cfo;
     run_gear_steps();
     run_chirp();
     run_seeded();
+    run_middle();
+    run_middle_mix();
 
     if (matched_tests == 0) begin
       failed_tests++;
