@@ -104,9 +104,9 @@ The burst build delivers only the payload of each burst, as the burst chapter de
    * - build
      - clocks
    * - continuous
-     - ``LATENCY_CONT`` = 43
+     - ``LATENCY_CONT`` = 45
    * - burst
-     - ``LATENCY_BURST`` = 51, for beats that are delivered
+     - ``LATENCY_BURST`` = 53, for beats that are delivered
 
 Runs and settings
 -----------------

@@ -42,11 +42,11 @@ module pcr_msdd
   localparam int unsigned STAGE_TAPS_1 = 2;
   localparam int unsigned STAGE_ERROR_1 = 5;
   localparam int unsigned STAGE_DECIDE_1 = 6;
-  localparam int unsigned STAGE_ERROR_2 = 10;
-  localparam int unsigned STAGE_DECIDE_2 = 11;
-  localparam int unsigned STAGE_ERROR_3 = 15;
-  localparam int unsigned STAGE_DECIDE_3 = 16;
-  localparam int unsigned STAGE_OUTPUT = 17;
+  localparam int unsigned STAGE_ERROR_2 = 11;
+  localparam int unsigned STAGE_DECIDE_2 = 12;
+  localparam int unsigned STAGE_ERROR_3 = 17;
+  localparam int unsigned STAGE_DECIDE_3 = 18;
+  localparam int unsigned STAGE_OUTPUT = 19;
 
   if (STAGE_OUTPUT != LAT_MSDD) begin : g_latency_check
     $error("pcr_msdd has %0d stages, LAT_MSDD is %0d", STAGE_OUTPUT, LAT_MSDD);
@@ -386,7 +386,7 @@ module pcr_msdd
       .ring_o (ring_1)
   );
 
-  // stages 7 to 10: pass 2 over eight decided taps whatever L
+  // stages 7 to 11: pass 2 over eight decided taps whatever L
   pcr_msdd_refine #(
       .LANES (LANES),
       .TAPS  (TAPS_2),
@@ -407,7 +407,7 @@ module pcr_msdd
       .phase_o           (error_2)
   );
 
-  // stage 11: pass-2 decisions
+  // stage 12: pass-2 decisions
   pcr_msdd_decide #(
       .LANES(LANES)
   ) u_decide_2 (
@@ -425,7 +425,7 @@ module pcr_msdd
       .ring_o (ring_2)
   );
 
-  // stages 12 to 15: pass 3 over L decided taps
+  // stages 13 to 17: pass 3 over L decided taps
   pcr_msdd_refine #(
       .LANES (LANES),
       .TAPS  (TAPS_3),
@@ -446,7 +446,7 @@ module pcr_msdd
       .phase_o           (error_3)
   );
 
-  // stage 16: pass-3 decisions, whose decided phase has no load because the quadrant comes
+  // stage 18: pass-3 decisions, whose decided phase has no load because the quadrant comes
   // from x2, and psi - e3 + 128 = C3 + 128 for the quadrant
   pcr_msdd_decide #(
       .LANES(LANES)
@@ -471,7 +471,7 @@ module pcr_msdd
     end
   end
 
-  // stage 17: quadrant of the pass-2 decision of the nearest non-zero predecessor within L
+  // stage 19: quadrant of the pass-2 decision of the nearest non-zero predecessor within L
   always_comb begin
     // a cleared entry is never selected, so the clear masks its non-zero flag only
     for (int tap = 0; tap < TAPS_3; tap++) begin

@@ -3,11 +3,12 @@
 module pcr_msdd_norm
   import pcr_pkg::*;
 #(
-    parameter  int unsigned LANES              = 48,
-    parameter  int unsigned TAPS               = 8,
-    parameter  int unsigned WEIGHT [NUM_RINGS] = '{1, 4, 8},
-    localparam int unsigned DIFF_W             = 8,
-    localparam int unsigned TOTAL_W            = 8
+    parameter  int unsigned LANES                  = 48,
+    parameter  int unsigned TAPS                   = 8,
+    parameter  int unsigned WEIGHT     [NUM_RINGS] = '{1, 4, 8},
+    parameter  bit          SPLIT_TABLE            = 1'b0,
+    localparam int unsigned DIFF_W                 = 8,
+    localparam int unsigned TOTAL_W                = 8
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -193,6 +194,15 @@ module pcr_msdd_norm
   logic   [LANES-1:0][PHASE_W-1:0] phase_d;
   logic   [LANES-1:0][TOTAL_W-1:0] total_weight;
 
+`ifndef SYNTHESIS
+  logic [LANES-1:0][PHASE_W-1:0] expected_in;
+  logic [LANES-1:0]              bounded_in;
+  logic [LANES-1:0][PHASE_W-1:0] expected_tree_q;
+  logic [LANES-1:0][PHASE_W-1:0] expected_prod_q;
+  logic [LANES-1:0][PHASE_W-1:0] expected_q;
+  logic [LANES-1:0]              bounded_q;
+`endif
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic  [TAPS*PARTS-1:0][SUM_W-1:0] tap_term;
     wide_t [PROD_TERMS-1:0]            prod_term;
@@ -251,25 +261,94 @@ module pcr_msdd_norm
     assign phase_d[lane] = PHASE_W'(product >> shift_prod_q[lane]);
   end
 
+  // A total in carry-save form is added in a stage of its own ahead of the table read. The add
+  // and the read together missed the clock at full size.
+  if (SPLIT_TABLE) begin : g_split_table
+    logic                          valid_total_q;
+    logic [LANES-1:0][TOTAL_W-1:0] total_q;
+    logic [LANES-1:0][  SUM_W-1:0] early_sum_q;
+    logic [LANES-1:0][  SUM_W-1:0] early_carry_q;
+    logic [LANES-1:0][PHASE_W-1:0] early_offset_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_total_q <= 1'b0;
+        valid_tree_q  <= 1'b0;
+      end else begin
+        valid_total_q <= valid_i;
+        valid_tree_q  <= valid_total_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (valid_i) begin
+        total_q        <= total_weight;
+        early_sum_q    <= tree_sum_d;
+        early_carry_q  <= tree_carry_d;
+        early_offset_q <= offset_i;
+      end
+      if (valid_total_q) begin
+        tree_sum_q    <= early_sum_q;
+        tree_carry_q  <= early_carry_q;
+        offset_tree_q <= early_offset_q;
+        for (int lane = 0; lane < LANES; lane++) scale_q[lane] <= SCALE_TABLE[total_q[lane]];
+      end
+    end
+
+`ifndef SYNTHESIS
+    logic [LANES-1:0][PHASE_W-1:0] expected_total_q;
+    logic [LANES-1:0]              bounded_total_q;
+
+    always_ff @(posedge clk_i) begin
+      if (valid_i) begin
+        expected_total_q <= expected_in;
+        bounded_total_q  <= bounded_in;
+      end
+      if (valid_total_q) begin
+        expected_tree_q <= expected_total_q;
+        bounded_q       <= bounded_total_q;
+      end
+    end
+`endif
+  end else begin : g_joint_table
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_tree_q <= 1'b0;
+      end else begin
+        valid_tree_q <= valid_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (valid_i) begin
+        tree_sum_q    <= tree_sum_d;
+        tree_carry_q  <= tree_carry_d;
+        offset_tree_q <= offset_i;
+        for (int lane = 0; lane < LANES; lane++) scale_q[lane] <= SCALE_TABLE[total_weight[lane]];
+      end
+    end
+
+`ifndef SYNTHESIS
+    always_ff @(posedge clk_i) begin
+      if (valid_i) begin
+        expected_tree_q <= expected_in;
+        bounded_q       <= bounded_in;
+      end
+    end
+`endif
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_tree_q <= 1'b0;
       valid_prod_q <= 1'b0;
       valid_o      <= 1'b0;
     end else begin
-      valid_tree_q <= valid_i;
       valid_prod_q <= valid_tree_q;
       valid_o      <= valid_prod_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      tree_sum_q    <= tree_sum_d;
-      tree_carry_q  <= tree_carry_d;
-      offset_tree_q <= offset_i;
-      for (int lane = 0; lane < LANES; lane++) scale_q[lane] <= SCALE_TABLE[total_weight[lane]];
-    end
     if (valid_tree_q) begin
       prod_sum_q   <= prod_sum_d;
       prod_carry_q <= prod_carry_d;
@@ -283,21 +362,17 @@ module pcr_msdd_norm
 
 `ifndef SYNTHESIS
   // expected phase from the plain formula, carried beside the pipeline
-  logic [LANES-1:0][PHASE_W-1:0] expected_tree_q;
-  logic [LANES-1:0][PHASE_W-1:0] expected_prod_q;
-  logic [LANES-1:0][PHASE_W-1:0] expected_q;
-  logic [LANES-1:0]              bounded_q;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      int correction;
+      correction =
+          reference_correction(diff_i[lane], tap_i[lane], ring_i[lane], total_weight[lane]);
+      expected_in[lane] = offset_i[lane] - PHASE_W'(correction);
+      bounded_in[lane] = correction >= CORRECTION_MIN && correction <= CORRECTION_MAX;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        int correction;
-        correction =
-            reference_correction(diff_i[lane], tap_i[lane], ring_i[lane], total_weight[lane]);
-        expected_tree_q[lane] <= offset_i[lane] - PHASE_W'(correction);
-        bounded_q[lane] <= correction >= CORRECTION_MIN && correction <= CORRECTION_MAX;
-      end
-    end
     if (valid_tree_q) expected_prod_q <= expected_tree_q;
     if (valid_prod_q) expected_q <= expected_prod_q;
   end

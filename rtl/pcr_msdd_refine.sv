@@ -89,7 +89,7 @@ module pcr_msdd_refine
     end
   end
 
-  // the final add of the total weight waits for the next stage, in front of the table read
+  // the total weight leaves in carry-save form, and the normalization adds it
   for (genvar lane = 0; lane < LANES; lane++) begin : g_total
     pcr_cfo_csa #(
         .OPERANDS(TAPS),
@@ -128,11 +128,12 @@ module pcr_msdd_refine
     end
   end
 
-  // weighted sum, scaling and e - corr in three stages
+  // weighted sum and total, scaling and e - corr in four stages
   pcr_msdd_norm #(
-      .LANES (LANES),
-      .TAPS  (TAPS),
-      .WEIGHT(WEIGHT)
+      .LANES      (LANES),
+      .TAPS       (TAPS),
+      .WEIGHT     (WEIGHT),
+      .SPLIT_TABLE(1'b1)
   ) u_norm (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),

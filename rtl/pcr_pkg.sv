@@ -19,7 +19,7 @@ package pcr_pkg;
   localparam int unsigned LAT_INGRESS = 5;
   localparam int unsigned LAT_CORDIC = 13;
   localparam int unsigned LAT_CFO = 3;
-  localparam int unsigned LAT_MSDD = 17;
+  localparam int unsigned LAT_MSDD = 19;
   localparam int unsigned LAT_SLICE = 4;
   localparam int unsigned LAT_EGRESS = 1;
   localparam int unsigned LATENCY_CONT = LAT_INGRESS + LAT_CORDIC + LAT_CFO + LAT_MSDD + LAT_SLICE

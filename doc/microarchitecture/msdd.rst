@@ -3,7 +3,7 @@ MSDD
 
 ``pcr_msdd`` turns the derotated phase ``psi`` of one polarization into the differential phase ``d`` that the slicer decides. The top level places one instance per polarization, and the parameter ``POL`` selects which envelope of the sideband the instance uses. The arithmetic is that of the MSDD section of the algorithm chapter, bit for bit.
 
-The serial algorithm has a loop from symbol to symbol, because the decision of one symbol feeds the reference of the next. Forty-eight symbols arrive in every clock, so the unit breaks the loop with a three-pass block look-ahead. Pass 1 estimates the carrier phase of every lane from raw inputs only and makes a tentative decision with it. Passes 2 and 3 each refine a lane's estimate about its own estimate of the pass before, with the decisions of that pass as taps. The output stage takes the quadrant from the pass-2 decision of the nearest predecessor. No result of a pass feeds another lane of the same pass, and the only state carried from beat to beat is held in history registers. The unit has exactly ``LAT_MSDD`` = 17 register stages and no stall. A bubble passes as a bubble.
+The serial algorithm has a loop from symbol to symbol, because the decision of one symbol feeds the reference of the next. Forty-eight symbols arrive in every clock, so the unit breaks the loop with a three-pass block look-ahead. Pass 1 estimates the carrier phase of every lane from raw inputs only and makes a tentative decision with it. Passes 2 and 3 each refine a lane's estimate about its own estimate of the pass before, with the decisions of that pass as taps. The output stage takes the quadrant from the pass-2 decision of the nearest predecessor. No result of a pass feeds another lane of the same pass, and the only state carried from beat to beat is held in history registers. The unit has exactly ``LAT_MSDD`` = 19 register stages and no stall. A bubble passes as a bubble.
 
 Ports
 -----
@@ -38,7 +38,7 @@ Ports
    * - ``valid_o``
      - out
      - ``logic``
-     - output beat valid, ``valid_i`` delayed by 17 clocks
+     - output beat valid, ``valid_i`` delayed by 19 clocks
    * - ``polar_o``
      - out
      - ``polar_t [LANES-1:0]``
@@ -62,7 +62,7 @@ Structure
      - pass-1 window, outer base and anchor, beat pipeline, output stage
    * - ``pcr_msdd_norm``
      - 3 (one inside each refinement)
-     - weighted tap sum, scaling and ``offset - corr`` in three stages
+     - weighted tap sum, scaling and ``offset - corr`` in three stages, four with a total weight in carry-save form
    * - ``pcr_msdd_thresholds``
      - 1
      - the 16 ring thresholds of the beat from ``env[POL]`` in two stages
@@ -71,7 +71,7 @@ Structure
      - ring rule and sub-point removal of one pass, one stage
    * - ``pcr_msdd_refine``
      - 2
-     - tap window of passes 2 and 3 and its normalization, four stages
+     - tap window of passes 2 and 3 and its normalization, five stages
 
 Every pass carries its result as the error ``ep = psi - Cp`` rather than the estimate ``Cp``. The decision of a pass needs only ``tp = fold8(ep)``, and the taps of the next pass are ``fold8(x - C) = fold8(x - psi + e)``, which needs eight bits of each operand.
 
@@ -105,28 +105,34 @@ Pipeline
    * - 7
      - usable flags, pass-2 window over 8 taps, ``x1 + (e1 - psi)`` per tap (8 bit), 64 LSB limit, weights of the enabled taps in a carry-save tree
      - differences, tap enables and rings, ``Wt2`` as a carry-save pair, ``e1``, pass-2 history
-   * - 8 to 10
-     - as stages 3 to 5 on 16 terms (two per tap) after the final add of ``Wt2`` (8 bit), giving ``e2``
-     - as stages 3 to 5
-   * - 11
+   * - 8
+     - final add of ``Wt2`` (8 bit), weighted tap terms, carry-save tree of 16 terms (two per tap)
+     - ``Wt2``, sum and carry rows (15 bit), ``e1``
+   * - 9
+     - scale table read from ``Wt2``
+     - sum and carry rows, ``m``, ``s``, table constant, ``e1``
+   * - 10 and 11
+     - the tap tree part of stages 4 and 5, giving ``e2``
+     - two 21 bit rows and ``s``, then ``e2``
+   * - 12
      - pass-2 decision, ``e2 - psi``, tap limit of ``L`` for pass 3
      - ``x2``, ``ring_2``, ``e2``, ``e2 - psi``, limit
-   * - 12
+   * - 13
      - pass-3 window over ``L`` taps, as stage 7
      - as stage 7, pass-3 history
-   * - 13 to 15
-     - as stages 3 to 5, giving ``e3``
-     - as stages 3 to 5
-   * - 16
+   * - 14 to 17
+     - as stages 8 to 11, giving ``e3``
+     - as stages 8 to 11
+   * - 18
      - pass-3 decision, ``psi - e3 + 128``, tap limit of ``L`` and clear for the output
      - ``ring_3``, ``e3``, ``C3 + 128``, limit, clear
-   * - 17
+   * - 19
      - balanced select of the nearest non-zero predecessor within ``L``, 10 bit subtraction, quadrant add
      - ``d``, ring and passed fields, output history
 
-Every stage holds at most one adder of up to 22 bits in series, or two of up to 10 bits, with their muxes. Stage 1 holds no adder. Its path runs from the input ports through the diagonal flags, whose modulation bit reaches all lanes, and five levels of 2:1 muxes in the anchor prefix at 48 lanes. The last prefix level and the selection of ``base1`` sit in front of the subtractions of stage 2, which had the most slack. The decided phase ``x3`` is not used, because the quadrant comes from ``x2``, so its register is removed in synthesis and ``x2`` travels with the beat from stage 11 to stage 16 instead. The tap limits of ``L`` and the clear of the output window reach all 48 lanes, so they are decoded one stage ahead of their use and registered.
+Every stage holds at most one adder of up to 22 bits in series, or two of up to 10 bits, with their muxes. Stage 1 holds no adder. Its path runs from the input ports through the diagonal flags, whose modulation bit reaches all lanes, and five levels of 2:1 muxes in the anchor prefix at 48 lanes. The last prefix level and the selection of ``base1`` sit in front of the subtractions of stage 2, which had the most slack. The decided phase ``x3`` is not used, because the quadrant comes from ``x2``, so its register is removed in synthesis and ``x2`` travels with the beat from stage 12 to stage 18 instead. The tap limits of ``L`` and the clear of the output window reach all 48 lanes, so they are decoded one stage ahead of their use and registered.
 
-The thresholds depend only on the envelope of the beat. They are computed once per beat and carried in the beat pipeline from stage 5 to stage 15, where each decision selects the pair of its lane's bin.
+The thresholds depend only on the envelope of the beat. They are computed once per beat and carried in the beat pipeline from stage 5 to stage 17, where each decision selects the pair of its lane's bin.
 
 Pass 1
 ------
@@ -157,7 +163,7 @@ With ``a`` the pass-2 decided phase ``x2`` of the nearest non-zero predecessor w
     q = bits 9 .. 8 of (C3 + 128 - a)
     d = e3 + (q << 8)                  modulo 2^10
 
-``C3 + 128 = psi - e3 + 128`` is formed in stage 16, so stage 17 holds the priority select of ``a``, one 10 bit subtraction and a 2 bit add. With no non-zero predecessor within ``L``, ``q`` is 0 and ``d = e3``. The low eight bits of ``d`` are always those of ``e3``, so the slicer's ring of a symbol equals ``ring_3``, which the unit passes on in the ring field.
+``C3 + 128 = psi - e3 + 128`` is formed in stage 18, so stage 19 holds the priority select of ``a``, one 10 bit subtraction and a 2 bit add. With no non-zero predecessor within ``L``, ``q`` is 0 and ``d = e3``. The low eight bits of ``d`` are always those of ``e3``, so the slicer's ring of a symbol equals ``ring_3``, which the unit passes on in the ring field.
 
 Normalization
 -------------
@@ -167,7 +173,7 @@ Normalization
     phase = ((offset << s) + T * m + K) >> s        modulo 2^10
     K     = 2^(s-1) - 1 - 127 * Wt * m              modulo 2^21
 
-``K`` depends on ``Wt`` alone. A constant table of ``m``, ``s`` and ``K``, indexed by the total weight, is filled at elaboration. The total weight reaches the normalization one stage ahead of the table read, in binary from pass 1 and as a carry-save pair from passes 2 and 3, whose final 8 bit add precedes the read. A synthesis that formed the whole weight sum in front of the table read missed the clock there by up to 207 ps, and one that formed the weights of passes 2 and 3 in binary in their window stage missed it there by 33 ps. The product ``T * m`` with ``m`` in 8 .. 16 is formed from ``m``'s bits as at most four shifted copies of each of the two rows of the tree, which are compressed with ``offset << s`` and ``K`` into one 21 bit add. Only bits ``s + 9`` .. ``s`` of the sum are kept, and every sum may wrap at 21 bits because ``s`` is at most 11.
+``K`` depends on ``Wt`` alone. A constant table of ``m``, ``s`` and ``K``, indexed by the total weight, is filled at elaboration. The total weight reaches the normalization one stage ahead of the table read, in binary from pass 1 and as a carry-save pair from passes 2 and 3. The final 8 bit add of a carry-save pair takes a stage of its own (``SPLIT_TABLE``), in which the tap tree is formed and registered as well, and the table is read from the registered sum in the next stage. A synthesis that formed the whole weight sum in front of the table read missed the clock there by up to 207 ps, one that formed the weights of passes 2 and 3 in binary in their window stage missed it there by 33 ps, and with the final add and the table read in one stage ``make synth`` missed it by 44 ps at full size. The product ``T * m`` with ``m`` in 8 .. 16 is formed from ``m``'s bits as at most four shifted copies of each of the two rows of the tree, which are compressed with ``offset << s`` and ``K`` into one 21 bit add. Only bits ``s + 9`` .. ``s`` of the sum are kept, and every sum may wrap at 21 bits because ``s`` is at most 11.
 
 The table follows the algorithm's formula for ``recip``. It equals ``pcr_pkg::recip`` for the totals 1 .. 127, which the simulation checks for every total at its start, and gives ``m`` = 16, ``s`` = 11 for the total of 128, which ``recip`` cannot take on its seven bit input. The reference model returns ``m`` = 8, ``s`` = 10 for 128. Both pairs give the same correction for every ``S``, because 16 * 2^-11 equals 8 * 2^-10 and the rounding constant scales with it. A total of zero takes ``m`` = 8, ``s`` = 10, as ``recip`` does.
 
@@ -218,12 +224,12 @@ Taps that reach into earlier beats read registered results of those beats. With 
      - on a valid beat leaving stage 6
    * - ``u_refine_3.decided_history_q``
      - ``x2``, usable flag and ``ring_2`` of the last eight symbols
-     - on a valid beat leaving stage 11
+     - on a valid beat leaving stage 12
    * - ``output_history_q``
      - ``x2`` and non-zero flag of the last eight symbols
-     - on a valid beat leaving stage 16
+     - on a valid beat leaving stage 18
 
-Every history register is reset and changes only on valid beats, so the output depends only on the sequence of valid beats. The clear is applied to the beat that carries ``sb.first``. That beat sees history entries of zero-magnitude symbols and an anchor of phase 0 in place of the registers, and the registers then load from the cleared window. Stages 1, 2, 7, 12 and 17 apply the clear as the beat passes each of them. A cleared entry of a refinement or output window keeps its phase and ring, because only its usable or non-zero flag decides whether it is used.
+Every history register is reset and changes only on valid beats, so the output depends only on the sequence of valid beats. The clear is applied to the beat that carries ``sb.first``. That beat sees history entries of zero-magnitude symbols and an anchor of phase 0 in place of the registers, and the registers then load from the cleared window. Stages 1, 2, 7, 13 and 19 apply the clear as the beat passes each of them. A cleared entry of a refinement or output window keeps its phase and ring, because only its usable or non-zero flag decides whether it is used.
 
 Values the algorithm leaves open
 --------------------------------
@@ -285,7 +291,7 @@ Assertions
      - the three normalizations stay aligned with the valid pipeline
    * - ``FixedLatency``, ``FirstKeepsItsBeat``
      - ``pcr_msdd``
-     - ``valid_o`` is ``valid_i`` of 17 clocks before, and ``sb_o.first`` belongs to that beat, checked against a shift register that moves every clock
+     - ``valid_o`` is ``valid_i`` of 19 clocks before, and ``sb_o.first`` belongs to that beat, checked against a shift register that moves every clock
    * - ``OffsetOfPassThree``
      - ``pcr_msdd``
      - ``fold8(d)`` equals ``fold8(e3)`` of the same beat

@@ -12,7 +12,7 @@
 #define PCR_LAT_INGRESS 5
 #define PCR_LAT_CORDIC 13
 #define PCR_LAT_CFO 3
-#define PCR_LAT_MSDD 17
+#define PCR_LAT_MSDD 19
 #define PCR_LAT_SLICE 4
 #define PCR_LAT_EGRESS 1
 #define PCR_LATENCY_CONT \

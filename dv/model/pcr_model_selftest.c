@@ -1302,8 +1302,8 @@ static void test_burst_registers(void) {
   bench_open_build(&bench, LANES, 1);
   check(pcr_model_latency(bench.model) == PCR_LATENCY_BURST,
         "burst build latency is the continuous one plus the delay line");
-  check(PCR_LATENCY_CONT == 43 && PCR_LATENCY_BURST == 51,
-        "latency 43 and 51 from unit latencies of 5, 13, 3, 17, 4 and 1 clocks and a delay of 8");
+  check(PCR_LATENCY_CONT == 45 && PCR_LATENCY_BURST == 53,
+        "latency 45 and 53 from unit latencies of 5, 13, 3, 19, 4 and 1 clocks and a delay of 8");
   bench_read(&bench, 0x004, &data);
   check(data == ((48u << 8) | 1u), "BUILD of the burst build");
   for (index = 0; index < sizeof zero_at_reset / sizeof zero_at_reset[0]; index++) {
