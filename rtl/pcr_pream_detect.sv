@@ -151,32 +151,34 @@ module pcr_pream_detect
     );
   end
 
-  logic                                             valid2_q;
-  logic                                             first2_q;
-  logic [  LANES-1:0][COUNT_WORDS-1:0][COUNT_W-1:0] partial2_q;
-  logic [        7:0]                               threshold2_q;
-  logic [NUM_POL-1:0][      LANES-1:0][PHASE_W-1:0] dphi2_q;
-  logic                                             rate_seed2_q;
-  logic [        7:0]                               sync_th2_q;
-  logic [       15:0]                               timeout2_q;
+  logic                                              valid2_q;
+  logic                                              first2_q;
+  logic [   LANES-1:0][COUNT_WORDS-1:0][COUNT_W-1:0] partial2_q;
+  logic [MARGIN_W-1:0]                               neg_threshold2_q;
+  logic [ NUM_POL-1:0][      LANES-1:0][PHASE_W-1:0] dphi2_q;
+  logic                                              rate_seed2_q;
+  logic [         7:0]                               sync_th2_q;
+  logic [        15:0]                               timeout2_q;
 
   always_ff @(posedge clk_i) begin
     if (valid1_q) begin
-      rate_seed2_q <= rate_seed1_q;
-      sync_th2_q   <= sync_th1_q;
-      timeout2_q   <= timeout1_q;
-      first2_q     <= first1_q;
-      partial2_q   <= partial;
-      threshold2_q <= threshold1_q;
-      dphi2_q      <= dphi1_q;
+      rate_seed2_q     <= rate_seed1_q;
+      sync_th2_q       <= sync_th1_q;
+      timeout2_q       <= timeout1_q;
+      first2_q         <= first1_q;
+      partial2_q       <= partial;
+      neg_threshold2_q <= -MARGIN_W'(threshold1_q);
+      dphi2_q          <= dphi1_q;
     end
   end
 
-  // stage 3: counts, and tail[c], the agreements of the last c symbols before the beat
+  // stage 3: counts, and beat_tail[c], the agreements of the last c symbols before the beat
+  // The tails of the next beat are formed here and held in tail_q, which keeps the count
+  // adders out of the threshold test. A first beat has no tail and masks them.
   logic [LANES-1:0][COUNT_W-1:0] count;
-  logic [LANES-1:0][COUNT_W-1:0] count_q;
   logic [TAIL:1][COUNT_W-1:0] tail_q;
   logic [TAIL:1][COUNT_W-1:0] tail;
+  logic [TAIL:1][COUNT_W-1:0] beat_tail;
   logic [COUNT_W-1:0] beat_total;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_total
@@ -195,35 +197,32 @@ module pcr_pream_detect
     assign count[lane] = count_sum + count_carry;
   end
 
-  // the previous beat's counts are final in count_q
-  assign beat_total = count_q[LANES-1];
+  assign beat_total = count[LANES-1];
 
   always_comb begin
     for (int back = 1; back <= TAIL; back++) begin
-      if (first2_q) tail[back] = '0;
-      else if (back < LANES) tail[back] = beat_total - count_q[LANES-1-back];
+      beat_tail[back] = first2_q ? '0 : tail_q[back];
+      if (back < LANES) tail[back] = beat_total - count[LANES-1-back];
       else if (back == LANES) tail[back] = beat_total;
-      else tail[back] = beat_total + tail_q[back-LANES];
+      else tail[back] = beat_total + beat_tail[back-LANES];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      tail_q  <= '0;
+      tail_q <= '0;
     end else if (valid2_q) begin
-      count_q <= count;
-      tail_q  <= tail;
+      tail_q <= tail;
     end
   end
 
-  // C(k) >= PREAMBLE_TH as the sign of words + tail - threshold, with the tail as operands
+  // C(k) >= PREAMBLE_TH as the sign of words + tail - threshold
   logic [LANES-1:0] hit;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_hit
     localparam int BACK = int'(TAIL) - lane;
 
-    logic [COUNT_WORDS+3:0][MARGIN_W-1:0] operand;
+    logic [COUNT_WORDS+1:0][MARGIN_W-1:0] operand;
     logic [   MARGIN_W-1:0]               margin_sum;
     logic [   MARGIN_W-1:0]               margin_carry;
     logic [   MARGIN_W-1:0]               margin;
@@ -233,26 +232,14 @@ module pcr_pream_detect
     end
 
     if (BACK <= 0) begin : g_inside
-      assign operand[COUNT_WORDS]   = '0;
-      assign operand[COUNT_WORDS+1] = '0;
-      assign operand[COUNT_WORDS+3] = MARGIN_W'(1);
-    end else if (BACK < int'(LANES)) begin : g_previous
-      assign operand[COUNT_WORDS]   = first2_q ? '0 : MARGIN_W'(beat_total);
-      assign operand[COUNT_WORDS+1] = first2_q ? '0 : ~MARGIN_W'(count_q[int'(LANES)-1-BACK]);
-      assign operand[COUNT_WORDS+3] = first2_q ? MARGIN_W'(1) : MARGIN_W'(2);
-    end else if (BACK == int'(LANES)) begin : g_whole
-      assign operand[COUNT_WORDS]   = first2_q ? '0 : MARGIN_W'(beat_total);
-      assign operand[COUNT_WORDS+1] = '0;
-      assign operand[COUNT_WORDS+3] = MARGIN_W'(1);
-    end else begin : g_older
-      assign operand[COUNT_WORDS]   = first2_q ? '0 : MARGIN_W'(beat_total);
-      assign operand[COUNT_WORDS+1] = first2_q ? '0 : MARGIN_W'(tail_q[BACK-int'(LANES)]);
-      assign operand[COUNT_WORDS+3] = MARGIN_W'(1);
+      assign operand[COUNT_WORDS] = '0;
+    end else begin : g_before
+      assign operand[COUNT_WORDS] = MARGIN_W'(beat_tail[BACK]);
     end
-    assign operand[COUNT_WORDS+2] = ~MARGIN_W'(threshold2_q);
+    assign operand[COUNT_WORDS+1] = neg_threshold2_q;
 
     pcr_cfo_csa #(
-        .OPERANDS(COUNT_WORDS + 4),
+        .OPERANDS(COUNT_WORDS + 2),
         .WIDTH   (MARGIN_W)
     ) u_margin_tree (
         .operand_i(operand),
@@ -322,7 +309,7 @@ module pcr_pream_detect
   `PCR_ASSERT(window_range_a, valid2_q |-> count[LANES-1] <= COUNT_W'(NUM_POL * LANES))
   `PCR_ASSERT(found_once_a, valid2_q && found |=> !search_q)
   `PCR_ASSERT(search_hold_a, !valid2_q |=> $stable(search_q))
-  `PCR_ASSERT(window_hold_a, !valid2_q |=> $stable({count_q, tail_q}))
+  `PCR_ASSERT(window_hold_a, !valid2_q |=> $stable(tail_q))
   `PCR_ASSERT(earliest_one_a, valid2_q |-> $onehot0(earliest))
 
 endmodule

@@ -34,7 +34,7 @@ module pcr_pream_seed
   localparam int unsigned ACC_W = 18;
   localparam int unsigned SEED_W = ACC_W - 1;
   localparam int unsigned TERMS = NUM_POL * LANES;
-  localparam int unsigned SUM_WORDS = 4;
+  localparam int unsigned SUM_WORDS = 6;
   localparam int unsigned MEAN_SHIFT = 7;
   localparam int unsigned RATE_SHIFT = 11;
   localparam logic signed [POS_W-1:0] POS_HOLD = POS_W'(65536 + 2 * WINDOW);
@@ -135,24 +135,34 @@ module pcr_pream_seed
     end
   end
 
-  // stage 5: terms of the beat down to four words per sum
-  logic [TERMS-1:0][ACC_W-1:0] all_operand;
-  logic [TERMS-1:0][ACC_W-1:0] late_operand;
+  // stage 5: terms of the beat down to six words per sum
+  // Each term enters as term + 512 on ten bits, and one constant takes TERMS * 512 off again.
+  // This keeps the sign extensions out of the upper columns of the trees.
+  localparam logic [ACC_W-1:0] TERM_BIAS = ACC_W'(-(TERMS * (1 << (PHASE_W - 1))));
+
+  logic [TERMS:0][ACC_W-1:0] all_operand;
+  logic [TERMS:0][ACC_W-1:0] late_operand;
 
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        all_operand[pol*LANES+lane]  = ACC_W'($signed(term4_q[pol][lane]));
-        late_operand[pol*LANES+lane] = ACC_W'($signed(late_term4_q[pol][lane]));
+        all_operand[pol*LANES+lane] = ACC_W'({
+          ~term4_q[pol][lane][PHASE_W-1], term4_q[pol][lane][PHASE_W-2:0]
+        });
+        late_operand[pol*LANES+lane] = ACC_W'({
+          ~late_term4_q[pol][lane][PHASE_W-1], late_term4_q[pol][lane][PHASE_W-2:0]
+        });
       end
     end
+    all_operand[TERMS]  = TERM_BIAS;
+    late_operand[TERMS] = TERM_BIAS;
   end
 
   logic [SUM_WORDS-1:0][ACC_W-1:0] all_words;
   logic [SUM_WORDS-1:0][ACC_W-1:0] late_words;
 
   pcr_pream_compress #(
-      .OPERANDS(TERMS),
+      .OPERANDS(TERMS + 1),
       .WIDTH   (ACC_W),
       .WORDS   (SUM_WORDS)
   ) u_all_tree (
@@ -161,7 +171,7 @@ module pcr_pream_seed
   );
 
   pcr_pream_compress #(
-      .OPERANDS(TERMS),
+      .OPERANDS(TERMS + 1),
       .WIDTH   (ACC_W),
       .WORDS   (SUM_WORDS)
   ) u_late_tree (
@@ -247,19 +257,29 @@ module pcr_pream_seed
   end
 
   // step estimate less 128 for the sync search, bits 7 .. 16 of (zb << 7) + S1 + S2 - (128 << 7)
+  // The offset tree takes the operands of the window sum rather than its result, which would
+  // add a level of counters in front of the final add.
   logic [SEED_W-1:0] offset_sum;
   logic [SEED_W-1:0] offset_carry;
   logic [SEED_W-1:0] offset_base;
+  logic [SUM_WORDS+2:0][SEED_W-1:0] offset_operand;
 
   // zb = z(kd) is dphi(kd) with the top bit flipped
   assign offset_base = (SEED_W'({~base5_q[PHASE_W-1], base5_q[PHASE_W-2:0]}) << MEAN_SHIFT)
       - OFFSET_BIAS;
 
+  always_comb begin
+    for (int word = 0; word < SUM_WORDS; word++) offset_operand[word] = SEED_W'(all_words5_q[word]);
+    offset_operand[SUM_WORDS]   = found5_q ? '0 : SEED_W'(all_sum_q);
+    offset_operand[SUM_WORDS+1] = found5_q ? '0 : SEED_W'(all_carry_q);
+    offset_operand[SUM_WORDS+2] = offset_base;
+  end
+
   pcr_cfo_csa #(
-      .OPERANDS(3),
+      .OPERANDS(SUM_WORDS + 3),
       .WIDTH   (SEED_W)
   ) u_offset_tree (
-      .operand_i({offset_base, SEED_W'(all_sum), SEED_W'(all_carry)}),
+      .operand_i(offset_operand),
       .sum_o    (offset_sum),
       .carry_o  (offset_carry)
   );

@@ -55,19 +55,19 @@ Pipeline
      - usable pairs, ``dphi(k) - dphi(k-1)`` per symbol (10 bits) and the test ``|change| < 128``, agreements of both polarizations per lane and per group of three lanes
      - lane and group counts
    * - 2
-     - agreements of lanes 0 .. j for every lane j from the group and lane counts, compressed to two words
-     - count words
+     - agreements of lanes 0 .. j for every lane j from the group and lane counts, compressed to two words, ``-PREAMBLE_TH`` (10 bit)
+     - count words, negated threshold
    * - 3
-     - sign of count plus tail count less ``PREAMBLE_TH`` for every lane (carry-save levels, one 10 bit adder), first lane at the threshold, final counts and tail counts for the next beat
-     - detection, one-hot lane of ``kd``
+     - sign of count plus tail count less ``PREAMBLE_TH`` for every lane (two carry-save levels, one 10 bit adder), first lane at the threshold, tail counts of the next beat from the final counts
+     - detection, one-hot lane of ``kd``, tail counts
    * - 4
      - lane of ``kd`` and ``dphi(kd)`` of polarization 0 from the one-hot lane, position of every lane from ``kd``, ``dphi - dphi(kd)`` per symbol (10 bits), zero outside the window
      - window terms, second-half terms
    * - 5
-     - two trees of ``2*LANES`` operands, compressed to four words each
+     - two trees of ``2*LANES + 1`` operands, compressed to six words each
      - term words
    * - 6
-     - accumulators (carry-save levels), step estimate less 128 (one 17 bit adder)
+     - accumulators (carry-save levels), step estimate less 128 (carry-save levels beside the accumulators, one 17 bit adder)
      - window sums in carry-save form, step estimate
    * - 7
      - ``w_seed`` and ``r_seed`` from the window sums (one 17 bit adder each), and the quadrant step of every symbol from an 8 bit compare and a 2 bit difference, correlation popcount of 128 bits at every end lane down to six words, searched lanes from the timeout
@@ -83,18 +83,18 @@ The z terms are never formed. ``wrap10(z(k) - z(k-1))`` equals ``wrap10(dphi(k) 
 Detection
 ---------
 
-``C(k)`` is split at the beat boundary. Stage 1 counts the agreements of each lane and of each group of three lanes, so that stage 2 counts the agreements of lanes 0 .. j of the current beat from at most 17 operands, as two words. Stage 3 keeps the final counts of the previous beat and, for every ``c`` from 1 to 63, the tail count, which is the number of agreements in the last ``c`` symbols before the beat. The tail count of a beat is formed from the counts of the previous beat, and for ``c`` larger than ``LANES`` from the tail count of the previous beat as well, so the window can span any number of beats. Lane j needs the tail count for ``c = 63 - j``, and it takes it as operands rather than as a sum: the last count of the previous beat, together with the complement of one of its counts or with one of the stored tail counts. These enter one carry-save tree with the two count words and the complement of ``PREAMBLE_TH``, and the sign of the 10 bit result decides. The tail counts are cleared on ``sb.first``.
+``C(k)`` is split at the beat boundary. Stage 1 counts the agreements of each lane and of each group of three lanes, so that stage 2 counts the agreements of lanes 0 .. j of the current beat from at most 17 operands, as two words. Stage 3 holds, for every ``c`` from 1 to 63, the tail count of the beat, which is the number of agreements in the last ``c`` symbols before the beat. Each beat forms the tail counts of the next beat from its own final counts, and for ``c`` larger than ``LANES`` from its own tail counts as well, so the window can span any number of beats. Lane j needs the tail count for ``c = 63 - j``. It reads it from the register and adds it in one carry-save tree with the two count words and ``-PREAMBLE_TH``, which stage 2 forms, and the sign of the 10 bit result decides. A beat with ``sb.first`` reads its tail counts as zero. The tail counts are formed a beat early so that the count adders stay out of the threshold test. With the counts of the previous beat as operands, the test and the priority select of the first lane missed the clock by 60 ps in ``make synth``.
 
 A search flag in stage 3 is set by ``sb.first`` and cleared by the detection, so only the first symbol of a burst at the threshold counts, and nothing is detected after reset until the first burst-start beat.
 
 Seed
 ----
 
-Stage 4 holds the position of lane 0 of the next beat relative to ``kd``, which starts at ``LANES - j(kd)`` after the detection beat and saturates above 65,664 so it never wraps. Each lane compares its position with constants to select the first half ``kd+1 .. kd+32`` and the second half ``kd+33 .. kd+64``, and terms outside the window are set to zero. Stage 5 compresses the terms of both halves and the terms of the second half to four words each. Stage 6 adds them into two accumulators, which are kept in carry-save form, 18 bits wide, so no carry runs through the one-beat loop. The detection beat starts both accumulators from zero, and the sums stay constant after the window until the next detection.
+Stage 4 holds the position of lane 0 of the next beat relative to ``kd``, which starts at ``LANES - j(kd)`` after the detection beat and saturates above 65,664 so it never wraps. Each lane compares its position with constants to select the first half ``kd+1 .. kd+32`` and the second half ``kd+33 .. kd+64``, and terms outside the window are set to zero. Stage 5 compresses the terms of both halves and the terms of the second half to six words each (one level of counters fewer than four words, which missed the clock by 22 ps in ``make synth``). Every term enters its tree as ``term + 512``, a 10 bit number without sign, and one constant operand subtracts ``2*LANES*512`` again, so the upper columns of the trees hold no sign extensions. A term outside the window is zero and enters as 512 like any other. Stage 6 adds the words into two accumulators, which are kept in carry-save form, 18 bits wide, so no carry runs through the one-beat loop. The detection beat starts both accumulators from zero, and the sums stay constant after the window until the next detection.
 
 The results are formed from the sums after the beat:
 
-* the step estimate less 128, bits 7 .. 16 of ``(zb << 7) + S1 + S2 - (128 << 7)``, in stage 6, because the sync search needs it for the same beat,
+* the step estimate less 128, bits 7 .. 16 of ``(zb << 7) + S1 + S2 - (128 << 7)``, in stage 6, because the sync search needs it for the same beat. Its tree takes the words and the accumulators of the beat rather than the new accumulator rows, which saves a level of counters in front of its adder,
 * ``w_seed = ((zb << 7) + S1 + S2) << 7`` in stage 7, since only bits 0 .. 16 of the inner sum reach the 24 bit result,
 * ``r_seed = (6*S2 - 3*(S1 + S2)) << 11`` in stage 7, which is ``((S2 - S1) << 12) + ((S2 - S1) << 11)`` modulo 2^28, or zero without ``rate_seed``.
 
