@@ -23,6 +23,7 @@ module pcr_ingress_gate
   localparam int unsigned SPAN = 32;
   localparam int unsigned HISTORY = SPAN - 1;
   localparam int unsigned ENERGY_W = 18;
+  localparam int unsigned ENERGY_ROWS = 3;
   localparam int unsigned COUNT_W = 17;
   localparam int unsigned LANE_W = 6;
   localparam int unsigned POSITION_W = LANE_W + 1;
@@ -117,11 +118,12 @@ module pcr_ingress_gate
     if (valid_i) pair_q <= pair_d;
   end
 
-  // stage 5: energy of every aligned symbol as a carry-save pair
+  // stage 5: energy of every aligned symbol in three rows, which leaves the last level of
+  // counters to the threshold compares of stage 6
   logic [HISTORY-1:0][PAIR_W-1:0] history_q;
   logic [HISTORY+LANES-1:0][PAIR_W-1:0] window;
-  logic [LANES-1:0][1:0][ENERGY_W-1:0] energy_d;
-  logic [LANES-1:0][1:0][ENERGY_W-1:0] energy_q;
+  logic [LANES-1:0][ENERGY_ROWS-1:0][ENERGY_W-1:0] energy_d;
+  logic [LANES-1:0][ENERGY_ROWS-1:0][ENERGY_W-1:0] energy_q;
 
   always_comb begin
     for (int position = 0; position < HISTORY; position++) window[position] = history_q[position];
@@ -153,7 +155,8 @@ module pcr_ingress_gate
 
     pcr_ingress_compress #(
         .OPERANDS(SPAN),
-        .WIDTH   (ENERGY_W)
+        .WIDTH   (ENERGY_W),
+        .ROWS    (ENERGY_ROWS)
     ) u_energy (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -183,7 +186,7 @@ module pcr_ingress_gate
     logic [1:0][ENERGY_W-1:0] close_rows;
 
     pcr_ingress_compress #(
-        .OPERANDS(3),
+        .OPERANDS(ENERGY_ROWS + 1),
         .WIDTH   (ENERGY_W)
     ) u_open (
         .clk_i    (clk_i),
@@ -194,7 +197,7 @@ module pcr_ingress_gate
     );
 
     pcr_ingress_compress #(
-        .OPERANDS(3),
+        .OPERANDS(ENERGY_ROWS + 1),
         .WIDTH   (ENERGY_W)
     ) u_close (
         .clk_i    (clk_i),
@@ -297,14 +300,17 @@ module pcr_ingress_gate
 
   // stage 8: per lane, the count value that reaches the hold there, whether the lane may be
   // reached by the count, whether a loud lane lies above it, and the count after an event
-  logic [LANES-1:0][COUNT_W-1:0] hit_count_d;
+  logic [LANES-1:0][LANE_W-1:0] hit_low_d;
+  logic [LANES-1:0] hit_borrow_d;
   logic [LANES-1:0] count_lanes_d;
   logic [LANES-1:0] window_lane_d;
   logic [LANES-1:0] opens_after_d;
   logic [LANES-1:0][POSITION_W-1:0] wait_count_d;
   logic [LANES-1:0][POSITION_W-1:0] close_count_d;
   logic [POSITION_W-1:0] armed_count_d;
-  logic [LANES-1:0][COUNT_W-1:0] hit_count_q;
+  logic [LANES-1:0][LANE_W-1:0] hit_low_q;
+  logic [LANES-1:0] hit_borrow_q;
+  logic [COUNT_W-1:LANE_W] reach_high_less_q;
   logic [LANES-1:0] count_lanes_q;
   logic [LANES-1:0] window_lane_q;
   logic [LANES-1:0] opens_after_q;
@@ -322,11 +328,11 @@ module pcr_ingress_gate
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      hit_count_d[lane]   = reach_base_q - COUNT_W'(lane);
+      {hit_borrow_d[lane], hit_low_d[lane]} = {1'b0, reach_base_q[LANE_W-1:0]} - (LANE_W + 1)'(lane);
       count_lanes_d[lane] = POSITION_W'(lane) < leading_q && POSITION_W'(lane) < window_q;
       window_lane_d[lane] = POSITION_W'(lane) == window_q;
       opens_after_d[lane] = next_loud_q[lane] != NONE;
-      wait_count_d[lane]  = opens_after_d[lane] ? quiet_after(next_loud_q[lane], trailing_q) : '0;
+      wait_count_d[lane] = opens_after_d[lane] ? quiet_after(next_loud_q[lane], trailing_q) : '0;
       close_count_d[lane] = quiet_after(POSITION_W'(lane), trailing_q);
     end
   end
@@ -335,7 +341,9 @@ module pcr_ingress_gate
 
   always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
-      hit_count_q <= hit_count_d;
+      hit_low_q <= hit_low_d;
+      hit_borrow_q <= hit_borrow_d;
+      reach_high_less_q <= reach_base_q[COUNT_W-1:LANE_W] - 1'b1;
       count_lanes_q <= count_lanes_d;
       window_lane_q <= window_lane_d;
       opens_after_q <= opens_after_d;
@@ -385,13 +393,22 @@ module pcr_ingress_gate
   assign mode  = mode_q;
   assign count = count_q;
 
+  // The compare with reach_base - lane is split at the lane bits. The upper bits take one of
+  // two values, which are compared once for the beat, so the count feeds few gates per lane.
+  logic same_high;
+  logic same_high_less;
+
+  assign same_high = count[COUNT_W-1:LANE_W] == reach_base_8_q[COUNT_W-1:LANE_W];
+  assign same_high_less = count[COUNT_W-1:LANE_W] == reach_high_less_q;
+
   // the count carried into the beat reaches the need at lane need - 1 - count, or at lane 0
   // once it has passed, and that lane counts when every lane up to it is quiet and it comes
   // before the first lane that ends a quiet window of the beat
   always_comb begin
     count_hit[0] = count_lanes_q[0] && !below(count, reach_base_8_q);
     for (int lane = 1; lane < LANES; lane++) begin
-      count_hit[lane] = count_lanes_q[lane] && count == hit_count_q[lane];
+      count_hit[lane] = count_lanes_q[lane] && count[LANE_W-1:0] == hit_low_q[lane]
+          && (hit_borrow_q[lane] ? same_high_less : same_high);
     end
   end
 

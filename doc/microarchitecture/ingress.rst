@@ -197,13 +197,13 @@ Burst gate
 The gate exists only in the burst build, in ``pcr_ingress_gate``. It works on the estimates ``a`` of the aligned symbols and follows the burst chapter, with every count and threshold taken per symbol in lane order. The substitution does not apply to the gate.
 
 Energy
-  Stage 4 adds the estimates of the two polarizations of every symbol (11 bit) into registers of the gate's own, so the energy trees do not load the estimate registers, which also feed the envelope. A history register holds these sums for the last 31 aligned symbols and is loaded on every valid beat in stage 5. It is cleared at activation, so the window holds zeros at a run start. For every lane a tree of 32 sums gives the energy as a carry-save pair in eight levels, which stage 5 registers. In stage 6 one more counter adds the threshold on 17 bits inverted, and bit 17 of the final sum plus one, taken from a carry prefix, is set exactly when the energy is at least the threshold. Stage 6 registers a loud flag (energy at least ``GATE_OPEN``) and a quiet flag (energy below ``GATE_CLOSE``) per lane, and ``GATE_HOLD`` + 1 with a mask of the lanes below it.
+  Stage 4 adds the estimates of the two polarizations of every symbol (11 bit) into registers of the gate's own, so the energy trees do not load the estimate registers, which also feed the envelope. A history register holds these sums for the last 31 aligned symbols and is loaded on every valid beat in stage 5. It is cleared at activation, so the window holds zeros at a run start. For every lane a tree of 32 sums reduces the energy to three rows in seven levels, which stage 5 registers. With the eighth level in stage 5 the tree missed the clock by 5.7 ps in ``make synth`` (burst build). In stage 6 two more levels of counters add the threshold on 17 bits inverted, and bit 17 of the final sum plus one, taken from a carry prefix, is set exactly when the energy is at least the threshold. Stage 6 registers a loud flag (energy at least ``GATE_OPEN``) and a quiet flag (energy below ``GATE_CLOSE``) per lane, and ``GATE_HOLD`` + 1 with a mask of the lanes below it.
 
 Lane positions
   Stage 7 reduces everything that does not depend on the gate state to lane positions, with the value ``LANES`` for none: the number of leading quiet lanes, the number of trailing quiet lanes, the first lane that ends ``GATE_HOLD`` + 1 quiet lanes inside the beat, the first loud lane, the first loud lane above every lane, and ``GATE_HOLD``. Stage 8 turns them into tables with one entry per lane: the count value that reaches the hold at that lane (``GATE_HOLD`` minus the lane), whether the count may reach the hold there (the lane lies below the leading quiet lanes and below the first quiet window), whether a loud lane lies above it, and the counts that a closing at the lane or an opening at the next loud lane leaves. The state therefore needs no adder on the lane positions and no priority encoder.
 
 State
-  The state register holds the mode (waiting for quiet, armed, open) and the count of consecutive quiet symbols, saturating at 2^17 - 1. Reset and beat 0 of a run start the wait with a count of zero, written into the state while that beat is in stage 8, which keeps the restart out of the loop. The drain before every run leaves no other beat in stage 9 then. Stage 9 compares the count with the table entry of every lane at once, so the lane where the count reaches the hold comes out as a one-hot mask, and lane 0 is also reached by a count that has already passed the hold (a compare written as a carry prefix). The first reached lane is that lane, or the first lane that ends a quiet window when the count reaches no lane before it. A waiting gate becomes armed at the first reached lane, and opens at the first loud lane above it. An armed gate opens at its first loud lane. An open gate closes at the first reached lane. After an opening or a closing the count restarts from the next lane, as the smaller of the trailing quiet lanes and the lanes above the event. The mask selects the table entries with one level of AND-OR gates. The loop from the count register through the compares, the mask and the selection of the next count is the longest path of the stage.
+  The state register holds the mode (waiting for quiet, armed, open) and the count of consecutive quiet symbols, saturating at 2^17 - 1. Reset and beat 0 of a run start the wait with a count of zero, written into the state while that beat is in stage 8, which keeps the restart out of the loop. The drain before every run leaves no other beat in stage 9 then. Stage 9 compares the count with the table entry of every lane at once, so the lane where the count reaches the hold comes out as a one-hot mask. The table keeps the low six bits of ``GATE_HOLD`` minus the lane and whether that subtraction borrows. The upper eleven bits of the count are compared once with those of ``GATE_HOLD`` and once with those of ``GATE_HOLD`` less 64, and each lane compares only the low six bits and takes one of the two upper results by its borrow. This keeps the load on the count register small. With a full 17 bit compare per lane the loop missed the clock by 10.7 ps in ``make synth`` (burst build). Lane 0 is also reached by a count that has already passed the hold (a compare written as a carry prefix). The first reached lane is that lane, or the first lane that ends a quiet window when the count reaches no lane before it. A waiting gate becomes armed at the first reached lane, and opens at the first loud lane above it. An armed gate opens at its first loud lane. An open gate closes at the first reached lane. After an opening or a closing the count restarts from the next lane, as the smaller of the trailing quiet lanes and the lanes above the event. The mask selects the table entries with one level of AND-OR gates. The loop from the count register through the compares, the mask and the selection of the next count is the longest path of the stage.
 
 Events per beat
   Stage 9 resolves one opening or one closing per beat. With ``GATE_HOLD`` of at least ``LANES`` - 1 the rules never give more than that, because two events are at least ``GATE_HOLD`` + 1 symbols apart. With a smaller ``GATE_HOLD`` a second change of mode in the same beat is left to the next beat, where it happens at lane 0 when that lane is still quiet. The wait that follows a closing and the armed state that follows the wait are changes of mode of this kind.
