@@ -231,7 +231,7 @@ Output
   ``d(k)`` is the differential phase passed to the slicer: a multiple of 256 (the quadrant step) plus the within-quadrant offset of symbol ``k``. Since ``fold8(d(k)) = t3(k)``, the slicer's ring of symbol ``k`` equals ``ring_3(k)``, and the detector passes ``ring_3`` on in the ring field. The quadrant is taken from the pass-2 decision of the predecessor, which rests on an estimate over eight symbols and is more reliable than its pass-3 decision when L is below 8.
 
 Pipeline
-  The unit has ``LAT_MSDD`` = 17 register stages. Pass 1 with its decision takes stages 1 to 6, pass 2 with its decision stages 7 to 11, pass 3 with its decision stages 12 to 16, and stage 17 forms ``d``. Taps that reach into the previous valid beat use that beat's results of the pass before (pass 2 its pass-1 results, pass 3 and the output its pass-2 results), which it finished at least one stage before they are needed. No result of a pass feeds another symbol of the same pass. Every value is bound to the beat it belongs to, so bubbles never change the output.
+  The unit has ``LAT_MSDD`` = 19 register stages. Pass 1 with its decision takes stages 1 to 6, pass 2 with its decision stages 7 to 12, pass 3 with its decision stages 13 to 18, and stage 19 forms ``d``. Taps that reach into the previous valid beat use that beat's results of the pass before (pass 2 its pass-1 results, pass 3 and the output its pass-2 results), which it finished at least one stage before they are needed. No result of a pass feeds another symbol of the same pass. Every value is bound to the beat it belongs to, so bubbles never change the output.
 
 Slicer
 ------
