@@ -12,6 +12,7 @@ module pcr_tb_cov_top
     input logic                       pwrite_i,
     input logic      [APB_ADDR_W-1:0] paddr_i,
     input logic      [APB_DATA_W-1:0] pwdata_i,
+    input logic      [           3:0] pstrb_i,
     input logic                       pready_i,
     input logic                       irq_i,
     input logic                       active_i,
@@ -112,12 +113,16 @@ module pcr_tb_cov_top
     int                   distance_q;
     logic                 burst_start;
     logic                 irq_en_write;
-    logic                 irq_en_write_q;
+    logic                 irq_en_q;
+    logic   [        1:0] irq_en_history_q;
+    logic                 irq_en_change;
     logic                 irq_q;
 
     assign phase = egress_sb_i.first ? PHASE_PREAMBLE : phase_q;
     assign burst_start = ingress_valid_i && ingress_sb_i.first;
-    assign irq_en_write = write_done && paddr_i == ADDR_IRQ_EN;
+    assign irq_en_write = write_done && paddr_i == ADDR_IRQ_EN && pstrb_i[0];
+    assign irq_en_change = (irq_en_write && pwdata_i[0] != irq_en_q) ||
+        irq_en_q != irq_en_history_q[0] || irq_en_history_q[0] != irq_en_history_q[1];
 
     // burst phase of the beat at the egress input
     covergroup burst_cg;
@@ -158,9 +163,10 @@ module pcr_tb_cov_top
       }
     endgroup
 
-    covergroup irq_cg with function sample (logic rise);
+    // an edge of irq_o up to two clocks after a change of IRQ_EN is put down to IRQ_EN
+    covergroup irq_cg with function sample (logic rise, logic enable);
       cause: coverpoint {
-        rise, irq_en_write_q
+        rise, enable
       } {
         bins raised_by_report = {2'b10};
         bins raised_by_enable = {2'b11};
@@ -181,7 +187,8 @@ module pcr_tb_cov_top
         valid_history_q <= '1;
         distance_q <= STAGES;
         irq_q <= 1'b0;
-        irq_en_write_q <= 1'b0;
+        irq_en_q <= 1'b0;
+        irq_en_history_q <= '0;
       end else begin
         // burst phase
         if (egress_valid_i) begin
@@ -213,8 +220,9 @@ module pcr_tb_cov_top
 
         // interrupt edges
         irq_q <= irq_i;
-        irq_en_write_q <= irq_en_write;
-        if (irq_i != irq_q) irq.sample(irq_i);
+        if (irq_en_write) irq_en_q <= pwdata_i[0];
+        irq_en_history_q <= {irq_en_history_q[0], irq_en_q};
+        if (irq_i != irq_q) irq.sample(irq_i, irq_en_change);
       end
     end
 
@@ -228,22 +236,36 @@ endmodule
 module pcr_tb_cov_gate
   import pcr_pkg::*;
 #(
-    parameter int unsigned LANES = 48
+    parameter int unsigned LANES = 48,
+    parameter int unsigned EST_W = 10
 ) (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic             open_i,
-    input logic [LANES-1:0] opening_i
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      valid_i,
+    input logic                                      clear_i,
+    input logic                                      restart_i,
+    input logic  [NUM_POL-1:0][LANES-1:0][EST_W-1:0] estimate_i,
+    input gate_t                                     gate_i,
+    input logic                                      open_i
 );
 
-  int unsigned open_lane;
+  localparam int unsigned SPAN = 32;
 
-  always_comb begin
-    open_lane = LANES;
-    for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (opening_i[lane]) open_lane = lane;
-    end
-  end
+  typedef enum {
+    GATE_WAIT,
+    GATE_ARMED,
+    GATE_OPEN
+  } gate_e;
+
+  // The opening lane is not a port of the gate, so the gate rule of the burst chapter is run
+  // here on the gate inputs, and each lane it finds is taken by the next open_i.
+  gate_e       mode;
+  int unsigned amounts    [SPAN];
+  int unsigned slot;
+  int unsigned energy;
+  int unsigned quiet;
+  int unsigned open_lane;
+  int unsigned lanes_found[   $];
 
   covergroup open_cg;
     lane: coverpoint open_lane {bins lane[] = {[0 : LANES - 1]};}
@@ -251,8 +273,59 @@ module pcr_tb_cov_gate
 
   open_cg opens = new;
 
-  always @(posedge clk_i) begin
-    if (rst_ni && open_i) opens.sample();
+  function automatic void restart();
+    mode = GATE_WAIT;
+    amounts = '{default: 0};
+    slot = 0;
+    energy = 0;
+    quiet = 0;
+  endfunction
+
+  function automatic void beat();
+    int unsigned needed = int'(gate_i.hold) + 1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int unsigned amount = int'(estimate_i[0][lane]) + int'(estimate_i[1][lane]);
+      energy = energy + amount - amounts[slot];
+      amounts[slot] = amount;
+      slot = (slot + 1) % SPAN;
+      unique case (mode)
+        GATE_WAIT: begin
+          quiet = energy < gate_i.close_th ? quiet + 1 : 0;
+          if (quiet >= needed) mode = GATE_ARMED;
+        end
+        GATE_ARMED: begin
+          if (energy >= gate_i.open_th) begin
+            mode  = GATE_OPEN;
+            quiet = 0;
+            lanes_found.push_back(lane);
+          end
+        end
+        default: begin
+          quiet = energy < gate_i.close_th ? quiet + 1 : 0;
+          if (quiet >= needed) begin
+            mode  = GATE_WAIT;
+            quiet = 0;
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart();
+      lanes_found.delete();
+    end else begin
+      if (open_i && lanes_found.size() != 0) begin
+        open_lane = lanes_found.pop_front();
+        opens.sample();
+      end
+      if (clear_i) restart();
+      if (valid_i) begin
+        if (restart_i) restart();
+        beat();
+      end
+    end
   end
 
 endmodule
@@ -348,22 +421,29 @@ module pcr_tb_cov_fifo
 #(
     parameter int unsigned DEPTH = REPORT_DEPTH
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   push_i,
-    input logic                   pop_i,
-    input logic                   dropped_i,
-    input logic [$clog2(DEPTH):0] count_i
+    input logic clk_i,
+    input logic rst_ni,
+    input logic push_i,
+    input logic pop_i,
+    input logic dropped_i
 );
 
+  // entry count rebuilt from the ports, since a pop of an empty FIFO does nothing
+  logic [$clog2(DEPTH):0] count_q;
+  logic                   stored;
+  logic                   popped;
+
+  assign stored = push_i && !dropped_i;
+  assign popped = pop_i && count_q != '0;
+
   covergroup fifo_cg;
-    push: coverpoint count_i iff (push_i && !pop_i) {
+    push: coverpoint count_q iff (push_i && !pop_i) {
       bins empty = {0}; bins filling = {[1 : DEPTH - 1]}; bins full = {DEPTH};
     }
-    pop: coverpoint count_i iff (pop_i && !push_i) {
+    pop: coverpoint count_q iff (pop_i && !push_i) {
       bins empty = {0}; bins last = {1}; bins draining = {[2 : DEPTH]};
     }
-    push_meets_pop: coverpoint count_i iff (push_i && pop_i) {
+    push_meets_pop: coverpoint count_q iff (push_i && pop_i) {
       bins empty = {0}; bins filled = {[1 : DEPTH - 1]}; bins full = {DEPTH};
     }
     lost: coverpoint dropped_i {bins report = {1};}
@@ -371,8 +451,13 @@ module pcr_tb_cov_fifo
 
   fifo_cg fifo = new;
 
-  always @(posedge clk_i) begin
-    if (rst_ni && (push_i || pop_i)) fifo.sample();
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      if (push_i || pop_i) fifo.sample();
+      if (stored != popped) count_q <= stored ? count_q + 1'b1 : count_q - 1'b1;
+    end
   end
 
 endmodule
@@ -389,6 +474,7 @@ bind pcr_top pcr_tb_cov_top #(
     .pwrite_i       (pwrite_i),
     .paddr_i        (paddr_i),
     .pwdata_i       (pwdata_i),
+    .pstrb_i        (pstrb_i),
     .pready_i       (pready_o),
     .irq_i          (irq_o),
     .active_i       (active),
@@ -402,12 +488,17 @@ bind pcr_top pcr_tb_cov_top #(
 );
 
 bind pcr_ingress_gate pcr_tb_cov_gate #(
-    .LANES(LANES)
+    .LANES(LANES),
+    .EST_W(EST_W)
 ) u_cov (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .open_i   (open_o),
-    .opening_i(opening)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .valid_i   (valid_i),
+    .clear_i   (clear_i),
+    .restart_i (restart_i),
+    .estimate_i(estimate_i),
+    .gate_i    (gate_i),
+    .open_i    (open_o)
 );
 
 bind pcr_pream pcr_tb_cov_pream #(
@@ -434,6 +525,5 @@ bind pcr_regs_fifo pcr_tb_cov_fifo #(
     .rst_ni   (rst_ni),
     .push_i   (push_i),
     .pop_i    (pop_i),
-    .dropped_i(dropped_o),
-    .count_i  (count_q)
+    .dropped_i(dropped_o)
 );
