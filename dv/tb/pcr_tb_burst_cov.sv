@@ -176,9 +176,112 @@ package pcr_tb_burst_cov_pkg;
     endtask
   endclass
 
+  // one burst starting on every lane, in an order drawn from the seed
+  class test_burst_open_lanes extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = TB_LANES * 96 * 2;
+    endfunction
+
+    virtual task body();
+      int lanes[TB_LANES];
+      for (int lane = 0; lane < TB_LANES; lane++) lanes[lane] = lane;
+      for (int lane = TB_LANES - 1; lane > 0; lane--) begin
+        int other = env.random.below(lane + 1);
+        int kept = lanes[lane];
+        lanes[lane]  = lanes[other];
+        lanes[other] = kept;
+      end
+      env.setup(0, 1, 1, 96);
+
+      // eight bursts at a time, so the reports fit in the FIFO
+      for (int group = 0; group < TB_LANES / 8; group++) begin
+        env.new_burst_channel(seed * 8 + group, 0);
+        env.forget_bursts();
+        for (int index = 0; index < 8; index++) begin
+          env.guard_to_lane(lanes[group*8+index]);
+          void'(env.add_burst(env.random.uniform(-0.2, 0.2), 1.0, 96));
+        end
+        env.guard_to_lane(0);
+        env.send_queued();
+        env.wait_burst_quiet();
+        for (int burst = 0; burst < 8; burst++) begin
+          env.require_delivered(burst, 96);
+          env.expect_report(burst);
+        end
+        env.expect_empty();
+      end
+    endtask
+  endclass
+
+  // eight noise-free bursts of 24 payload symbols, decoded from payload symbol 0
+  class test_burst_short_payload extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 8 * 24 * 2;
+    endfunction
+
+    virtual task body();
+      env.new_burst_channel(seed, 0);
+      env.setup(0, 1, 0, 24);
+      for (int burst = 0; burst < 8; burst++) begin
+        env.guard_to_lane(3 + 5 * burst);
+        void'(env.add_burst(-0.2 + 0.05 * burst, 1.0, 24));
+      end
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      for (int burst = 0; burst < 8; burst++) begin
+        env.require_delivered(burst, 24);
+        env.expect_report(burst);
+      end
+      env.expect_empty();
+    endtask
+  endclass
+
+  // A chirp of 30 GHz/us moves the carrier by about 0.18 Rs between the seed and the end of a
+  // 4800-symbol payload, beyond the Rs/8 at which the report flags the tracker out of range.
+  class test_burst_out_of_range extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_beats = 100;
+    endfunction
+
+    virtual task body();
+      report_read_t report;
+      int burst;
+      env.new_burst_channel(seed, 0);
+      env.setup(0, 1, 1, 4800);
+      env.burst_scoreboard.decode_exact = 0;
+      pcr_burst_channel_set_chirp(env.burst_channel, 3.0e16);
+      env.guard_to_lane(9);
+      burst = env.add_burst(0.05, 1.0, 4800);
+      pcr_burst_channel_set_chirp(env.burst_channel, 0.0);
+      env.guard_to_lane(30);
+      void'(env.add_burst(0.05, 1.0, 4800));
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.wait_burst_quiet();
+      env.require_delivered(burst, 4800);
+      env.require_delivered(burst + 1, 4800);
+      env.pop_report(report);
+      env.require(report.flags == 'h9 && report.lock == env.burst_lock[burst], $sformatf(
+                  "chirped burst: flags %0h lock %0d, expected 9 and %0d",
+                  report.flags,
+                  report.lock,
+                  env.burst_lock[burst]
+                  ));
+      env.expect_report(burst + 1);
+      env.expect_empty();
+    endtask
+  endclass
+
   function automatic pcr_burst_test make_cov_test(string name, pcr_burst_env env, int seed);
     test_burst_reports reports;
     test_burst_reset_states reset_states;
+    test_burst_open_lanes open_lanes;
+    test_burst_out_of_range out_of_range;
+    test_burst_short_payload short_payload;
     case (name)
       "burst_reports": begin
         reports = new(env, seed);
@@ -187,6 +290,18 @@ package pcr_tb_burst_cov_pkg;
       "burst_reset_states": begin
         reset_states = new(env, seed);
         return reset_states;
+      end
+      "burst_open_lanes": begin
+        open_lanes = new(env, seed);
+        return open_lanes;
+      end
+      "burst_short_payload": begin
+        short_payload = new(env, seed);
+        return short_payload;
+      end
+      "burst_out_of_range": begin
+        out_of_range = new(env, seed);
+        return out_of_range;
       end
       default: return null;
     endcase

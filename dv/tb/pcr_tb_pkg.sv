@@ -2460,7 +2460,35 @@ package pcr_tb_pkg;
     endtask
   endclass
 
+  // tracker bypass, and the lane alignment at its limit on each polarization
+  class test_align_limits extends pcr_test;
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats   = 2 * 120;
+      min_nibbles = 2 * 80 * 96;
+    endfunction
+
+    virtual task body();
+      for (int run = 0; run < 2; run++) begin
+        int delay0 = run == 0 ? int'(MAX_ALIGN) : 0;
+        int delay1 = run == 0 ? 0 : int'(MAX_ALIGN);
+        env.new_channel(seed * 2 + run, run[0]);
+        pcr_channel_set_phase(env.channel, 25.0, -40.0, 0.0);
+        pcr_channel_set_frequency(env.channel, 0.0, 0.0);
+        pcr_channel_set_skew(env.channel, delay1, delay0);
+        env.configure(run[0], 1 + run, run == 0, delay0, delay1, GAIN_RESET, 0.0);
+        env.scoreboard.decode_mode = 1;
+        env.scoreboard.decode_from_beat = 30;
+        env.start_run();
+        env.send_snooped(env.channel, 120);
+        env.wait_quiet();
+        env.stop_run();
+      end
+    endtask
+  endclass
+
   function automatic pcr_test make_test(string name, pcr_env env, int seed);
+    test_align_limits align_limits;
     test_reg_reset reg_reset;
     test_static_offset static_offset;
     test_wrap wrap;
@@ -2591,6 +2619,10 @@ package pcr_tb_pkg;
       "ring_mix_start": begin
         ring_mix_start = new(env, seed);
         return ring_mix_start;
+      end
+      "align_limits": begin
+        align_limits = new(env, seed);
+        return align_limits;
       end
       default: return null;
     endcase
