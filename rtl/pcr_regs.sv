@@ -193,10 +193,10 @@ module pcr_regs
   burst_reg_t                        burst_d;
   burst_reg_t                        burst_q;
   select_e                           select;
-  select_e                           write_select_q;
-  logic                              write_pending_q;
+  select_e                           access_select_q;
   logic                              burst_select;
   logic                              address_error;
+  logic                              access_error;
   logic                              access_wait;
   logic                              access_done;
   logic                              write_done;
@@ -266,26 +266,25 @@ module pcr_regs
   // access phase, first clock then completion
   assign access_wait = psel_i && penable_i && !pready_q;
   assign access_done = psel_i && penable_i && pready_q;
-  assign write_done = access_done && write_pending_q;
-  assign read_wait = access_wait && !pwrite_i && !address_error;
+  assign write_done = access_done && pwrite_i && !access_error;
+  assign read_wait = access_wait && !pwrite_i && !access_error;
 
-  // A write is decoded in its first access clock and performed in the second, which keeps the
-  // address port off the register and counter inputs. APB4 holds the request stable until the
-  // transfer completes.
+  // The access phase uses the address decoded in the setup phase, which keeps the address port
+  // off the read data and the register inputs. APB4 holds the address until the access completes.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_pending_q <= 1'b0;
-      write_select_q  <= SEL_NONE;
-    end else begin
-      write_pending_q <= access_wait && pwrite_i && !address_error;
-      if (access_wait) write_select_q <= select;
+      access_select_q <= SEL_NONE;
+    end else if (psel_i && !penable_i) begin
+      access_select_q <= select;
     end
   end
+
+  assign access_error = access_select_q == SEL_NONE || (!BURST && access_select_q > SEL_ZERO_COUNT);
 
   // read mux
   always_comb begin
     read_data = '0;
-    unique case (select)
+    unique case (access_select_q)
       SEL_ID: read_data = ID_VALUE;
       SEL_BUILD: begin
         read_data[BUILD_BURST_BIT] = BURST;
@@ -336,7 +335,7 @@ module pcr_regs
   always_comb begin
     config_d = config_q;
     if (write_done) begin
-      unique case (write_select_q)
+      unique case (access_select_q)
         SEL_CTRL: begin
           if (pstrb_i[0]) begin
             config_d.ctrl.enable = pwdata_i[CTRL_ENABLE_BIT];
@@ -364,7 +363,7 @@ module pcr_regs
   always_comb begin
     burst_d = burst_q;
     if (write_done) begin
-      unique case (write_select_q)
+      unique case (access_select_q)
         SEL_GATE_OPEN: begin
           burst_d.open_th = HALF_W'(merge(32'(burst_q.open_th), pwdata_i, strobe_mask));
         end
@@ -397,10 +396,10 @@ module pcr_regs
       counters_d.zeros = saturating_add(counters_q.zeros, zero_count_i);
     end
     if (burst_start_i) counters_d.bursts = saturating_add(counters_q.bursts, 8'd1);
-    if (write_done && write_select_q == SEL_BEAT_COUNT) counters_d.beats = '0;
-    if (write_done && write_select_q == SEL_SAT_COUNT) counters_d.saturated = '0;
-    if (write_done && write_select_q == SEL_ZERO_COUNT) counters_d.zeros = '0;
-    if (write_done && write_select_q == SEL_BURST_COUNT) counters_d.bursts = '0;
+    if (write_done && access_select_q == SEL_BEAT_COUNT) counters_d.beats = '0;
+    if (write_done && access_select_q == SEL_SAT_COUNT) counters_d.saturated = '0;
+    if (write_done && access_select_q == SEL_ZERO_COUNT) counters_d.zeros = '0;
+    if (write_done && access_select_q == SEL_BURST_COUNT) counters_d.bursts = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -450,7 +449,7 @@ module pcr_regs
   end
 
   always_comb begin
-    unique case (select)
+    unique case (access_select_q)
       SEL_REPORT_LOCK: report_field = FIELD_LOCK;
       SEL_REPORT_SAT: report_field = FIELD_SAT;
       SEL_REPORT_FLAGS: report_field = FIELD_FLAGS;
@@ -519,7 +518,7 @@ module pcr_regs
     end else begin
       pready_q <= access_wait;
       prdata_q <= read_wait ? read_data : '0;
-      pslverr_q <= access_wait && address_error;
+      pslverr_q <= access_wait && access_error;
       report_read_q <= report_read;
       report_field_q <= report_field;
     end
@@ -575,7 +574,8 @@ module pcr_regs
   `PCR_ASSERT_KNOWN(ResponseKnown, {prdata_o, pslverr_o})
   `PCR_ASSERT_KNOWN(SettingsKnown, {enable_o, settings_o, gate_o})
   `PCR_ASSERT_KNOWN(IrqKnown, irq_o)
-  `PCR_ASSERT(WriteDecodeHolds, write_pending_q |-> access_done && write_select_q == select)
+  `PCR_ASSERT(AccessDecodeHolds, access_wait && $past(psel_i && !penable_i)
+                                 |-> access_select_q == select)
   `PCR_ASSERT(PopCompletes, fifo_pop |=> write_done && select == SEL_REPORT_POP)
   `PCR_ASSERT(ReportReadCompletes, report_read_q |-> pready_o && !pwrite_i)
   `PCR_ASSERT(ClearDiscardsDrop,

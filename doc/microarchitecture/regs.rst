@@ -90,7 +90,7 @@ The response ports come straight from flops, with one exception. A read of ``REP
 
 A write takes effect at the edge that completes the access (edge *E*), so ``enable_o`` and ``settings_o`` show it from the clock after *E* on. A read returns the value that the register had in the first clock of the access phase, which ends at edge *E* - 1.
 
-The address, the direction and the address error of a write are decoded in the first clock of the access phase and registered at edge *E* - 1 (``write_pending_q``, ``write_select_q``). The write itself uses the registered decode at edge *E*, together with ``pwdata_i`` and ``pstrb_i`` of that clock. This keeps the address port off the inputs of the configuration registers and the counters, where the decode and the clear missed the clock by 68 ps in ``make synth`` (burst build). APB4 holds the request stable until the access completes, so the registered decode still belongs to the access, and the timing at the ports is unchanged.
+The address is decoded in the setup phase and registered (``access_select_q``). The read data, the error flag and every write of the access phase use the registered decode, together with ``pwrite_i``, ``pwdata_i`` and ``pstrb_i`` of their own clock. This keeps the address port off the read data and the register inputs. The counter clears missed the clock by 68 ps in ``make synth`` (burst build) with the decode in the access phase, and the read data by 171 ps with the decode registered only for writes. APB4 holds the address from the setup phase until the access completes, so the registered decode belongs to the access and the timing at the ports is unchanged. An access phase without a setup phase after reset, which APB4 does not allow, is answered with ``pslverr_o``.
 
 Decoding
 --------
@@ -188,8 +188,8 @@ Assertions
      - a clear of ``LOST_COUNT`` leaves it zero, even with a drop in that clock
    * - ``SetupDecodeHolds``
      - a FIFO request decoded in the setup phase meets a mapped address in the access phase
-   * - ``WriteDecodeHolds``
-     - a write decoded in the first access clock is completed in the next clock with the same decoded address
+   * - ``AccessDecodeHolds``
+     - the address decoded in the setup phase equals the address of the access phase
    * - ``NoOverflow``, ``NoUnderflow``
      - the FIFO count stays within 0 .. 16, and an empty FIFO without a push stays empty
    * - ``StoreHasRoom``, ``PopHasEntry``
