@@ -151,30 +151,28 @@ module pcr_pream_detect
     );
   end
 
-  logic                                              valid2_q;
-  logic                                              first2_q;
-  logic [   LANES-1:0][COUNT_WORDS-1:0][COUNT_W-1:0] partial2_q;
-  logic [MARGIN_W-1:0]                               neg_threshold2_q;
-  logic [ NUM_POL-1:0][      LANES-1:0][PHASE_W-1:0] dphi2_q;
-  logic                                              rate_seed2_q;
-  logic [         7:0]                               sync_th2_q;
-  logic [        15:0]                               timeout2_q;
+  logic                                             valid2_q;
+  logic                                             first2_q;
+  logic [  LANES-1:0][COUNT_WORDS-1:0][COUNT_W-1:0] partial2_q;
+  logic [NUM_POL-1:0][      LANES-1:0][PHASE_W-1:0] dphi2_q;
+  logic                                             rate_seed2_q;
+  logic [        7:0]                               sync_th2_q;
+  logic [       15:0]                               timeout2_q;
 
   always_ff @(posedge clk_i) begin
     if (valid1_q) begin
-      rate_seed2_q     <= rate_seed1_q;
-      sync_th2_q       <= sync_th1_q;
-      timeout2_q       <= timeout1_q;
-      first2_q         <= first1_q;
-      partial2_q       <= partial;
-      neg_threshold2_q <= -MARGIN_W'(threshold1_q);
-      dphi2_q          <= dphi1_q;
+      rate_seed2_q <= rate_seed1_q;
+      sync_th2_q   <= sync_th1_q;
+      timeout2_q   <= timeout1_q;
+      first2_q     <= first1_q;
+      partial2_q   <= partial;
+      dphi2_q      <= dphi1_q;
     end
   end
 
   // stage 3: counts, and beat_tail[c], the agreements of the last c symbols before the beat
-  // The tails of the next beat are formed here and held in tail_q, which keeps the count
-  // adders out of the threshold test. A first beat has no tail and masks them.
+  // The tails of the next beat are formed here and held in tail_q. A first beat has no tail and
+  // masks them.
   logic [LANES-1:0][COUNT_W-1:0] count;
   logic [TAIL:1][COUNT_W-1:0] tail_q;
   logic [TAIL:1][COUNT_W-1:0] tail;
@@ -216,30 +214,45 @@ module pcr_pream_detect
     end
   end
 
+  // Each lane's tail less PREAMBLE_TH is formed while its beat is in stage 2, from the tails
+  // that stage 3 forms in the same clock or holds, so that the threshold test of stage 3 adds
+  // only three registered rows.
+  logic [TAIL:1][COUNT_W-1:0] next_tail;
+  logic [LANES-1:0][MARGIN_W-1:0] base_d;
+  logic [LANES-1:0][MARGIN_W-1:0] base2_q;
+
+  assign next_tail = valid2_q ? tail : tail_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_base
+    localparam int BACK = int'(TAIL) - lane;
+
+    if (BACK <= 0) begin : g_inside
+      assign base_d[lane] = -MARGIN_W'(threshold1_q);
+    end else begin : g_before
+      assign base_d[lane] = (first1_q ? '0 : MARGIN_W'(next_tail[BACK])) - MARGIN_W'(threshold1_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid1_q) base2_q <= base_d;
+  end
+
   // C(k) >= PREAMBLE_TH as the sign of words + tail - threshold
   logic [LANES-1:0] hit;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_hit
-    localparam int BACK = int'(TAIL) - lane;
-
-    logic [COUNT_WORDS+1:0][MARGIN_W-1:0] operand;
-    logic [   MARGIN_W-1:0]               margin_sum;
-    logic [   MARGIN_W-1:0]               margin_carry;
-    logic [   MARGIN_W-1:0]               margin;
+    logic [COUNT_WORDS:0][MARGIN_W-1:0] operand;
+    logic [ MARGIN_W-1:0]               margin_sum;
+    logic [ MARGIN_W-1:0]               margin_carry;
+    logic [ MARGIN_W-1:0]               margin;
 
     for (genvar word = 0; word < COUNT_WORDS; word++) begin : g_word
       assign operand[word] = MARGIN_W'(partial2_q[lane][word]);
     end
-
-    if (BACK <= 0) begin : g_inside
-      assign operand[COUNT_WORDS] = '0;
-    end else begin : g_before
-      assign operand[COUNT_WORDS] = MARGIN_W'(beat_tail[BACK]);
-    end
-    assign operand[COUNT_WORDS+1] = neg_threshold2_q;
+    assign operand[COUNT_WORDS] = base2_q[lane];
 
     pcr_cfo_csa #(
-        .OPERANDS(COUNT_WORDS + 2),
+        .OPERANDS(COUNT_WORDS + 1),
         .WIDTH   (MARGIN_W)
     ) u_margin_tree (
         .operand_i(operand),

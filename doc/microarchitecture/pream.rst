@@ -55,10 +55,10 @@ Pipeline
      - usable pairs, ``dphi(k) - dphi(k-1)`` per symbol (10 bits) and the test ``|change| < 128``, agreements of both polarizations per lane and per group of three lanes
      - lane and group counts
    * - 2
-     - agreements of lanes 0 .. j for every lane j from the group and lane counts, compressed to two words, ``-PREAMBLE_TH`` (10 bit)
-     - count words, negated threshold
+     - agreements of lanes 0 .. j for every lane j from the group and lane counts, compressed to two words, tail count less ``PREAMBLE_TH`` for every lane (10 bit)
+     - count words, tail count less threshold
    * - 3
-     - sign of count plus tail count less ``PREAMBLE_TH`` for every lane (two carry-save levels, one 10 bit adder), first lane at the threshold, tail counts of the next beat from the final counts
+     - sign of count plus tail count less ``PREAMBLE_TH`` for every lane (one carry-save level, one 10 bit adder), first lane at the threshold, tail counts of the next beat from the final counts
      - detection, one-hot lane of ``kd``, tail counts
    * - 4
      - lane of ``kd`` and ``dphi(kd)`` of polarization 0 from the one-hot lane, position of every lane from ``kd``, ``dphi - dphi(kd)`` per symbol (10 bits), zero outside the window
@@ -83,7 +83,7 @@ The z terms are never formed. ``wrap10(z(k) - z(k-1))`` equals ``wrap10(dphi(k) 
 Detection
 ---------
 
-``C(k)`` is split at the beat boundary. Stage 1 counts the agreements of each lane and of each group of three lanes, so that stage 2 counts the agreements of lanes 0 .. j of the current beat from at most 17 operands, as two words. Stage 3 holds, for every ``c`` from 1 to 63, the tail count of the beat, which is the number of agreements in the last ``c`` symbols before the beat. Each beat forms the tail counts of the next beat from its own final counts, and for ``c`` larger than ``LANES`` from its own tail counts as well, so the window can span any number of beats. Lane j needs the tail count for ``c = 63 - j``. It reads it from the register and adds it in one carry-save tree with the two count words and ``-PREAMBLE_TH``, which stage 2 forms, and the sign of the 10 bit result decides. A beat with ``sb.first`` reads its tail counts as zero. The tail counts are formed a beat early so that the count adders stay out of the threshold test. With the counts of the previous beat as operands, the test and the priority select of the first lane missed the clock by 60 ps in ``make synth``.
+``C(k)`` is split at the beat boundary. Stage 1 counts the agreements of each lane and of each group of three lanes, so that stage 2 counts the agreements of lanes 0 .. j of the current beat from at most 17 operands, as two words. Stage 3 holds, for every ``c`` from 1 to 63, the tail count of the beat, which is the number of agreements in the last ``c`` symbols before the beat. Each beat forms the tail counts of the next beat from its own final counts, and for ``c`` larger than ``LANES`` from its own tail counts as well, so the window can span any number of beats. Lane j needs the tail count for ``c = 63 - j``. While the beat is in stage 2, each lane subtracts ``PREAMBLE_TH`` from its tail count, which stage 3 forms in the same clock for the beat before or holds from it, and registers the difference. A beat with ``sb.first`` takes zero for the tail count. Stage 3 adds the difference and the two count words in one carry-save level, and the sign of the 10 bit result decides. With the counts of the previous beat as operands, the test and the priority select of the first lane missed the clock by 60 ps in ``make synth``, and with the tail counts and the threshold as two further rows by 38 ps.
 
 A search flag in stage 3 is set by ``sb.first`` and cleared by the detection, so only the first symbol of a burst at the threshold counts, and nothing is detected after reset until the first burst-start beat.
 
