@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top pcr_top_formal -G BURST=1 -f rtl/pcr_burst.f formal/pcr_formal_reset.sv formal/pcr_apb_assume.sv formal/pcr_latency_check.sv formal/pcr_egress_check.sv formal/pcr_bind_top.sv formal/pcr_top_formal.sv
+read_slang -D FORMAL --top pcr_top_formal -G BURST=1 -f rtl/pcr_burst.f formal/pcr_formal_reset.sv formal/pcr_apb_assume.sv formal/pcr_latency_check.sv formal/pcr_egress_check.sv formal/pcr_msdd_check.sv formal/pcr_bind_top.sv formal/pcr_top_formal.sv
 prep -top pcr_top_formal
 chformal -remove c:*u_egress_check.* c:*u_latency_check.output_in_step c:*u_latency_check.report_in_step
 async2sync

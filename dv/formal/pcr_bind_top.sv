@@ -29,4 +29,13 @@ bind pcr_egress pcr_egress_check #(
     .report_valid_o(report_valid_o)
 );
 
+bind pcr_top pcr_msdd_check #(
+    .BURST(BURST)
+) u_msdd_check (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(cfo_valid),
+    .first_i(cfo_sb.first)
+);
+
 `default_nettype wire
