@@ -40,7 +40,7 @@ At every rising edge out of reset the scoreboard samples the unit's inputs and o
 
 The interface chapter fixes when a ``W_EST`` read at the ports shows the ``w`` of a beat, but not how that delay is split between the tracker and the register block. The testbench therefore accepts at each edge the ``w`` of any beat from the one on the output (or the last one that left it) to the newest one already registered by the unit. Before the first beat after reset only 0 is accepted. When no newer beat is in flight, as at the end of every test, this leaves exactly one value.
 
-Two checks do not use the model. The tracker tests with a static offset require the model's ``w`` to lie within 2^14 (1/1024 Rs) of the true offset from beat 200 on (beat 150 in the offset tests). The noise-free MSDD tests send a differentially coded constellation and check the unit against the sent data: the pass-1 ring must be the sent ring once a diagonal symbol has been seen since the clear, and the quadrant step decoded from ``d`` with the sent point's sub-point offset must equal the sent step when the symbol and its predecessor are not zero magnitude and every tap lies after the first diagonal symbol.
+Two checks do not use the model. The tracker tests with a static offset require the model's ``w`` to lie within 2^14 (1/1024 Rs) of the true offset from beat 200 on (beat 150 in the offset tests and in ``cfo_middle_pairs``). The noise-free MSDD tests send a differentially coded constellation and check the unit against the sent data: the pass-1 ring must be the sent ring once a diagonal symbol has been seen since the clear, and the quadrant step decoded from ``d`` with the sent point's sub-point offset must equal the sent step when the symbol and its predecessor are not zero magnitude and every tap lies after the first diagonal symbol.
 
 A test fails when any check fails, when no beat was compared, when a noise-free MSDD test checked no symbol against the sent data, or when the watchdog of 400,000 clocks expires. Every test prints ``TEST <name> PASSED`` or ``TEST <name> FAILED``, and the run ends with a line ``N passed, N failed`` and a non-zero exit status after any failure.
 
@@ -89,6 +89,10 @@ Tests
      - eight runs with random gain shifts 0 to 15, random ``GEAR_LEN`` and ``INIT_OFFSET``
    * - ``cfo_long_run``
      - 66,001 beats with ``GEAR_LEN`` = 40 and noisy phases, so a beat counter that wraps at 2^16 would bring the acquisition gains back
+   * - ``cfo_middle_pairs``
+     - 16-QAM at 0.04 Rs with ten beats of all rings and then middle-ring symbols alone, so the offset is held on middle pairs of the same sub-point
+   * - ``cfo_middle_mix``
+     - middle-ring runs with a rare diagonal symbol, from the first beat with a 0.02 Rs error of ``INIT_OFFSET``, and with phase noise of up to ±40 LSB that moves pairs across the window, with clipped and zero-magnitude symbols, then a QPSK run
 
 .. list-table:: MSDD tests (``tb_pcr_msdd``)
    :header-rows: 1
