@@ -71,7 +71,8 @@ module pcr_amp
   logic [NUM_POL-1:0] any_d;
   logic [NUM_POL-1:0] any_1_q;
   logic [NUM_POL-1:0] any_2_q;
-  logic [2:1] stage_valid_q;
+  logic [NUM_POL-1:0] any_3_q;
+  logic [3:1] stage_valid_q;
 
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pick
     logic [LANES-1:0][PICK_W-1:0] decided;
@@ -104,7 +105,7 @@ module pcr_amp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage_valid_q <= '0;
-    else stage_valid_q <= {stage_valid_q[1], slice_valid_i};
+    else stage_valid_q <= {stage_valid_q[2:1], slice_valid_i};
   end
 
   always_ff @(posedge clk_i) begin
@@ -149,15 +150,14 @@ module pcr_amp
     end
   end
 
-  // stage 3: (181*P_in + 81*P_mid + 60*P_out) >> 6, limited to the sample width
+  // stage 3: 181*P_in + 81*P_mid + 60*P_out as a carry-save pair
+  logic [NUM_POL-1:0][1:0][SCALED_W-1:0] total_rows_d;
+  logic [NUM_POL-1:0][1:0][SCALED_W-1:0] total_rows_q;
   logic [NUM_POL-1:0][SAMPLE_W-1:0] sample_d;
 
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_combine
     logic [RINGS-1:0][1:0][SCALED_W-1:0] wide_rows;
     logic [RINGS-1:0][1:0][SCALED_W-1:0] scaled;
-    logic [1:0][SCALED_W-1:0] total_rows;
-    logic [SCALED_W-1:0] total;
-    logic unused_fraction;
 
     always_comb begin
       for (int ring = 0; ring < RINGS; ring++) begin
@@ -211,29 +211,43 @@ module pcr_amp
         .rst_ni   (rst_ni),
         .valid_i  (stage_valid_q[2]),
         .operand_i(scaled),
-        .row_o    (total_rows)
+        .row_o    (total_rows_d[pol])
     );
+  end
 
-    assign total = total_rows[0] + total_rows[1];
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q[2]) begin
+      total_rows_q <= total_rows_d;
+      any_3_q <= any_2_q;
+    end
+  end
+
+  // stage 4: shift by 6 and limit to the sample width
+  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_limit
+    logic [SCALED_W-1:0] total;
+    logic unused_fraction;
+
+    assign total = total_rows_q[pol][0] + total_rows_q[pol][1];
     assign unused_fraction = ^total[5:0];
     assign sample_d[pol] = |total[SCALED_W-1:SAMPLE_W+6] ? SAMPLE_MAX : total[SAMPLE_W+5:6];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_o <= 1'b0;
-    else valid_o <= stage_valid_q[2];
+    else valid_o <= stage_valid_q[3];
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage_valid_q[2]) begin
+    if (stage_valid_q[3]) begin
       sample_o  <= sample_d;
-      present_o <= any_2_q;
+      present_o <= any_3_q;
     end
   end
 
   // assertions
 `ifndef SYNTHESIS
   logic [NUM_POL-1:0][SAMPLE_W-1:0] sample_plain;
+  logic [NUM_POL-1:0][SAMPLE_W-1:0] sample_plain_q;
 
   // the sample as the algorithm chapter writes it, from the picks of stage 1
   always_ff @(posedge clk_i) begin
@@ -254,6 +268,7 @@ module pcr_amp
         sample_plain[pol] <= sum > longint'(SAMPLE_MAX) ? SAMPLE_MAX : SAMPLE_W'(sum);
       end
     end
+    if (stage_valid_q[2]) sample_plain_q <= sample_plain;
   end
 
   logic codes_legal;
@@ -270,7 +285,7 @@ module pcr_amp
 
   `PCR_ASSERT(BesideSlicer, valid_q[LAT_SLICE] == slice_valid_i)
   `PCR_ASSERT(CodesLegal, stage_valid_q[1] |-> codes_legal)
-  `PCR_ASSERT(SampleExact, stage_valid_q[2] |-> sample_d == sample_plain)
+  `PCR_ASSERT(SampleExact, stage_valid_q[3] |-> sample_d == sample_plain_q)
   `PCR_ASSERT_KNOWN(ValidKnown, valid_o)
 
 endmodule

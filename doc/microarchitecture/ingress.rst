@@ -186,7 +186,7 @@ Update
   Stage 10 keeps the 19 bit state ``E`` per polarization and a beat index that counts valid beats from the clear and stops at ``ENV_LAG``. The clear is beat 0 of a run or the burst start that the gate registered in stage 9. Only a clear can change the mode that the index gives, so each update registers the mode of the next beat, and the select in front of the adders is the registered mode gated by the clear. The update ``E + ((U - E) >>> g)`` is written as ``(U + (2^g - 1)*E) >> g``, which equals it for integers. Each gain has one level of 3:2 counters on ``U``, ``E << g`` and ``~E`` and one adder with carry-in 1, 21 bits for ``g`` = 2 and 24 bits for ``g`` = 5, and the mode selects among the load, the two sums and the held state. ``sb_o.env`` is bits 18 to 7 of the state.
 
 Decision-directed samples
-  ``pcr_amp`` sits beside the slicer. It carries ``rho`` and the saturation and zero flags of every symbol through ``LAT_SLICE`` stages, in step with the slicer, and then has three stages of its own: the ring of the slicer's nibble with the substitution, three masked lane sums of ``rho`` per polarization as carry-save pairs, and the weighted sum ``181*P_in + 81*P_mid + 60*P_out`` (each factor times 48/LANES) with one 24 bit adder, the shift by 6 and the limit at 32767. It also hands the delayed saturation flags to the output formatter, which clears the reliability of those symbols.
+  ``pcr_amp`` sits beside the slicer. It carries ``rho`` and the saturation and zero flags of every symbol through ``LAT_SLICE`` stages, in step with the slicer, and then has ``LAT_AMP`` = 4 stages of its own: the ring of the slicer's nibble with the substitution, three masked lane sums of ``rho`` per polarization as carry-save pairs, the weighted sum ``181*P_in + 81*P_mid + 60*P_out`` (each factor times 48/LANES) as a carry-save pair, and one 24 bit adder with the shift by 6 and the limit at 32767. The weighted sum and its adder in one stage missed the clock by 114 ps (continuous build) and 153 ps (burst build) in ``make synth``. It also hands the delayed saturation flags to the output formatter, which clears the reliability of those symbols.
 
 Queue
   A sample returns to the envelope ``RETURN`` clocks after the update of its beat, 44 in the burst build and 36 in the continuous build with the present unit latencies. It waits in a queue of ``ENV_LAG`` entries (64 entries of two 16 bit samples with their usable bit, 2,048 bits of flops behind the memory wrapper) until the update of the beat ``ENV_LAG`` valid beats later pops it. The read address runs one pop ahead, so the head is registered before its beat arrives. The envelope stops elaboration unless ``ENV_LAG`` is at least ``RETURN`` + 2. Because of that, the entry that a pop needs was written at least two clocks earlier whatever the bubbles, and the queue never holds more than ``ENV_LAG`` entries. A clear empties the queue and drops every sample that returns within ``RETURN`` - 1 clocks after it, because those samples belong to beats before the clear. The queue is read on every beat from ``ENV_LAG`` on and in QPSK too, so the pointers never depend on the modulation.
