@@ -56,10 +56,25 @@ Magnitude estimate
   This rotation-invariant estimate is within 1.4 % plus one LSB of the true magnitude at every angle and has almost no mean bias.
 
 Substitution
-  A symbol that is not usable must not move the envelope, so both envelope samples below replace it by a usable symbol of the same beat and polarization. Lane ``j`` takes the values of lane ``sub(j)``, which is ``j`` itself when lane ``j`` is usable, otherwise the lowest usable lane above ``j``, and when there is none, the lowest usable lane of the beat. A beat with no usable symbol on a polarization has no sample on that polarization. Every usable symbol of a beat has the same ring distribution as the others, so the substitution keeps both samples unbiased, and it uses no state from another beat.
+  A symbol that is not usable must not move the envelope, so the envelope samples below replace it by a usable symbol of the same beat and polarization. Lane ``j`` takes the values of lane ``sub(j)``, which is ``j`` itself when lane ``j`` is usable, otherwise the lowest usable lane above ``j``, and when there is none, the lowest usable lane of the beat. A beat with no usable symbol on a polarization has no sample on that polarization. Every usable symbol of a beat has the same ring distribution as the others, so the substitution keeps the samples unbiased, and it uses no state from another beat.
 
 Blind sample
   ``S(n)`` is the sum over lanes of ``a`` of lane ``sub(j)``, and the blind sample is ``u(n) = (57*S(n)) >> 6``, the mean magnitude in converter units with 6 fraction bits for LANES = 48. For other lane counts the sample is ``(57*S(n)*48/LANES) >> 6`` with the constant folded into the shift and add (LANES = 4 uses ``(57*S(n)*12) >> 6``).
+
+Refined sample
+  For 16-QAM the blind sample depends on how often each ring is sent, so a beat of inner and middle symbols alone gives a mean magnitude 24 % below that of equiprobable rings. The refined sample ``v(n)`` removes this dependence wherever the magnitudes of the beat determine it. Two steps classify the substituted estimates by ring and weight each ring by the inverse of its mean estimate. With ``A_in`` and ``A_out`` the sums of ``a`` of lane ``sub(j)`` over the lanes where it is below ``t1`` and where it is at least ``t2``, a step gives::
+
+    step(t1, t2) = min(32767, ((107*S(n) + 136*A_in - 26*A_out) * 48/LANES) >> 7)
+
+  which is ``(243*A_in + 107*A_mid + 81*A_out) >> 7`` with ``A_mid`` the rest of ``S(n)``. The factors are 114 times the ratio of the mean estimate of equiprobable 16-QAM (2.9995 d) to the mean estimate of each ring (1.4057 d, 3.1876 d, 4.2171 d), within 0.3 %, so a beat whose classes are right gives the blind sample of the same amplitude with equiprobable rings. The first step takes its thresholds from the threshold sum ``R(n)``, the sum over lanes of ``a`` of lane ``j`` when lane ``j`` is saturated and of lane ``sub(j)`` otherwise::
+
+    Rs   = R(n) * 48/LANES
+    v1   = step((65*Rs) >> 12, (119*Rs) >> 12)
+    v(n) = step((294*v1) >> 14, (473*v1) >> 14)
+
+  At the nominal amplitude with equiprobable rings the first thresholds lie at 2.29 d and 4.18 d. The upper one is placed high, so that a beat of inner and middle symbols still classifies its middle symbols as middle although its mean magnitude is 24 % low. The second step places its thresholds midway between the rings (2.30 d and 3.70 d) at the amplitude of ``v1``. A saturated symbol stays far above the inner ring after clipping, so its own estimate in ``R(n)`` keeps the first thresholds right when most outer points clip, while the sample itself is formed from usable symbols only.
+
+  Two rings of different radii fix the amplitude, because each ratio of radii fits only one pair of rings, but a single ring does not. A beat of one ring is classified as middle, so it gives the amplitude at which that ring would be the middle ring.
 
 Decision-directed sample
   For 16-QAM the slicer's final decision of beat ``m`` gives a second sample that does not depend on how often each ring is sent. With ``rho`` of the converter and the ring decided by the slicer (bits ``{b3, b2}``: 00 inner, 01 and 10 middle, 11 outer), taken from lane ``sub(j)`` for lane ``j``::
@@ -80,16 +95,18 @@ Envelope
        - sample ``U``
      * - ``n = 0``
        - load
-       - ``u(n) << 4``
+       - ``b(n) << 4``
      * - ``1 <= n <= 5``
        - fast, ``g = 2``
-       - ``u(n) << 4``
+       - ``b(n) << 4``
      * - ``6 <= n < K``
        - slow, ``g = 5``
        - ``u(n) << 4`` for QPSK, none for 16-QAM
      * - ``n >= K``
        - slow, ``g = 5``
        - ``u(n) << 4`` for QPSK, ``ud(n - K) << 4`` for 16-QAM
+
+  The beat sample ``b(n)`` is ``v(n)`` for 16-QAM and ``u(n)`` for QPSK. In the burst build ``b(n)`` of 16-QAM is ``u(n)`` on a polarization with no saturated symbol in the beat, because the known ring mix of part A makes the plain mean right there and the plain mean gains less from noise than the refined sample. When a symbol of the beat clipped, the refined sample lets the inner symbols of part A set the amplitude.
 
   The update is::
 
@@ -99,9 +116,9 @@ Envelope
 
   Beat ``n`` carries ``ENV(n) = E(n) >> 7``, so the envelope applied to a beat includes that beat. The burst build loads on the burst-start beat and on the beat after it, so there the fast beats are ``2 <= n <= 6`` and the slow beats, with the samples of the table, start at ``n = 7``.
 
-  ``K`` is the package constant ``ENV_LAG`` = 64 in both builds. It is a fixed number rather than a sum of unit latencies, so a retiming of the units leaves the envelope unchanged. The decision of beat ``m`` must have returned to the ingress before beat ``m + K`` reaches the envelope update, whatever the bubbles, and elaboration stops when the units outgrow it. It binds each decision-directed sample to a beat index, so bubbles never change which sample a beat uses. A sample of a beat before a clear never acts after it. In 16-QAM the blind mean therefore sets the amplitude for the first six beats, the envelope is held until beat ``K``, and from then on it follows the decisions.
+  ``K`` is the package constant ``ENV_LAG`` = 64 in both builds. It is a fixed number rather than a sum of unit latencies, so a retiming of the units leaves the envelope unchanged. The decision of beat ``m`` must have returned to the ingress before beat ``m + K`` reaches the envelope update, whatever the bubbles, and elaboration stops when the units outgrow it. It binds each decision-directed sample to a beat index, so bubbles never change which sample a beat uses. A sample of a beat before a clear never acts after it. In 16-QAM the refined sample therefore sets the amplitude for the first six beats, the envelope is held until beat ``K``, and from then on it follows the decisions.
 
-  The decision-directed sample is right while the decisions are right, and the phase-dependent ring rule of the slicer keeps them right for an envelope error of about ±20 %. A signal of inner symbols alone is the same signal as one of outer symbols alone at a third of the amplitude, so no receiver can tell the two apart from the start of a continuous run. The blind mean is right at the start of a run when the three rings are about equally likely, and the envelope then stays right whatever the ring mix becomes. In the burst build the preamble fixes the amplitude, because part A holds a known mix of inner and outer symbols.
+  The decision-directed sample is right while the decisions are right, and the phase-dependent ring rule of the slicer keeps them right for an envelope error of about ±20 %. A signal of inner symbols alone is the same signal as one of outer symbols alone at a third of the amplitude, so no receiver can tell the two apart from the start of a continuous run. The refined sample is right at the start of a run whenever the first beats hold two or three rings, and the envelope then stays right whatever the ring mix becomes. In the burst build the preamble fixes the amplitude, because part A holds a known mix of inner and outer symbols.
 
 Converter
 ---------

@@ -35,7 +35,7 @@ Burst gate
 
 The gate is part of the ingress and works on the aligned symbols. With ``a`` the magnitude estimate of the algorithm chapter, the energy of symbol ``k`` is the sum of ``a`` over both polarizations and the 32 symbols ``k-31 .. k``. A closed gate opens at the first symbol whose energy is at least ``GATE_OPEN``. An open gate closes at the symbol where the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols. After reset, after enable and after every close, the gate first waits until the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, so a burst whose start was not seen is ignored and produces no report.
 
-A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters. Symbols of the burst-start beat that precede the gate-opening symbol belong to the burst. Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = u << 4`` on both), runs with the fast gain (shift 2) on the next five beats and with the slow gain (shift 5) from then on, with the samples that the algorithm chapter gives for the slow beats. Zero-magnitude guard symbols in the burst-start beat are replaced by usable symbols of the same beat, as every zero-magnitude symbol is.
+A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters. Symbols of the burst-start beat that precede the gate-opening symbol belong to the burst. Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = b << 4`` on both, with the beat sample ``b`` of the algorithm chapter), runs with the fast gain (shift 2) on the next five beats and with the slow gain (shift 5) from then on, with the samples that the algorithm chapter gives for the slow beats. The preamble therefore sets the amplitude with the plain mean ``u``, which the ring pattern of part A makes right. A beat with a saturated symbol on a polarization takes the refined sample instead, so the inner symbols of part A set the amplitude when its outer points clip. Zero-magnitude guard symbols in the burst-start beat are replaced by usable symbols of the same beat, as every zero-magnitude symbol is.
 
 ``GATE_HOLD`` must be at least LANES - 1. A smaller hold can put a close and an open into one beat, and the gate then defers the second event to the next beat. A new run (enable after a drain) restarts the lane alignment and the gate.
 

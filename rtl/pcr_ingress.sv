@@ -44,9 +44,14 @@ module pcr_ingress
   localparam int unsigned COMPARE_W = 15;
   localparam int unsigned BURST_SAT_W = 16;
   localparam int unsigned LAST = LAT_INGRESS + LAT_SIDEBAND;
+  localparam int unsigned GATE_STAGE = 9;
 
   localparam logic signed [IQ_W-1:0] IQ_MIN = -(2 ** (IQ_W - 1));
   localparam logic signed [IQ_W-1:0] IQ_MAX = 2 ** (IQ_W - 1) - 1;
+
+  if (LAST - 1 < GATE_STAGE) begin : g_bad_gate
+    $error("the envelope update comes before the burst gate decides");
+  end
 
   if (LANES < 2 || 48 % LANES != 0) begin : g_bad_lanes
     $error("pcr_ingress supports lane counts that divide 48");
@@ -410,6 +415,7 @@ module pcr_ingress
   // burst gate, burst settings and the saturation count of the burst
   logic burst_open;
   logic burst_first_q;
+  logic burst_start_q;
   logic gate_close_q;
   logic [5:0] gate_close_lane_q;
   logic gate_q;
@@ -425,6 +431,9 @@ module pcr_ingress
     logic gate_close;
     logic [5:0] gate_close_lane;
     logic gate_open;
+    logic opening;
+    logic closing;
+    logic [5:0] closing_lane;
 
     // settings and gate controls as they were when the beat was accepted
     always_ff @(posedge clk_i) begin
@@ -455,11 +464,42 @@ module pcr_ingress
         .restart_i   (first_q[3]),
         .estimate_i  (estimate_q),
         .gate_i      (beat_gate_q[3]),
-        .open_o      (burst_open),
-        .close_o     (gate_close),
-        .close_lane_o(gate_close_lane),
+        .open_o      (opening),
+        .close_o     (closing),
+        .close_lane_o(closing_lane),
         .gate_open_o (gate_open)
     );
+
+    // the gate decides in stage GATE_STAGE, and its events travel with their beat to the
+    // envelope update; the burst count and the gate status keep the gate's own timing
+    if (LAST - 1 > GATE_STAGE) begin : g_late
+      logic [LAST-1:GATE_STAGE+1] open_q;
+      logic [LAST-1:GATE_STAGE+1] close_q;
+      logic [5:0] close_lane_q[GATE_STAGE+1:LAST-1];
+
+      always_ff @(posedge clk_i) begin
+        if (valid_q[GATE_STAGE]) begin
+          open_q[GATE_STAGE+1] <= opening;
+          close_q[GATE_STAGE+1] <= closing;
+          close_lane_q[GATE_STAGE+1] <= closing_lane;
+        end
+        for (int stage = GATE_STAGE + 2; stage < LAST; stage++) begin
+          if (valid_q[stage-1]) begin
+            open_q[stage] <= open_q[stage-1];
+            close_q[stage] <= close_q[stage-1];
+            close_lane_q[stage] <= close_lane_q[stage-1];
+          end
+        end
+      end
+
+      assign burst_open = valid_q[LAST-1] && open_q[LAST-1];
+      assign gate_close = valid_q[LAST-1] && close_q[LAST-1];
+      assign gate_close_lane = close_lane_q[LAST-1];
+    end else begin : g_now
+      assign burst_open = opening;
+      assign gate_close = closing;
+      assign gate_close_lane = closing_lane;
+    end
 
     assign sat_total = (BURST_SAT_W + 1)'(burst_sat_q) + (BURST_SAT_W + 1)'(beat_sat_q[LAST-1]);
     assign beat_modulation = burst_open ? beat_settings_q[LAST-1].modulation :
@@ -468,6 +508,7 @@ module pcr_ingress
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         burst_first_q <= 1'b0;
+        burst_start_q <= 1'b0;
         gate_close_q <= 1'b0;
         gate_close_lane_q <= '0;
         gate_q <= 1'b0;
@@ -475,6 +516,7 @@ module pcr_ingress
         burst_settings_q <= '0;
       end else begin
         burst_first_q <= burst_open;
+        burst_start_q <= opening;
         gate_close_q <= gate_close;
         gate_close_lane_q <= gate_close_lane;
         gate_q <= gate_open;
@@ -491,6 +533,7 @@ module pcr_ingress
   end else begin : g_continuous
     assign burst_open = 1'b0;
     assign burst_first_q = 1'b0;
+    assign burst_start_q = 1'b0;
     assign gate_close_q = 1'b0;
     assign gate_close_lane_q = '0;
     assign gate_q = 1'b0;
@@ -503,7 +546,7 @@ module pcr_ingress
   end
 
   assign gate_o = gate_q;
-  assign burst_start_o = burst_first_q;
+  assign burst_start_o = burst_start_q;
 
   // envelope, updated in the last stage with the gate events of the beat
   logic [NUM_POL-1:0][ENV_W-1:0] env;
@@ -518,6 +561,7 @@ module pcr_ingress
       .valid_i     (valid_q[3]),
       .estimate_i  (estimate_q),
       .usable_i    (stage3_usable_q),
+      .sat_i       (stage3_sat_q),
       .update_i    (valid_q[LAST-1]),
       .clear_i     (first_q[LAST-1] || burst_open),
       .burst_i     (burst_open),

@@ -31,7 +31,7 @@ package pcr_pkg;
 
   // the ingress sideband trails its beat, and the decided envelope sample returns to the
   // ingress ENV_LAG valid beats after its own beat
-  localparam int unsigned LAT_SIDEBAND = 5;
+  localparam int unsigned LAT_SIDEBAND = 10;
   localparam int unsigned LAT_AMP = 4;
 
   // ENV_LAG is fixed rather than summed from the unit latencies, so retiming a unit leaves the

@@ -32,7 +32,7 @@ Ports
    * - ``sb_valid_i``
      - in
      - ``logic``
-     - sideband of the beat that entered ``LAT_SIDEBAND`` = 5 clocks earlier
+     - sideband of the beat that entered ``LAT_SIDEBAND`` = 10 clocks earlier
    * - ``sb_i``
      - in
      - ``sideband_t``
@@ -70,16 +70,16 @@ Pipeline
      - micro-rotation 1 on ``X`` and ``Y``
      - ``X``, ``Y``, ``Z``, direction of micro-rotation 1
    * - 3 to 11
-     - micro-rotations 2 to 10 on ``X`` and ``Y``, one per stage, and the ``Z`` step of the micro-rotation before, in stage 6 the tentative thresholds ``T1`` and ``T2`` from ``sb_i.env`` and in stage 7 the ring biases ``64 - 128*T``
-     - ``X``, ``Y``, ``Z``, direction, sideband from stage 6, thresholds, biases
+     - micro-rotations 2 to 10 on ``X`` and ``Y``, one per stage, and the ``Z`` step of the micro-rotation before, in stage 11 the tentative thresholds ``T1`` and ``T2`` from ``sb_i.env``
+     - ``X``, ``Y``, ``Z``, direction, sideband from stage 11, thresholds
    * - 12
-     - micro-rotation 11 on ``X``, ``Z`` step of micro-rotation 10
-     - ``X``, ``Z``, direction of micro-rotation 11
+     - micro-rotation 11 on ``X``, ``Z`` step of micro-rotation 10, ring biases ``64 - 128*T``
+     - ``X``, ``Z``, direction of micro-rotation 11, biases
    * - 13
      - phase rounding with the ``Z`` step of micro-rotation 11, magnitude scaling, ring compares, zero handling, phase steps
      - ``polar_o``, ``dphi_o``, ``valid_o``, ``sb_o``, last phase
 
-A micro-rotation is one 15 bit add or subtract on ``X`` and on ``Y`` in parallel, selected by the sign of ``Y``, with a 14 bit constant add on ``Z``. Each stage holds one of them, because two 15 bit carry chains in series, the second selected by the sign from the first, do not fit the clock. The saturation flags, the sideband and the per-beat biases travel beside the converters and load only on valid beats. The ingress computes the envelope of a beat five clocks after the beat itself leaves the ingress, so the sideband joins its beat at stage 6, loaded when ``sb_valid_i`` is high. Nothing in the unit needs the sideband before the output stage, and the thresholds have six stages left to become biases.
+A micro-rotation is one 15 bit add or subtract on ``X`` and on ``Y`` in parallel, selected by the sign of ``Y``, with a 14 bit constant add on ``Z``. Each stage holds one of them, because two 15 bit carry chains in series, the second selected by the sign from the first, do not fit the clock. The saturation flags, the sideband and the per-beat biases travel beside the converters and load only on valid beats. The ingress computes the envelope of a beat ten clocks after the beat itself leaves the ingress, so the sideband joins its beat at stage 11, loaded when ``sb_valid_i`` is high. Nothing in the unit needs the sideband before the output stage, and the thresholds become biases in stage 12. A ``LAT_SIDEBAND`` above 10 stops elaboration.
 
 The sign of ``Y`` drives the add or subtract selection of every bit of ``X`` and ``Y``, and this fan-out is the largest part of a stage after the carry chain. ``Z`` therefore takes its step one stage later, from a copy of the sign registered beside the next ``X`` and ``Y``, so that the sign bit of ``Y`` drives only the ``X`` and ``Y`` adders. ``Z`` feeds nothing but the phase, so the delay changes no value. A copy of the sign registered in the same stage as ``Y`` would be merged with it by synthesis. The step of micro-rotation 11 (``±1``) is folded into the phase rounding, which adds 9 or 7 instead of 8.
 

@@ -3,7 +3,7 @@ Ingress
 
 ``pcr_ingress`` registers the input stream, decides which beats belong to a run, aligns the two polarizations, flags saturated symbols and computes the envelope of each polarization. It also holds the run state machine and the active copy of the settings, and in the burst build the burst gate. The envelope is computed in ``pcr_ingress_envelope`` from the blind sample of the beat and from the decision-directed samples that ``pcr_amp`` forms beside the slicer. The arithmetic is that of the Ingress section of the algorithm chapter and of the burst gate of the burst chapter, bit for bit.
 
-The aligned beat leaves the unit after exactly ``LAT_INGRESS`` = 5 register stages on ``valid_o``, ``sample_o`` and ``sat_o``. Its sideband leaves ``LAT_SIDEBAND`` = 5 clocks later on ``sb_valid_o`` and ``sb_o``, after stage 10, because the gate state and the envelope update need five stages more than the data. The converter takes the sideband in its own stage 6, so the latency of both builds does not grow. A bubble passes as a bubble on both outputs.
+The aligned beat leaves the unit after exactly ``LAT_INGRESS`` = 5 register stages on ``valid_o``, ``sample_o`` and ``sat_o``. Its sideband leaves ``LAT_SIDEBAND`` = 10 clocks later on ``sb_valid_o`` and ``sb_o``, after stage 15, because the refined sample and the envelope update need ten stages more than the data. The converter takes the sideband in its own stage 11, so the latency of both builds does not grow. A bubble passes as a bubble on both outputs.
 
 Ports
 -----
@@ -139,25 +139,40 @@ Pipeline
      - ``a`` per aligned symbol, aligned flags, ``sat_count_o``, ``zero_count_o``, ``count_valid_o``
    * - 4
      - substitution of unusable symbols, in the burst build the pair sums of the gate
-     - substituted ``a``, pair sums
+     - substituted ``a``, own ``a`` and saturation flags, pair sums
    * - 5
-     - lane sum of the substituted ``a`` (carry-save pair), gate energies
-     - ``sample_o``, ``sat_o``, ``valid_o``, lane sum rows, energy pairs
+     - lane sum ``S`` and threshold sum ``R`` (carry-save pairs), gate energies
+     - ``sample_o``, ``sat_o``, ``valid_o``, sum rows, clipped flag, energy pairs
    * - 6
-     - scaling by 57*48/LANES and final add of the blind sample ``u``, gate threshold compares
-     - ``u``, loud and quiet flags
+     - blind sample ``u``, final add of ``S``, first thresholds from ``R``, gate threshold compares
+     - ``u``, ``S``, first thresholds, loud and quiet flags
    * - 7
-     - gate lane positions
-     - ``u`` again, lane positions of the gate
+     - first step: ring classes and masked lane sums, gate lane positions
+     - ``A_in`` and ``A_out`` rows, lane positions of the gate
    * - 8
-     - gate tables per lane
-     - ``u`` again, tables of the gate
+     - first step: weighted sum (carry-save pair), gate tables per lane
+     - weighted rows, tables of the gate
    * - 9
-     - gate state
-     - ``u`` again, gate mode, count and events
+     - first step: final add and limit, gate state
+     - ``v1``, gate mode, count and events
    * - 10
+     - second thresholds from ``v1``
+     - second thresholds, burst start for ``burst_start_o``
+   * - 11
+     - second step: ring classes and masked lane sums
+     - ``A_in`` and ``A_out`` rows
+   * - 12
+     - second step: weighted sum (carry-save pair)
+     - weighted rows
+   * - 13
+     - second step: final add and limit
+     - ``v``
+   * - 14
+     - ``v`` and ``u`` held
+     - ``v``, ``u``
+   * - 15
      - envelope update, queue read, burst start, burst settings and counts
-     - envelope state, ``sb_o``, ``sb_valid_o``, ``burst_start_o``, ``gate_o``
+     - envelope state, ``sb_o``, ``sb_valid_o``
 
 Stage 1 loads ``s_tdata_i`` with no logic in front of the register. The flag counts leave stage 3, so a beat accepted at edge *t* raises ``count_valid_o`` after edge *t* + 2 and the register block adds it at edge *t* + 3. The gate decides in stage 9 and the burst start is registered in stage 10, so a burst-start beat accepted at edge *t* raises ``burst_start_o`` after edge *t* + 9, and ``gate_o`` changes at the same edge.
 
@@ -180,16 +195,22 @@ Substitution
   Stage 4 replaces the estimate of every unusable symbol by the estimate of the lowest usable lane above it, and lanes above the last usable lane take the lowest usable lane of the beat. ``pcr_substitute`` finds these lanes with a parallel suffix scan of (found, value) pairs in six levels of muxes at 48 lanes, and one more mux wraps the lanes above the last usable one. It also reports whether the beat has a usable symbol at all. The same module serves ``pcr_amp``.
 
 Blind sample
-  Stage 5 reduces the substituted estimates to a carry-save pair in nine levels of 3:2 counters. Stage 6 multiplies the pair by 57*48/LANES in ``pcr_ingress_scale``, which writes the constant in non-adjacent form, enters subtracted rows inverted and adds their +1 corrections as one constant operand. One 22 bit adder then gives ``57*S``, and bits 20 to 6 are ``u``. Stages 7 to 9 only hold ``u``, so that the gate state of the same beat is known when the envelope is updated.
+  Stage 5 reduces the substituted estimates to a carry-save pair in nine levels of 3:2 counters. Stage 6 multiplies the pair by 57*48/LANES in ``pcr_ingress_scale``, which writes the constant in non-adjacent form, enters subtracted rows inverted and adds their +1 corrections as one constant operand. One 22 bit adder then gives ``57*S``, and bits 20 to 6 are ``u``. Stages 7 to 14 only hold ``u``.
+
+Refined sample
+  Stage 5 also reduces the threshold terms, which take the own estimate of a saturated lane and the substituted one otherwise, and registers whether the beat has a saturated symbol. Stage 6 forms ``S`` with a 22 bit adder and the first thresholds with ``pcr_ingress_scale`` and one 24 bit adder each. Each step then takes three stages. The first compares every lane with the two thresholds and reduces the masked estimates to carry-save pairs of ``A_in`` and ``A_out`` (16 bits at 48 lanes). The second scales ``S``, ``A_in`` and ``A_out`` by 107, 136 and 26 (times 48/LANES) and compresses the six rows, the ``A_out`` rows inverted with 2 added, to one pair. The third adds the pair on 24 bits and limits bits 23 to 7 to 32767. Stage 10 forms the second thresholds from ``v1`` with one 24 bit adder each. The substituted estimates are copied from stage 5 to stage 10 for the two compares (5,760 bits of flops at 48 lanes).
+
+Burst events
+  The gate decides in stage 9. Its opening, close and close lane travel with their beat to stage 14, so the burst start clears the envelope on its own beat. ``burst_start_o`` and ``gate_o`` keep the gate's timing.
 
 Update
-  Stage 10 keeps the 19 bit state ``E`` per polarization and a beat index that counts valid beats from the clear and stops at ``ENV_LAG``. The clear is beat 0 of a run or the burst start that the gate registered in stage 9. Only a clear can change the mode that the index gives, so each update registers the mode of the next beat, and the select in front of the adders is the registered mode gated by the clear. The update ``E + ((U - E) >>> g)`` is written as ``(U + (2^g - 1)*E) >> g``, which equals it for integers. Each gain has one level of 3:2 counters on ``U``, ``E << g`` and ``~E`` and one adder with carry-in 1, 21 bits for ``g`` = 2 and 24 bits for ``g`` = 5, and the mode selects among the load, the two sums and the held state. ``sb_o.env`` is bits 18 to 7 of the state.
+  Stage 15 keeps the 19 bit state ``E`` per polarization and a beat index that counts valid beats from the clear and stops at ``ENV_LAG``. The clear is beat 0 of a run or the burst start of the gate. The beat sample is ``u`` for QPSK and for a burst beat of 16-QAM without a saturated symbol, and ``v`` otherwise. Only a clear can change the mode that the index gives, so each update registers the mode of the next beat, and the select in front of the adders is the registered mode gated by the clear. The update ``E + ((U - E) >>> g)`` is written as ``(U + (2^g - 1)*E) >> g``, which equals it for integers. Each gain has one level of 3:2 counters on ``U``, ``E << g`` and ``~E`` and one adder with carry-in 1, 21 bits for ``g`` = 2 and 24 bits for ``g`` = 5, and the mode selects among the load, the two sums and the held state. ``sb_o.env`` is bits 18 to 7 of the state.
 
 Decision-directed samples
   ``pcr_amp`` sits beside the slicer. It carries ``rho`` and the saturation and zero flags of every symbol through ``LAT_SLICE`` stages, in step with the slicer, and then has ``LAT_AMP`` = 4 stages of its own: the ring of the slicer's nibble with the substitution, three masked lane sums of ``rho`` per polarization as carry-save pairs, the weighted sum ``181*P_in + 81*P_mid + 60*P_out`` (each factor times 48/LANES) as a carry-save pair, and one 24 bit adder with the shift by 6 and the limit at 32767. The weighted sum and its adder in one stage missed the clock by 114 ps (continuous build) and 153 ps (burst build) in ``make synth``. It also hands the delayed saturation flags to the output formatter, which clears the reliability of those symbols.
 
 Queue
-  A sample returns to the envelope ``RETURN`` clocks after the update of its beat, 44 in the burst build and 36 in the continuous build with the present unit latencies. It waits in a queue of ``ENV_LAG`` entries (64 entries of two 16 bit samples with their usable bit, 2,048 bits of flops behind the memory wrapper) until the update of the beat ``ENV_LAG`` valid beats later pops it. The read address runs one pop ahead, so the head is registered before its beat arrives. The envelope stops elaboration unless ``ENV_LAG`` is at least ``RETURN`` + 2. Because of that, the entry that a pop needs was written at least two clocks earlier whatever the bubbles, and the queue never holds more than ``ENV_LAG`` entries. A clear empties the queue and drops every sample that returns within ``RETURN`` - 1 clocks after it, because those samples belong to beats before the clear. The queue is read on every beat from ``ENV_LAG`` on and in QPSK too, so the pointers never depend on the modulation.
+  A sample returns to the envelope ``RETURN`` = ``LAT_CORDIC`` + ``LAT_DELAY`` (burst build only) + ``LAT_CFO`` + ``LAT_MSDD`` + ``LAT_SLICE`` + ``LAT_AMP`` + 1 - ``LAT_SIDEBAND`` clocks after the update of its beat. It waits in a queue of ``ENV_LAG`` entries (64 entries of two 16 bit samples with their usable bit, 2,048 bits of flops behind the memory wrapper) until the update of the beat ``ENV_LAG`` valid beats later pops it. The read address runs one pop ahead, so the head is registered before its beat arrives. The envelope stops elaboration unless ``ENV_LAG`` is at least ``RETURN`` + 2. Because of that, the entry that a pop needs was written at least two clocks earlier whatever the bubbles, and the queue never holds more than ``ENV_LAG`` entries. A clear empties the queue and drops every sample that returns within ``RETURN`` - 1 clocks after it, because those samples belong to beats before the clear. The queue is read on every beat from ``ENV_LAG`` on and in QPSK too, so the pointers never depend on the modulation.
 
 Burst gate
 ----------
@@ -209,7 +230,7 @@ Events per beat
   Stage 9 resolves one opening or one closing per beat. With ``GATE_HOLD`` of at least ``LANES`` - 1 the rules never give more than that, because two events are at least ``GATE_HOLD`` + 1 symbols apart. With a smaller ``GATE_HOLD`` a second change of mode in the same beat is left to the next beat, where it happens at lane 0 when that lane is still quiet. The wait that follows a closing and the armed state that follows the wait are changes of mode of this kind.
 
 Burst start
-  The beat that holds the opening lane is the burst-start beat. The gate registers the opening with the beat, and in stage 10 it sets ``sb_o.first`` and ``burst_start_o``, loads the envelope, restarts the beat index of the envelope, and copies the settings of the beat into the burst settings. The settings and gate controls of every beat are sampled at the edge that accepts it and travel with it. ``sb_o.settings`` carries the burst settings with ``delay0`` and ``delay1`` from the active copy of the run.
+  The beat that holds the opening lane is the burst-start beat. The gate registers the opening for ``burst_start_o`` in stage 10, and the opening travels with the beat to stage 15, where it sets ``sb_o.first``, loads the envelope, restarts the beat index of the envelope, and copies the settings of the beat into the burst settings. The settings and gate controls of every beat are sampled at the edge that accepts it and travel with it. ``sb_o.settings`` carries the burst settings with ``delay0`` and ``delay1`` from the active copy of the run.
 
 Closing
   The beat that holds the closing lane sets ``sb_o.burst.gate_close`` and ``sb_o.burst.gate_close_lane``.
@@ -236,10 +257,10 @@ Cross-beat state
      - valid beats in stage 1
      - read as zero on a run's first beat, reset
    * - beat index, next mode and burst flag of the envelope
-     - valid beats in stage 10
+     - valid beats in stage 15
      - restart on a run's first beat and on a burst start, reset
    * - envelope state
-     - valid beats in stage 10
+     - valid beats in stage 15
      - overwritten by a run's first beat and by a burst start, reset
    * - queue pointers, fill count, discard counter
      - every clock

@@ -181,6 +181,30 @@ static void substitute(const pcr_symbol_t* row, int lanes, int* sub) {
     if (sub[lane] < 0) sub[lane] = next;
 }
 
+/* step of the in-beat refinement: classes against t1 and t2, then the ring-weighted sum on the
+   scale of the blind sample, (107*S + 136*A_in - 26*A_out) >> 7 */
+static int64_t refine_step(const int64_t* value, int lanes, int64_t lane_sum, int64_t t1,
+                           int64_t t2) {
+  int64_t inner = 0, outer = 0, sample;
+  int lane;
+  for (lane = 0; lane < lanes; lane++) {
+    if (value[lane] < t1)
+      inner += value[lane];
+    else if (value[lane] >= t2)
+      outer += value[lane];
+  }
+  sample = ((107 * lane_sum + 136 * inner - 26 * outer) * (PCR_MAX_LANES / lanes)) >> 7;
+  return sample > 32767 ? 32767 : sample;
+}
+
+/* blind sample refined twice inside the beat; the first thresholds come from the lane sum with
+   saturated lanes at their own magnitude */
+int64_t pcr_refine(const int64_t* value, int lanes, int64_t lane_sum, int64_t threshold_sum) {
+  int64_t scaled = threshold_sum * (PCR_MAX_LANES / lanes);
+  int64_t first = refine_step(value, lanes, lane_sum, (65 * scaled) >> 12, (119 * scaled) >> 12);
+  return refine_step(value, lanes, lane_sum, (294 * first) >> 14, (473 * first) >> 14);
+}
+
 void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES],
                          int mod, int env[PCR_NUM_POL]) {
   int lanes = st->lanes;
@@ -189,9 +213,10 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
   int pol, lane;
 
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
-    int64_t lane_sum = 0;
+    int64_t lane_sum = 0, threshold_sum = 0, blind = 0;
+    int64_t value[PCR_MAX_LANES];
     int64_t sample = 0, target;
-    int have = 0, shift = 0, load = 0;
+    int have = 0, shift = 0, load = 0, clipped = 0;
     int previous;
 
     /* flags */
@@ -202,24 +227,34 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
     }
     substitute(symbols[pol], lanes, st->sub[pol]);
 
-    /* blind sample over the substituted lanes */
+    /* blind sample over the substituted lanes, refined in 16-QAM */
     if (st->sub[pol][0] >= 0) {
       for (lane = 0; lane < lanes; lane++) {
+        const pcr_symbol_t* own = &symbols[pol][lane];
         const pcr_symbol_t* stand_in = &symbols[pol][st->sub[pol][lane]];
-        lane_sum += pcr_magnitude_estimate(stand_in->i, stand_in->q);
+        value[lane] = pcr_magnitude_estimate(stand_in->i, stand_in->q);
+        lane_sum += value[lane];
+        threshold_sum += own->sat ? pcr_magnitude_estimate(own->i, own->q) : value[lane];
+        clipped |= own->sat;
       }
+      /* a burst keeps the plain mean, which part A's known ring mix makes right, unless a symbol
+         of the beat clipped */
+      if (mod == PCR_MOD_QPSK || (st->loads == 2 && !clipped))
+        blind = (57 * lane_sum * (PCR_MAX_LANES / lanes)) >> 6;
+      else
+        blind = pcr_refine(value, lanes, lane_sum, threshold_sum);
     }
 
     /* gain mode and sample of this beat */
     if (n < st->loads) {
       load = 1;
       have = st->sub[pol][0] >= 0;
-      sample = (57 * lane_sum * (PCR_MAX_LANES / lanes)) >> 6;
+      sample = blind;
     } else {
       shift = n < st->loads + 5 ? 2 : 5;
       if (shift == 2 || mod == PCR_MOD_QPSK) {
         have = st->sub[pol][0] >= 0;
-        sample = (57 * lane_sum * (PCR_MAX_LANES / lanes)) >> 6;
+        sample = blind;
       } else if (n >= PCR_ENV_LAG) {
         have = st->decided_valid[pol][slot];
         sample = st->decided[pol][slot];

@@ -87,6 +87,7 @@ typedef struct {
   int decided_valid[PCR_NUM_POL][PCR_ENV_LAG];
 } pcr_ingress_t;
 
+int64_t pcr_refine(const int64_t* value, int lanes, int64_t lane_sum, int64_t threshold_sum);
 void pcr_ingress_clear(pcr_ingress_t* st, int lanes, int delay0, int delay1);
 void pcr_ingress_restart(pcr_ingress_t* st);
 void pcr_ingress_align(pcr_ingress_t* st, const int* in_i, const int* in_q,

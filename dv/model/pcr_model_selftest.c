@@ -220,19 +220,20 @@ static void test_envelope_rules(void) {
            (long long)ingress.decided[0][1]);
   check(ingress.decided[0][1] == 8715 && ingress.decided_valid[0][1], name);
 
-  /* 16-QAM: load 534, held from beat 6 to 63 while the input doubles, then ud(0) of rho 67 on
-     thirds of inner, middle and outer: E(64) = 68400 + ((5393 << 4) - 68400) >> 5 */
+  /* 16-QAM: one magnitude refines to the middle ring, v = (107*4800) >> 7 = 4012, so load 501,
+     held from beat 6 to 63 while the input doubles, then ud(0) of rho 67 on thirds of inner,
+     middle and outer: E(64) = 64192 + ((5393 << 4) - 64192) >> 5 */
   pcr_ingress_clear(&ingress, LANES, 0, 0);
   for (beat = 0; beat <= PCR_ENV_LAG; beat++) {
     int amplitude = beat < 6 ? 100 : 200;
     ingress_feed(&ingress, PCR_MOD_QAM16, amplitude, amplitude, symbols, env);
-    if (beat < PCR_ENV_LAG && env[0] != 534) held = 0;
+    if (beat < PCR_ENV_LAG && env[0] != 501) held = 0;
     ingress_decide(&ingress, (const pcr_symbol_t(*)[PCR_MAX_LANES])symbols, beat == 0);
   }
   snprintf(name, sizeof name,
-           "16-QAM envelope held until beat %d, then %d from the decisions, expected 538",
+           "16-QAM envelope held until beat %d, then %d from the decisions, expected 506",
            PCR_ENV_LAG, env[0]);
-  check(PCR_ENV_LAG == 64 && held && env[0] == 538 && env[1] == 538, name);
+  check(PCR_ENV_LAG == 64 && held && env[0] == 506 && env[1] == 506, name);
 
   /* QPSK keeps the blind sample: E(6) = 68400 + ((8550 << 4) - 68400) >> 5 */
   pcr_ingress_clear(&ingress, LANES, 0, 0);
@@ -244,13 +245,13 @@ static void test_envelope_rules(void) {
   /* no usable symbol: a load gives 0 and a later beat holds */
   pcr_ingress_clear(&ingress, LANES, 0, 0);
   ingress_feed(&ingress, PCR_MOD_QAM16, 0, 100, symbols, env);
-  check(env[0] == 0 && env[1] == 534, "load without a usable symbol gives 0");
+  check(env[0] == 0 && env[1] == 501, "load without a usable symbol gives 0");
   ingress_feed(&ingress, PCR_MOD_QAM16, 100, 100, symbols, env);
   held = env[0];
   ingress_feed(&ingress, PCR_MOD_QAM16, 511, 100, symbols, env);
-  snprintf(name, sizeof name, "fast beat from 0 gives %d, expected 133, then %d on a clipped beat",
+  snprintf(name, sizeof name, "fast beat from 0 gives %d, expected 125, then %d on a clipped beat",
            held, env[0]);
-  check(held == 133 && env[0] == 133, name);
+  check(held == 125 && env[0] == 125, name);
 
   /* the burst build loads on two beats, then runs fast */
   pcr_ingress_restart(&ingress);
@@ -261,6 +262,42 @@ static void test_envelope_rules(void) {
   snprintf(name, sizeof name, "burst loads twice: ENV %d then %d, expected 1068 then 935", held,
            env[0]);
   check(held == 1068 && env[0] == 935, name);
+
+  /* inner (100, 100) with a = 140 and middle (100, 300) with a = 318 on alternate lanes: S =
+     10992, first thresholds 174 and 319, v1 = (107*10992 + 136*3360) >> 7 = 12758, second
+     thresholds 228 and 368 keep the classes, ENV = (12758 << 4) >> 7 */
+  pcr_ingress_clear(&ingress, LANES, 0, 0);
+  for (lane = 0; lane < LANES; lane++) {
+    in_i[lane] = in_i[LANES + lane] = 100;
+    in_q[lane] = in_q[LANES + lane] = lane % 2 ? 300 : 100;
+  }
+  pcr_ingress_beat(&ingress, in_i, in_q, PCR_MOD_QAM16, symbols, env);
+  snprintf(name, sizeof name, "inner and middle refine to ENV %d %d, expected 1594", env[0],
+           env[1]);
+  check(env[0] == 1594 && env[1] == 1594, name);
+
+  /* polarization 0 with (511, 511) on odd lanes: R = 24*140 + 24*718 sets the first thresholds
+     at 326 and 598, so the inner symbols that remain are inner: v = (243*6720) >> 7 = 12757;
+     polarization 1 has inner symbols alone, which refine to the middle ring */
+  for (lane = 0; lane < LANES; lane++) {
+    in_i[lane] = in_q[lane] = lane % 2 ? 511 : 100;
+    in_i[LANES + lane] = in_q[LANES + lane] = 100;
+  }
+  pcr_ingress_clear(&ingress, LANES, 0, 0);
+  pcr_ingress_beat(&ingress, in_i, in_q, PCR_MOD_QAM16, symbols, env);
+  snprintf(name, sizeof name,
+           "clipped outer symbols set the classes: ENV %d %d, expected 1594 and 702", env[0],
+           env[1]);
+  check(env[0] == 1594 && env[1] == 702, name);
+
+  /* a burst refines only a beat with a clipped symbol, so polarization 1 keeps the plain mean,
+     (57*48*140) >> 6 = 5985 */
+  pcr_ingress_restart(&ingress);
+  pcr_ingress_beat(&ingress, in_i, in_q, PCR_MOD_QAM16, symbols, env);
+  snprintf(name, sizeof name,
+           "burst with clipped symbols on one polarization: ENV %d %d, expected 1594 and 748", env[0],
+           env[1]);
+  check(env[0] == 1594 && env[1] == 748, name);
 
   /* a saturated symbol is middle whatever its magnitude, and gets reliability 0 */
   pcr_ingress_clear(&ingress, LANES, 0, 0);
