@@ -305,6 +305,6 @@ Assertions
 
 The unit checks that the run state is legal and follows the allowed transitions, that the drain lasts exactly as above, that no beat enters while ``enable_i`` is low or the unit drains, that first flags come only with a valid beat, that the active copy and rotator select do not change while a beat is in the unit, that the select is one-hot, that the counts are at most ``2*LANES`` and zero between beats, that the history changes only on valid beats, that every estimate equals the maximum of the three terms computed plainly, and that a cut never comes with a beat. Every carry-save tree and every constant scaling checks on valid beats that its rows add up to the plain sum of its operands, and each substitution checks its lanes against a plain search.
 
-The envelope checks every update against ``E + ((U - E) >>> g)`` computed plainly, that its state and index change only on updates, that every returned sample arrives exactly ``RETURN`` clocks after the update of its beat, that every pop finds the queue not empty and its head equal to the oldest sample of a plain queue model, and that the queue never holds more than ``ENV_LAG`` samples. ``pcr_amp`` checks that its delay runs in step with the slicer and its sample against a plain weighted sum.
+The envelope checks every update against ``E + ((U - E) >>> g)`` computed plainly, every refined sample against the two steps computed plainly from the substituted estimates, that its state and index change only on updates, that every returned sample arrives exactly ``RETURN`` clocks after the update of its beat, that every pop finds the queue not empty and its head equal to the oldest sample of a plain queue model, and that the queue never holds more than ``ENV_LAG`` samples. ``pcr_amp`` checks that its delay runs in step with the slicer and its sample against a plain weighted sum.
 
 In the burst build the gate checks that its history is empty on a run's first beat, its loud and quiet flags against plain energy sums, its openings, closings and closing lane against the lane masks of the earlier structure computed from the same flags, and the mode, the count and the events of every beat against a lane-by-lane walk of the rules whenever ``GATE_HOLD`` is at least ``LANES`` - 1. The unit checks that the burst settings change only on a burst start and that events come only with valid beats.
