@@ -55,8 +55,15 @@ burst_LIST := dv/tb/tests_burst.txt
 burst_MODE := each
 burst_RANDOM_INIT_MODULE := pcr_top
 
+# every Verilator build of the test suites counts lines and branches and samples the cover points,
+# so make coverage only merges what make test leaves in $(BUILD)/test/coverage
+COV_SOURCES := dv/tb/pcr_tb_cov.sv
+# the counters that coverage puts into functions make their calls inside assertions look
+# like side effects
+COV_FLAGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
+
 VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
-  -CFLAGS -O0 --build-jobs $(JOBS)
+  -CFLAGS -O0 --build-jobs $(JOBS) $(COV_FLAGS)
 
 .DELETE_ON_ERROR:
 .PHONY: all tools lint elab nomul test plan sim-builds mutants-draw mutants clean coverage
@@ -126,10 +133,10 @@ $(BUILD)/vl/libmodel.a: $(wildcard dv/model/*.[ch])
 	ar rcs $@ $(@D)/model/*.o
 
 define verilator_build
-$(BUILD)/vl/$(1)/V$$($(1)_TOP): $$(RTL_SRC) $$(DV_SRC) $(BUILD)/vl/libmodel.a
+$(BUILD)/vl/$(1)/V$$($(1)_TOP): $$(RTL_SRC) $$(DV_SRC) $$(COV_SOURCES) $(BUILD)/vl/libmodel.a
 	@mkdir -p $$(@D)
 	rm -f $$@
-	$$(VERILATOR_BUILD) -f $$($(1)_VL_F) $(abspath $(BUILD))/vl/libmodel.a -LDFLAGS -lm --top-module $$($(1)_TOP) \
+	$$(VERILATOR_BUILD) -f $$($(1)_VL_F) $$(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a -LDFLAGS -lm --top-module $$($(1)_TOP) \
 	  -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 endef
 $(foreach suite,$(SUITES),$(eval $(call verilator_build,$(suite))))
@@ -145,7 +152,8 @@ test_list = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' -e 's/[[:space:]][
 entry_name = $(word 1,$(subst :, ,$(1)))
 entry_seed = $(or $(word 2,$(subst :, ,$(1))),1)
 sim_command = $(call sim_run,$($(1)_SIM_F),$($(1)_TOP),$(3),$(2) +SEED=$(3))
-vl_command = $(BUILD)/vl/$(1)/V$($(1)_TOP) $(2) +SEED=$(3) +verilator+seed+$(3)
+vl_command = $(BUILD)/vl/$(1)/V$($(1)_TOP) $(2) +SEED=$(3) +verilator+seed+$(3) \
+  +verilator+coverage+file+$(abspath $(BUILD))/test/coverage/$(4).dat
 random_init_sim = $(call sim_random_init,$(RANDOM_INIT_SEED),$($(1)_RANDOM_INIT_MODULE))
 random_init_vl = +verilator+rand+reset+2
 
@@ -153,17 +161,17 @@ random_init_vl = +verilator+rand+reset+2
 each_runs = \
   $(foreach entry,$(call test_list,$($(1)_LIST)), \
     $(call plan_line,$(1).sim.$(call entry_name,$(entry)).$(call entry_seed,$(entry)),$(call entry_name,$(entry)),$(call sim_command,$(1),+TEST=$(call entry_name,$(entry)),$(call entry_seed,$(entry)))) \
-    $(call plan_line,$(1).verilator.$(call entry_name,$(entry)).$(call entry_seed,$(entry)),$(call entry_name,$(entry)),$(call vl_command,$(1),+TEST=$(call entry_name,$(entry)),$(call entry_seed,$(entry))))) \
+    $(call plan_line,$(1).verilator.$(call entry_name,$(entry)).$(call entry_seed,$(entry)),$(call entry_name,$(entry)),$(call vl_command,$(1),+TEST=$(call entry_name,$(entry)),$(call entry_seed,$(entry)),$(1).verilator.$(call entry_name,$(entry)).$(call entry_seed,$(entry))))) \
   $(foreach entry,$(firstword $(call test_list,$($(1)_LIST))), \
     $(call plan_line,$(1).sim.random_init.$(call entry_name,$(entry)).$(call entry_seed,$(entry)),$(call entry_name,$(entry)),$(call sim_command,$(1),+TEST=$(call entry_name,$(entry)) $(call random_init_sim,$(1)),$(call entry_seed,$(entry)))) \
-    $(call plan_line,$(1).verilator.random_init.$(call entry_name,$(entry)).$(call entry_seed,$(entry)),$(call entry_name,$(entry)),$(call vl_command,$(1),+TEST=$(call entry_name,$(entry)) $(random_init_vl),$(call entry_seed,$(entry)))))
+    $(call plan_line,$(1).verilator.random_init.$(call entry_name,$(entry)).$(call entry_seed,$(entry)),$(call entry_name,$(entry)),$(call vl_command,$(1),+TEST=$(call entry_name,$(entry)) $(random_init_vl),$(call entry_seed,$(entry)),$(1).verilator.random_init.$(call entry_name,$(entry)).$(call entry_seed,$(entry)))))
 
 # a suite in "all" mode runs its whole list in one simulation
 all_runs = \
   $(call plan_line,$(1).sim,$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))),$(call sim_command,$(1),,1)) \
-  $(call plan_line,$(1).verilator,$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))),$(call vl_command,$(1),,1)) \
+  $(call plan_line,$(1).verilator,$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))),$(call vl_command,$(1),,1,$(1).verilator)) \
   $(call plan_line,$(1).sim.random_init,$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))),$(call sim_command,$(1),$(call random_init_sim,$(1)),1)) \
-  $(call plan_line,$(1).verilator.random_init,$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))),$(call vl_command,$(1),$(random_init_vl),1))
+  $(call plan_line,$(1).verilator.random_init,$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))),$(call vl_command,$(1),$(random_init_vl),1,$(1).verilator.random_init))
 
 $(BUILD)/test/plan.tsv: Makefile tools/tools.mk $(foreach suite,$(SUITES),$($(suite)_LIST))
 	@mkdir -p $(@D)
@@ -176,6 +184,8 @@ plan: $(BUILD)/test/plan.tsv
 
 test: tools $(BUILD)/test/plan.tsv
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) sim-builds
+	@rm -rf $(BUILD)/test/coverage
+	@mkdir -p $(BUILD)/test/coverage
 	scripts/run_tests.sh $(BUILD)/test/plan.tsv dv/known_failures.txt $(BUILD)/test/logs
 
 # formal proofs at LANES = 4, one .sby file each, any result but a pass fails
@@ -217,54 +227,24 @@ mutants:
 # coverage of the RTL under the unit and top-level tests, and the test plan's cover points
 
 COV_DIR := $(BUILD)/coverage
-COV_SUITES := top burst cfo msdd pream
-COV_SOURCES := dv/tb/pcr_tb_cov.sv
 # the specification's target, in percent of the lines and of the branches
 COV_TARGET := 90
-# the known failures of the top-level and burst suites stay out as name:seed
-COV_SKIP := $(shell sed -n 's/^\(top\|burst\)\.verilator\.\([^. ]*\)\.\([0-9]*\)[[:space:]].*/\2:\3/p' \
-  dv/known_failures.txt)
-# the counters that coverage puts into functions make their calls inside assertions look
-# like side effects
-COV_FLAGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
 
-define coverage_build
-$(COV_DIR)/$(1)/V$$($(1)_TOP): $$(RTL_SRC) $$(DV_SRC) $(COV_SOURCES) $(BUILD)/vl/libmodel.a
-	@mkdir -p $$(@D)
-	rm -f $$@
-	$$(VERILATOR_BUILD) $(COV_FLAGS) -f $$($(1)_VL_F) $(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a \
-	  -LDFLAGS -lm --top-module $$($(1)_TOP) -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 \
-	  || { tail -40 $$(@D)/build.log; exit 1; }
-endef
-$(foreach suite,$(COV_SUITES),$(eval $(call coverage_build,$(suite))))
-
-COV_BINARIES := $(foreach suite,$(COV_SUITES),$(COV_DIR)/$(suite)/V$($(suite)_TOP))
-
-# $(1) suite, $(2) plusargs, $(3) seed, $(4) run name
-cov_command = $(COV_DIR)/$(1)/V$($(1)_TOP) $(2) +SEED=$(3) +verilator+seed+$(3) \
-  +verilator+coverage+file+$(abspath $(COV_DIR))/data/$(4).dat
-cov_entries = $(filter-out $(COV_SKIP),$(call test_list,$($(1)_LIST)))
-cov_run_name = $(1).$(call entry_name,$(2)).$(call entry_seed,$(2))
-cov_each_runs = $(foreach entry,$(call cov_entries,$(1)), \
-  $(call plan_line,$(call cov_run_name,$(1),$(entry)),$(call entry_name,$(entry)), \
-    $(call cov_command,$(1),+TEST=$(call entry_name,$(entry)),$(call entry_seed,$(entry)),$(call cov_run_name,$(1),$(entry)))))
-cov_all_runs = $(call plan_line,$(1),$(foreach entry,$(call test_list,$($(1)_LIST)),$(call entry_name,$(entry))), \
-  $(call cov_command,$(1),,1,$(1)))
-
-$(COV_DIR)/plan.tsv: Makefile dv/known_failures.txt $(foreach suite,$(COV_SUITES),$($(suite)_LIST))
-	@mkdir -p $(@D)
-	@rm -f $@
-	@$(foreach suite,$(COV_SUITES),$(call cov_$($(suite)_MODE)_runs,$(suite)))
-
-coverage: tools $(COV_DIR)/plan.tsv
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_BINARIES)
-	@rm -rf $(COV_DIR)/data
-	@mkdir -p $(COV_DIR)/data
-	@echo "# every run under coverage must pass" > $(COV_DIR)/known.txt
-	@scripts/run_tests.sh $(COV_DIR)/plan.tsv $(COV_DIR)/known.txt $(COV_DIR)/logs; tests=$$?; \
+# Runs whose data is missing, older than their binary or from a run that did not pass are
+# repeated here, and the known failures stay out of the figures.
+coverage: tools $(BUILD)/test/plan.tsv
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(BUILD)/vl/libmodel.a $(VL_BINARIES)
+	@rm -rf $(COV_DIR)
+	@mkdir -p $(COV_DIR) $(BUILD)/test/coverage
+	@python3 -B scripts/coverage_runs.py $(BUILD)/test/plan.tsv dv/known_failures.txt $(BUILD)/test/logs \
+	  $(COV_DIR)
+	@tests=0; if [ -s $(COV_DIR)/plan.tsv ]; then \
+	  echo "$$(wc -l < $(COV_DIR)/plan.tsv) runs without current coverage data"; \
+	  scripts/run_tests.sh $(COV_DIR)/plan.tsv $(COV_DIR)/known.txt $(COV_DIR)/logs; tests=$$?; \
+	fi; \
 	python3 -B scripts/coverage_report.py --plan doc/verification/plan.rst \
 	  --line-target $(COV_TARGET) --branch-target $(COV_TARGET) --holes $(COV_DIR)/holes.txt \
-	  $$(cut -f1 $(COV_DIR)/plan.tsv | sed 's|.*|$(COV_DIR)/data/&.dat|') > $(COV_DIR)/report.txt 2>&1; \
+	  $$(cat $(COV_DIR)/data.txt) > $(COV_DIR)/report.txt 2>&1; \
 	report=$$?; cat $(COV_DIR)/report.txt; \
 	test $$tests -eq 0 -a $$report -eq 0
 
