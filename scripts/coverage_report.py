@@ -104,7 +104,8 @@ def elaboration_functions(sources):
         first = number
         while first > 1 and number - first < 8:
             previous = lines[first - 2].strip()
-            if not previous or re.search(r"(;|\bbegin\b.*|\bend\b.*)$", previous):
+            ends = re.search(r"(;|\bbegin\b.*|\bend\b.*)$", previous)
+            if not previous or previous.startswith("//") or ends:
                 break
             first -= 1
         return lines[first - 1].strip().startswith(PARAMETER)
