@@ -268,6 +268,8 @@ The unit alone was synthesized at 48 lanes for the ASAP7 slow corner at 1667 ps 
 
 The slack of a path varies by up to about 50 ps between runs on nearly the same RTL. With the whole anchor prefix in stage 1 the same synthesis missed the clock by 38 ps at ``base1``, and with a chain of eight muxes in place of the balanced select of stage 17 the estimate of the layout met the output stage with 5 ps to spare. The unit is about 1.7 times the size of the two-pass detector it replaces (254,529 cells and 34,398 um2 in the same synthesis). It adds a third normalization, a second tap term per tap in passes 2 and 3, the outer base and seven stages of beat pipeline. Both figures are met with almost nothing to spare, so stage 1 and the window stages of passes 2 and 3 are the first places to look when the unit changes.
 
+The figures above were taken before the final add of the total weights of passes 2 and 3 was given a stage of its own. With the add and the table read in one stage, ``make synth`` at full size missed the clock at the scale registers of passes 2 and 3 by 44 ps in the continuous build and by 20 ps in the burst build. With the stage added, no endpoint of the unit failed in either build of ``make synth``.
+
 Assertions
 ----------
 
