@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The tests of both builds are measured by line and branch coverage of the RTL and by a set of cover points that name the cases the specification singles out. ``make coverage`` builds the top-level, burst and unit testbenches under Verilator with coverage counters, runs the tests listed below, merges the results and fails when a figure is below its target, when a cover point has a bin without a hit, when a run fails or writes no coverage, or when a coverage file cannot be read.
+The tests of both builds are measured by line and branch coverage of the RTL and by a set of cover points that name the cases the specification singles out. Every Verilator build of ``make test`` carries the coverage counters and the cover code, and every Verilator run of it writes a coverage file. ``make coverage`` merges these files and reports, so it does not build or run the tests a second time. It fails when a figure is below its target, when a cover point has a bin without a hit, when a run that counts failed or wrote no coverage, or when a coverage file cannot be read.
 
 Measurement
 -----------
@@ -13,12 +13,14 @@ The specification's target is 90 % of the lines and 90 % of the branches of the 
 Runs
 ----
 
-Every test of ``dv/tb/tests.txt`` and ``dv/tb/tests_burst.txt`` runs once with the seed of its list, except the tests that ``dv/known_failures.txt`` lists for Verilator, which stay out because a failing run does not count. The unit suites of the tracker, the MSDD detector and the preamble unit run whole, each in one simulation. The runs from a random start state are not repeated under coverage. Runs go two at a time with ``JOBS=2``, and every run that does take place must pass and write its coverage file.
+Every Verilator run of ``make test`` counts: each test of ``dv/tb/tests.txt`` and ``dv/tb/tests_burst.txt`` with the seed of its list, the unit suites of the tracker, the MSDD detector and the preamble unit, each in one simulation, and the run of each suite from a random start state. The runs on the simulator count no coverage. A run that ``dv/known_failures.txt`` lists, or a unit suite with a listed test in it, stays out of the figures, because a failing run does not count. A run writes its file to ``$(BUILD)/test/coverage``, named after the run, and ``make test`` empties that folder before it starts.
+
+``scripts/coverage_runs.py`` picks the files from the plan of ``make test``. A run is repeated by ``make coverage`` when its file is missing or older than its binary, or when its result in ``$(BUILD)/test/logs`` is not a pass. ``make coverage`` alone therefore runs every Verilator run once, and after ``make test`` in the same ``BUILD`` it only merges. Every repeated run must pass.
 
 Tests for coverage
 ------------------
 
-Two burst tests in ``dv/tb/pcr_tb_burst_cov.sv`` reach cases that the other tests leave out. They run in the burst testbench like the others, and the reference model checks every output beat, APB read and ``irq_o`` edge.
+The tests below reach cases that the other tests leave out. They run in the top-level or burst testbench like the others, and the reference model checks every output beat, APB read and ``irq_o`` edge.
 
 .. list-table::
    :header-rows: 1
@@ -26,17 +28,33 @@ Two burst tests in ``dv/tb/pcr_tb_burst_cov.sv`` reach cases that the other test
    * - test
      - seeds
      - stimulus and checks beyond the model comparison
+   * - ``align_limits``
+     - 71
+     - a 16-QAM run at L = 2 with the tracker bypassed and ``ALIGN.DELAY0`` at 47, then a QPSK run at L = 4 with ``ALIGN.DELAY1`` at 47, each on a channel whose other polarization is 47 symbols late. Decoding is exact from beat 30.
    * - ``burst_reports``
      - 56, 57
      - ``CTRL``, ``ALIGN`` and ``IRQ_EN`` written with the strobe of their field off, a QPSK burst whose ten payload symbols end in the sync beat, a burst with ``PAYLOAD_LEN`` 0, three reports held while ``IRQ_EN`` is cleared and set, clears of ``BURST_COUNT``, ``NOSYNC_COUNT`` and ``LOST_COUNT``, and a ``REPORT_POP`` write that completes at the edge of a push into the empty FIFO. ``CTRL.ENABLE`` survives the masked write, ``irq_o`` follows ``IRQ_EN``, the counters read 0 after the clear, and every report comes out once and in order.
    * - ``burst_reset_states``
      - 57
      - a reset while idle, a reset when the guard, the preamble, the sync search or the payload of a burst is at the output stage, and a reset in the drain after a disable. The ID read whose setup phase is the first clock after each reset completes normally, the FIFO is empty, and ``STATUS`` reads 0 after the last reset.
+   * - ``burst_open_lanes``
+     - 61
+     - 48 noise-free 16-QAM bursts of 96 payload symbols, with preamble symbol 0 on each lane once, in an order drawn from the seed, and offsets drawn from -0.2 Rs to 0.2 Rs. Every payload symbol is delivered once and decoded exactly, and every report is complete, with the offset within the testbench tolerance.
+   * - ``burst_short_payload``
+     - 60
+     - eight noise-free 16-QAM bursts of 24 payload symbols at offsets -0.2 Rs to 0.15 Rs in steps of 0.05 Rs. Decoding must be exact from payload symbol 0.
+   * - ``burst_out_of_range``
+     - 62
+     - a burst of 4800 payload symbols under a chirp of 30 GHz/us, which moves the carrier by about 0.18 Rs between the seed and the end of the burst, then the same burst without chirp. The first report has the out-of-range flag and the second does not. Decoding is not checked, since the tracking gains are not designed for this chirp.
 
 Cover points
 ------------
 
-The cover code is in ``dv/tb/pcr_tb_cov.sv``. Its modules are bound into ``pcr_top``, ``pcr_cfo``, ``pcr_pream``, ``pcr_regs_fifo`` and ``pcr_ingress_gate``, so the unit testbenches contribute the points of their unit. They read ports and the signals between the units of ``pcr_top``, with two exceptions: the lanes of the gate-opening search in ``pcr_ingress_gate`` (``opening``), and the entry count of the report FIFO (``count_q``). A rename of these signals stops the coverage build.
+The cover code is in ``dv/tb/pcr_tb_cov.sv``. Its modules are bound into ``pcr_top``, ``pcr_cfo``, ``pcr_pream``, ``pcr_regs_fifo`` and ``pcr_ingress_gate``, so the unit testbenches contribute the points of their unit. They read the ports of the unit they are bound into and, in ``pcr_top``, the signals between its units. No point reads a register inside a unit:
+
+- The entry count of the report FIFO is counted again from ``push_i``, ``pop_i`` and ``dropped_o``, where a pop of an empty FIFO changes nothing.
+- The gate-opening lane is not a port of ``pcr_ingress_gate``. The gate rule of the burst chapter runs on the gate inputs (``estimate_i``, ``gate_i``, cleared by ``clear_i`` and by ``restart_i`` on a valid beat), and each lane at which it opens is sampled at the next ``open_o``. A gate that opened without a lane from this rule samples nothing, so a disagreement shows as a bin without a hit.
+- An edge of ``irq_o`` is put down to ``IRQ_EN`` when a write to ``IRQ_EN`` with strobe 0 changed its value at the edge of the change or in the two clocks before it, and to the report FIFO otherwise.
 
 Each point is a coverpoint or a plain cross of a covergroup, named as covergroup type and item, and every bin of it must be hit. Verilator numbers the bins of an array bin from 0, so ``lane[5]`` is lane 5 and ``ahead[0]`` is the first bin of its range.
 
@@ -149,9 +167,6 @@ Checker code is excluded as a class: every line inside an ```ifndef SYNTHESIS`` 
      - ``assign sb_o    = PREAM_LAT == LAT_DELAY ? merged : sb_q[LAT_DELAY];``
      - the condition is a constant of the package
    * - ``pcr_ingress.sv``
-     - ``function automatic int scale_digit(input int unsigned position);``
-     - called from parameters and generate conditions only, so it is evaluated during elaboration
-   * - ``pcr_ingress.sv``
      - ``default: run_d = RUN_IDLE;``
      - the run state has three legal values, and the fourth encoding cannot be reached
    * - ``pcr_ingress.sv``
@@ -164,9 +179,7 @@ Checker code is excluded as a class: every line inside an ```ifndef SYNTHESIS`` 
 Results
 -------
 
-``make coverage`` on commit 6e69d11, built with ``-Wno-WIDTHEXPAND`` added because the burst testbench of that commit did not build without it, failed: 53 runs passed and 46 failed against the reference model (data of run beat 0 in most top-level tests, the edges of ``STATUS.GATE`` and ``BURST_COUNT`` in several burst tests, a tracker assertion in ``cfo_seed`` and 14 MSDD unit tests), and a failing run writes no coverage. The eleven runs that wrote coverage (ten top-level and burst tests and the preamble unit suite) give 1993 of 2026 lines (98.4 %) and 732 of 774 branches (94.6 %). It took 66 minutes on a shared machine, most of it in the five builds. The runs alone took about 10 minutes for the top-level and burst tests with ``JOBS=2`` and under 2 minutes for each unit suite.
-
-The figures below were taken with ``scripts/coverage_report.py`` and the exclusions above from Verilator coverage runs of working versions of the RTL before that commit: 35 passing top-level and burst runs, and the tracker unit suite. The MSDD and preamble unit suites, the cover code and the two tests above were not part of these runs, so the figures are not a result of ``make coverage`` and do not count as one.
+``make coverage`` has not run whole on the committed flow. The figures below come from ``scripts/coverage_report.py`` on the coverage files of 23 passing top-level Verilator runs (the tests of ``dv/tb/tests.txt`` from ``smoke`` to ``drain_status`` without the known failures ``dr02`` and ``dr10``, and ``align_limits``) and of the tracker unit suite, on the RTL of commit a16c837 with the cover code and tests of this chapter. The burst suite, the MSDD and preamble unit suites and the remaining top-level runs are not in them, so they are not a result of ``make coverage``. The coverage build of the burst testbench was killed by the kernel for lack of memory on the shared machine, and the unit builds did not finish in time.
 
 .. list-table::
    :header-rows: 1
@@ -174,109 +187,74 @@ The figures below were taken with ``scripts/coverage_report.py`` and the exclusi
    * - file
      - lines
      - branches
+   * - ``pcr_amp``
+     - 53/53
+     - 23/23
    * - ``pcr_cfo``
-     - 144/148
-     - 72/74
+     - 88/91
+     - 36/37
    * - ``pcr_cfo_detector``
-     - 271/271
-     - 112/113
+     - 191/191
+     - 63/63
    * - ``pcr_cfo_tracker``
-     - 140/145
-     - 91/96
-   * - ``pcr_cordic``, ``pcr_cordic_lane``
-     - 122/122
-     - 46/46
-   * - ``pcr_delay``
-     - 22/22
-     - 6/6
+     - 102/102
+     - 47/47
+   * - ``pcr_cordic``
+     - 61/61
+     - 27/27
+   * - ``pcr_cordic_lane``
+     - 61/61
+     - 25/25
    * - ``pcr_egress``
-     - 103/106
-     - 41/45
-   * - ``pcr_ingress``, ``pcr_ingress_compress``
-     - 276/276
-     - 90/91
-   * - ``pcr_ingress_gate``
-     - 105/108
-     - 38/40
+     - 22/22
+     - 11/12
+   * - ``pcr_ingress``
+     - 161/169
+     - 52/53
+   * - ``pcr_ingress_compress``
+     - 6/6
+     - 0/0
+   * - ``pcr_ingress_envelope``
+     - 84/84
+     - 51/51
+   * - ``pcr_ingress_scale``
+     - 0/9
+     - 0/2
    * - ``pcr_mem``
      - 3/3
-     - 4/4
-   * - ``pcr_msdd``, ``pcr_msdd_norm``
-     - 284/299
-     - 84/89
-   * - ``pcr_pream`` and its submodules
-     - 305/305
-     - 89/90
+     - 3/4
+   * - ``pcr_msdd``
+     - 207/209
+     - 56/58
+   * - ``pcr_msdd_decide``
+     - 23/23
+     - 9/9
+   * - ``pcr_msdd_norm``
+     - 72/78
+     - 30/36
+   * - ``pcr_msdd_refine``
+     - 39/42
+     - 9/12
+   * - ``pcr_msdd_thresholds``
+     - 32/32
+     - 8/8
    * - ``pcr_regs``
-     - 209/212
-     - 116/123
-   * - ``pcr_regs_fifo``
-     - 14/14
-     - 15/15
+     - 181/219
+     - 103/127
    * - ``pcr_slice``
-     - 143/148
+     - 144/149
      - 51/56
+   * - ``pcr_substitute``
+     - 15/15
+     - 4/4
    * - total
-     - 2141/2179 (98.3 %)
-     - 855/888 (96.3 %)
+     - 1545/1619 (95.4 %)
+     - 608/654 (93.0 %)
 
-The lines and branches without a hit, by cause:
+Of the cover points, every bin of ``settings_cg`` (bypass and both alignments at 0, between and at 47 included, from ``align_limits``), ``align_write_cg`` and ``gear_cg.gear`` was hit. ``gear_cg.restart`` and the idle and draining bins of ``reset_cg.state`` are hit only by burst tests, and every point of the burst build had no data.
 
-.. list-table::
-   :header-rows: 1
+The burst tests were run on the simulator with a copy of the cover code that prints each sample. ``burst_open_lanes`` (seed 61) opened the gate on all 48 lanes, and every ``open_o`` of the gate took a lane from the gate rule. ``burst_reports`` (seed 57) gave one edge of ``irq_o`` in each direction put down to ``IRQ_EN``, and ``burst_reset_states`` (seed 57) sampled a reset in each of the four burst phases. ``burst_out_of_range`` (seed 62) passed with the out-of-range flag on the chirped burst. ``align_limits`` (seed 71) passed on both the simulator and Verilator.
 
-   * - file
-     - hole
-     - cause
-   * - ``pcr_regs``
-     - clears of ``BURST_COUNT``, ``LOST_COUNT`` and ``NOSYNC_COUNT``, writes to ``CTRL``, ``ALIGN.DELAY1`` and ``IRQ_EN`` with the strobe of the field off
-     - no test did it, ``burst_reports`` now does
-   * - ``pcr_egress``
-     - ``PAYLOAD_LEN`` of 0, a payload that ends in the sync beat
-     - no test did it, ``burst_reports`` now does
-   * - ``pcr_egress``
-     - burst symbol index and lock held at 2^16
-     - needs a burst longer than 65536 symbols, or a sync word after symbol 65535 of the burst
-   * - ``pcr_pream_seed``
-     - symbol position held at ``POS_HOLD``
-     - needs a burst that runs more than 65664 symbols past the detection
-   * - ``pcr_ingress``
-     - ``REPORT_SAT`` held at 65535
-     - needs 65535 saturated symbols in one burst (683 clipped beats)
-   * - ``pcr_ingress_gate``
-     - quiet count held at its maximum
-     - needs 2^17 quiet symbols (2731 beats of guard)
-   * - ``pcr_slice``
-     - margin shifts 1 to 4 and the reliability clamp
-     - no test drives an envelope with its top four bits set, and no margin reached the clamp
-   * - ``pcr_cfo``, ``pcr_cfo_tracker``, ``pcr_msdd``, ``pcr_msdd_norm``
-     - a few lines each
-     - these units changed after the runs, so the lines no longer match the source
+``burst_short_payload`` (seed 60) fails on the simulator. Burst 3 (offset -0.05 Rs, preamble symbol 0 on lane 18, ``PAYLOAD_LEN`` 24, 16-QAM at L = 2) decodes payload symbols 22 and 23 of polarization 1 as 0xE and 0x7 where 0xA and 0xF were sent, and the output matches the reference model. In an earlier version of ``burst_open_lanes`` with 24 payload symbols (seed 59), five bursts showed the same kind of error between payload symbols 16 and 23, and with 96 payload symbols none did.
 
-The runs that passed at commit 6e69d11 (``latency``, ``wrap``, ``dr04``, ``dr13``, ``burst_basic``, ``burst_lane47``, ``burst_reset_mid``, ``burst_regs_midburst``, ``burst_seed``, ``burst_sync_timeout`` and the preamble unit suite) hit every bin of ``sync_cg.lane`` and of ``settings_cg.modulation``, ``settings_cg.lsel``, ``settings_cg.modulation_x_lsel``, ``gear_cg.gear`` and ``gear_cg.restart``. The other points had bins without a hit, most of which the failing tests and the two tests above are written to reach:
-
-.. list-table::
-   :header-rows: 1
-
-   * - point
-     - bins without a hit
-   * - ``settings_cg.bypass``, ``settings_cg.delay0``, ``settings_cg.delay1``, ``align_write_cg.clamp0``, ``align_write_cg.clamp1``
-     - bypass on, alignment between and at the limit, writes above the limit
-   * - ``open_cg.lane``
-     - 32 of 48 lanes
-   * - ``burst_cg.gate_close``, ``burst_cg.search_end``, ``report_cg.kind``
-     - gate closing in the preamble and the sync search, search ended by the gate, truncated report
-   * - ``report_cg.out_of_range``
-     - the only bin, since no test drives the tracker Rs/8 away from its seed
-   * - ``fifo_cg.push``, ``fifo_cg.pop``, ``fifo_cg.push_meets_pop``, ``fifo_cg.lost``
-     - push into a full FIFO, pop of an empty FIFO, every push meeting a pop, lost report
-   * - ``irq_cg.cause``
-     - both edges by ``IRQ_EN``
-   * - ``bubble_cg.distance``
-     - 4 bins ahead and 19 bins behind the burst-start beat
-   * - ``reset_cg.state``, ``burst_reset_cg.state``
-     - reset while idle and in the drain, and in the preamble, sync search and payload at the output stage
-
-The two tests for coverage were run only in the simulator, on the committed RTL before they were added. ``burst_reset_states`` with seed 57 and ``burst_reports`` with seeds 57 and 58 passed their own checks and the model comparison. ``burst_reports`` with seed 56 failed: a ``STATUS`` read completing at edge 89, at the opening of the gate, returned 0x1 where the model gives 0x5, so the block and the model place the ``STATUS.GATE`` edge one clock apart. In the same runs the tracker assertion ``gear_thermometer_a`` failed, as it did in every burst test on that RTL. Under coverage on Verilator at commit 38b8532, seed 57 of both tests passed and seed 56 of ``burst_reports`` failed in the same way. The two passing runs hit every bin of ``reset_cg.state`` and ``burst_reset_cg.state`` and the empty bin of ``fifo_cg.push_meets_pop``, but not the bins of ``irq_cg.cause`` for ``IRQ_EN``, although ``irq_o`` followed ``IRQ_EN`` in the test, so the edge attribution of that covergroup is to be checked.
-
-The bins ahead of the burst-start beat are also hit by the idle input before the first burst of a test, so they say less than the bins behind it.
+The coverage counters and the cover code make every Verilator run slower. On the top-level testbench the Verilator CPU time went from 2.9 s to 5.9 s for ``smoke``, from 4.3 s to 8.4 s for ``latency`` and from 10.3 s to 28.0 s for ``random`` (seed 21), measured against a build without coverage from the RTL of an hour earlier. The coverage build of the top-level testbench took 51 minutes of wall time with ``JOBS=2`` at a load average of 20 to 36, and a build without coverage was not timed on the same RTL.
