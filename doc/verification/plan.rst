@@ -166,6 +166,9 @@ Checker code is excluded as a class: every line inside an ```ifndef SYNTHESIS`` 
    * - ``pcr_delay.sv``
      - ``assign sb_o    = PREAM_LAT == LAT_DELAY ? merged : sb_q[LAT_DELAY];``
      - the condition is a constant of the package
+   * - ``pcr_ingress_scale.sv``
+     - ``function automatic int digit(input int unsigned position);``
+     - called from parameters and generate conditions only, so it is evaluated during elaboration
    * - ``pcr_ingress.sv``
      - ``default: run_d = RUN_IDLE;``
      - the run state has three legal values, and the fourth encoding cannot be reached
@@ -217,9 +220,6 @@ Results
    * - ``pcr_ingress_envelope``
      - 84/84
      - 51/51
-   * - ``pcr_ingress_scale``
-     - 0/9
-     - 0/2
    * - ``pcr_mem``
      - 3/3
      - 3/4
@@ -248,8 +248,8 @@ Results
      - 15/15
      - 4/4
    * - total
-     - 1545/1619 (95.4 %)
-     - 608/654 (93.0 %)
+     - 1545/1610 (96.0 %)
+     - 608/652 (93.3 %)
 
 Of the cover points, every bin of ``settings_cg`` (bypass and both alignments at 0, between and at 47 included, from ``align_limits``), ``align_write_cg`` and ``gear_cg.gear`` was hit. ``gear_cg.restart`` and the idle and draining bins of ``reset_cg.state`` are hit only by burst tests, and every point of the burst build had no data.
 
