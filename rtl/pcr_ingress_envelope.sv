@@ -41,6 +41,9 @@ module pcr_ingress_envelope
   localparam int unsigned WEIGHTED_W = 24;
   localparam int unsigned THRESHOLD_W = EST_W + 1;
   localparam int unsigned REFINED = 13;
+  // at 48 lanes the masked lane sums stop at five rows after six counter levels and leave three
+  // to the weighting stage, because the compares and nine levels missed the clock in synthesis
+  localparam int unsigned PART_ROWS = LANES == 48 ? 5 : 2;
   localparam logic [SAMPLE_W-1:0] SAMPLE_MAX = '1;
 
   // the pop reads one entry ahead, so a sample must land two clocks before its beat updates
@@ -267,8 +270,8 @@ module pcr_ingress_envelope
     localparam int unsigned BASE = step == 0 ? 6 : 10;
     logic [NUM_POL-1:0][THRESHOLD_W-1:0] inner_threshold;
     logic [NUM_POL-1:0][THRESHOLD_W-1:0] outer_threshold;
-    logic [NUM_POL-1:0][1:0][1:0][PART_W-1:0] part_rows_d;
-    logic [NUM_POL-1:0][1:0][1:0][PART_W-1:0] part_rows_q;
+    logic [NUM_POL-1:0][1:0][PART_ROWS-1:0][PART_W-1:0] part_rows_d;
+    logic [NUM_POL-1:0][1:0][PART_ROWS-1:0][PART_W-1:0] part_rows_q;
     logic [NUM_POL-1:0][1:0][WEIGHTED_W-1:0] weighted_rows_d;
     logic [NUM_POL-1:0][1:0][WEIGHTED_W-1:0] weighted_rows_q;
     logic [NUM_POL-1:0][SAMPLE_W-1:0] sample_d;
@@ -297,7 +300,8 @@ module pcr_ingress_envelope
 
       pcr_ingress_compress #(
           .OPERANDS(LANES),
-          .WIDTH   (PART_W)
+          .WIDTH   (PART_W),
+          .ROWS    (PART_ROWS)
       ) u_inner (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),
@@ -308,7 +312,8 @@ module pcr_ingress_envelope
 
       pcr_ingress_compress #(
           .OPERANDS(LANES),
-          .WIDTH   (PART_W)
+          .WIDTH   (PART_W),
+          .ROWS    (PART_ROWS)
       ) u_outer (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),
@@ -324,19 +329,19 @@ module pcr_ingress_envelope
 
     for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_weight
       logic [0:0][WEIGHTED_W-1:0] total_row;
-      logic [1:0][WEIGHTED_W-1:0] inner_rows;
-      logic [1:0][WEIGHTED_W-1:0] outer_rows;
+      logic [PART_ROWS-1:0][WEIGHTED_W-1:0] inner_rows;
+      logic [PART_ROWS-1:0][WEIGHTED_W-1:0] outer_rows;
       logic [1:0][WEIGHTED_W-1:0] middle_scaled;
       logic [1:0][WEIGHTED_W-1:0] inner_scaled;
       logic [1:0][WEIGHTED_W-1:0] outer_scaled;
 
       assign total_row[0] = WEIGHTED_W'(lane_total_q[BASE+1][pol]);
-      assign inner_rows = {
-        WEIGHTED_W'(part_rows_q[pol][0][1]), WEIGHTED_W'(part_rows_q[pol][0][0])
-      };
-      assign outer_rows = {
-        WEIGHTED_W'(part_rows_q[pol][1][1]), WEIGHTED_W'(part_rows_q[pol][1][0])
-      };
+      always_comb begin
+        for (int row = 0; row < PART_ROWS; row++) begin
+          inner_rows[row] = WEIGHTED_W'(part_rows_q[pol][0][row]);
+          outer_rows[row] = WEIGHTED_W'(part_rows_q[pol][1][row]);
+        end
+      end
 
       pcr_ingress_scale #(
           .FACTOR(107 * SCALE),
@@ -352,7 +357,7 @@ module pcr_ingress_envelope
 
       pcr_ingress_scale #(
           .FACTOR(136 * SCALE),
-          .ROWS  (2),
+          .ROWS  (PART_ROWS),
           .WIDTH (WEIGHTED_W)
       ) u_inner (
           .clk_i  (clk_i),
@@ -364,7 +369,7 @@ module pcr_ingress_envelope
 
       pcr_ingress_scale #(
           .FACTOR(26 * SCALE),
-          .ROWS  (2),
+          .ROWS  (PART_ROWS),
           .WIDTH (WEIGHTED_W)
       ) u_outer (
           .clk_i  (clk_i),

@@ -198,7 +198,7 @@ Blind sample
   Stage 5 reduces the substituted estimates to a carry-save pair in nine levels of 3:2 counters. Stage 6 multiplies the pair by 57*48/LANES in ``pcr_ingress_scale``, which writes the constant in non-adjacent form, enters subtracted rows inverted and adds their +1 corrections as one constant operand. One 22 bit adder then gives ``57*S``, and bits 20 to 6 are ``u``. Stages 7 to 14 only hold ``u``.
 
 Refined sample
-  Stage 5 also reduces the threshold terms, which take the own estimate of a saturated lane and the substituted one otherwise, and registers whether the beat has a saturated symbol. Stage 6 forms ``S`` with a 22 bit adder and the first thresholds with ``pcr_ingress_scale`` and one 24 bit adder each. Each step then takes three stages. The first compares every lane with the two thresholds and reduces the masked estimates to carry-save pairs of ``A_in`` and ``A_out`` (16 bits at 48 lanes). The second scales ``S``, ``A_in`` and ``A_out`` by 107, 136 and 26 (times 48/LANES) and compresses the six rows, the ``A_out`` rows inverted with 2 added, to one pair. The third adds the pair on 24 bits and limits bits 23 to 7 to 32767. Stage 10 forms the second thresholds from ``v1`` with one 24 bit adder each. The substituted estimates are copied from stage 5 to stage 10 for the two compares (5,760 bits of flops at 48 lanes).
+  Stage 5 also reduces the threshold terms, which take the own estimate of a saturated lane and the substituted one otherwise, and registers whether the beat has a saturated symbol. Stage 6 forms ``S`` with a 22 bit adder and the first thresholds with ``pcr_ingress_scale`` and one 24 bit adder each. Each step then takes three stages. The first compares every lane with the two thresholds and reduces the masked estimates of ``A_in`` and ``A_out`` (16 bits at 48 lanes) to five rows each in six levels of counters. The second scales ``S``, ``A_in`` and ``A_out`` by 107, 136 and 26 (times 48/LANES) and compresses the scaled rows, the ``A_out`` rows inverted with 2 added, to one pair. With the masked sums reduced to pairs, the compares and nine levels missed the clock by 112 ps in a synthesis of the burst ingress at 48 lanes (``make synth-one`` with ``TOP=pcr_ingress``), and the reduction to five rows has not been synthesized yet. The third adds the pair on 24 bits and limits bits 23 to 7 to 32767. Stage 10 forms the second thresholds from ``v1`` with one 24 bit adder each. The substituted estimates are copied from stage 5 to stage 10 for the two compares (5,760 bits of flops at 48 lanes).
 
 Burst events
   The gate decides in stage 9. Its opening, close and close lane travel with their beat to stage 14, so the burst start clears the envelope on its own beat. ``burst_start_o`` and ``gate_o`` keep the gate's timing.
