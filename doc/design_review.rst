@@ -184,12 +184,12 @@ The three-pass detector, the stepped tracker gears and the rate term of the ramp
    * - E-3
      - The envelope lag ``K`` was given as 46 beats from an MSDD latency of 10, while the MSDD has 17 stages, so the text and the formula disagree and the output bits depend on which is used.
      - serious
-     - The algorithm chapter gives the formula with the present latencies (53 beats). ``K`` still moves with any retiming of the units it spans, which is listed as a known issue.
+     - ``K`` is a package constant of 64 beats, independent of the unit latencies, and elaboration stops when the decision loop no longer fits inside it, so a retiming changes no output bit.
      - model self-test, top-level tests
    * - E-4
      - Pass 1 needs 8 to 9 stages and passes 2 and 3 about 8 each at one adder per stage, against 6, 5 and 5.
      - minor
-     - The RTL splits the windows, weights and normalization over its 17 stages in carry-save form and meets the clock in the detector alone.
+     - The RTL splits the windows, weights and normalization over its stages in carry-save form (19 stages since the total weight of passes 2 and 3 got a stage of its own) and meets the clock in the detector alone.
      - synthesis of ``pcr_msdd`` alone
    * - E-5
      - ``S * m`` and ``e * m`` multiply by a factor that depends on the data, which the rule for constant products does not cover.
@@ -264,8 +264,8 @@ A read of the landed RTL, testbench and documents found the faults below. Each w
    * - L-1
      - A noise-free 16-QAM payload of inner and middle symbols alone decodes wrongly, because the envelope is the mean magnitude, which sets the ring thresholds right only when the three rings are equally likely.
      - serious
-     - After the blind start, the envelope follows a sample formed from the slicer's decided rings, applied ``K`` beats later and bound to its beat. Payloads of one or two rings decode exactly after a mixed lead-in or a preamble. A run that starts with inner and middle symbols alone is still 24 % low at its start, beyond what the decided rings correct within the test, and inner alone is the same signal as outer alone at a third of the amplitude.
-     - ``ring_subsets``, ``burst_ring_subsets``, ``dr02`` (listed as failing), ``middle_only`` (listed as failing)
+     - The blind sample of 16-QAM is refined inside its own beat by two steps that classify each usable symbol against thresholds from the sample before and weight it by its ring, so two rings of any mix in which inner symbols take part set the amplitude from the first beat. After the blind start the envelope follows a sample formed from the slicer's decided rings, applied ``K`` beats later and bound to its beat. Middle and outer symbols alone at the run start still leave the sample 12 to 16 % high, and inner alone is the same signal as outer alone at a third of the amplitude. A run with middle-ring symbols alone keeps the pass-1 anchor of its last diagonal symbol while the phase drifts.
+     - ``dr02``, ``ring_subsets``, ``ring_mix_start`` (run 5 listed as failing), ``ring_mix_lead`` and ``middle_only`` (listed as failing), ``burst_ring_subsets``, ``burst_ring_mix``
    * - L-2
      - Saturated and zero-magnitude symbols moved the thresholds of their beat.
      - serious
@@ -274,8 +274,8 @@ A read of the landed RTL, testbench and documents found the faults below. Each w
    * - L-3
      - The saturation flag changed no output, so the deliberate fault of the wrong polarization's flag survived.
      - minor
-     - A saturated symbol takes class middle, so it never enters the tracker's pairs or the pass-1 reference, and it gets reliability 0.
-     - ``overdriven_pol``, mutant row 5
+     - A saturated symbol takes class middle, so it never enters the tracker's pairs or the pass-1 reference, and it gets reliability 0. Its own magnitude counts in the thresholds of the refinement steps but not in the sample, so outer points that clip no longer pull the envelope low, and in the burst build a beat with a clipped symbol takes the refined sample instead of the plain mean.
+     - ``overdriven_pol``, ``burst_clipped_pol``, mutant row 5
    * - L-4
      - The ring threshold factors were written twice, in opposite orders.
      - minor
