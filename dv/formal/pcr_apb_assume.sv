@@ -47,7 +47,8 @@ module pcr_apb_assume
       !rst_ni || !live_q || !(setup_q || waiting_q) || psel_i && penable_i && request == request_q);
   access_ends :
   assume property (@(posedge clk_i) !rst_ni || !live_q || !done_q || !penable_i);
+  // the requester leaves reset idle, so an access phase always follows its own setup phase
   access_after_setup :
-  assume property (@(posedge clk_i) !rst_ni || !live_q || !penable_i || setup_q || waiting_q);
+  assume property (@(posedge clk_i) !rst_ni || !penable_i || live_q && (setup_q || waiting_q));
 
 endmodule
