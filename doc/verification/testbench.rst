@@ -56,6 +56,8 @@ Checks
      - interface chapter
    * - ``prdata`` of reads and ``pslverr`` of every access, including the reads that the background reader makes during traffic
      - reference model
+   * - ``irq_o`` at every edge
+     - reference model
    * - ``m_tvalid``, ``pready`` and ``irq`` low in reset
      - interface chapter
    * - ``BEAT_COUNT``, ``SAT_COUNT`` and ``ZERO_COUNT`` reads
@@ -65,7 +67,7 @@ The counter tally adds a beat accepted at edge *t* from edge *t* + 3 on, lets a 
 
 Where a test asks for it, a background reader reads the register map during traffic, from the first beat of a run until its last output beat has left. It takes every readable address once per round in a random order, with a gap of 0 clocks (60 %) or 1 to 5 clocks before each read, and it draws its gaps and order from a generator of its own, so that the stimulus of the test is the same with or without it. Each read is compared with the reference model like any other. A test that uses it requires at least one read of every address during traffic.
 
-A test fails when any check fails, when fewer output beats or decoded nibbles were compared than the test requires, or when expected beats are still owed. The end of each test waits at most ``LATENCY_CONT`` + 64 clocks for owed beats, and a cycle watchdog stops any test after 400,000 clocks (``+CLOCKS`` changes it). Each run ends with the line ``TEST <name> PASSED`` or ``TEST <name> FAILED``, and a failed run exits with a non-zero status through ``$fatal``. The line covers the testbench's own checks. A failed assertion inside the design is reported by the simulator, which then exits with a non-zero status (Verilator stops at it), so the run fails even where the line says ``PASSED``.
+A test fails when any check fails, when fewer output beats or decoded nibbles were compared than the test requires, or when expected beats are still owed. The end of each test waits at most ``LATENCY_CONT`` + 64 clocks for owed beats, and a cycle watchdog stops any test after 400,000 clocks (``+CLOCKS`` changes it). Each run ends with the line ``TEST <name> PASSED`` or ``TEST <name> FAILED``, and a failed run exits with a non-zero status through ``$fatal``. The line covers the testbench's own checks. A failed assertion inside the design is reported by the simulator, which then exits with a non-zero status (Verilator stops at it), so the run fails even where the line says ``PASSED``. The file lists also compile the check modules of ``dv/formal/pcr_checks.f``, which are bound into the design, so their assertions run in every test (among them the rule that the first beat to reach the detectors after reset carries ``first``).
 
 Decoded nibbles are compared from symbol 1 of each run on, because symbol 0 has no predecessor. A symbol whose aligned source lies before the run, a zero-magnitude symbol, and a symbol that the channel model marks as distorted are not compared. A test may also skip the first beats of each run, which is its settle point in the test table.
 
@@ -212,6 +214,20 @@ Tests
      - 64, 66
      - no noise, polarization 0 at 1.25 times the amplitude, so that its outer points clip within 15 degrees of an axis: 16-QAM at carrier phases of 47 and 133 degrees with zero offset, where every outer point of polarization 0 clips, and at 20 degrees with 0.1 Rs
      - exact decoding of every symbol that is not saturated, reliability 0 on every saturated symbol, register reads during traffic
+   * - ``ring_mix_lead``
+     - 67
+     - no noise, 24 runs with a lead-in of equally likely rings as in ``ring_subsets``. At each L there are five 16-QAM runs (inner and middle, middle only, outer only, inner only, inner and outer) at ``INIT_OFFSET`` of 0, 0.3, -0.45 and 0.44 Rs for L = 1, 2, 4 and 8, with offsets of -0.12, -0.06, 0, +0.07 and +0.12 Rs from it in rotation, and one QPSK run, at +0.12 Rs from 0.45 Rs, -0.12 Rs from -0.3 Rs, 0 Rs and +0.09 Rs from 0.2 Rs for L = 1, 2, 4 and 8
+     - exact decoding from beat 1, or from beat 96 after a 96-beat lead-in, register reads during traffic
+   * - ``ring_mix_start``
+     - 68
+     - no noise, 18 runs of 16-QAM with two rings from the first beat (inner and middle, inner and outer, middle and outer), rings equally likely at L = 1 and 2 and points equally likely at L = 4 and 8. Each mix runs 200 beats at every L at zero offset from ``INIT_OFFSET`` of 0, 0.3, -0.45 and 0.2 Rs, and 250 beats at L = 2 with +0.1 Rs from -0.2 Rs and at L = 8 with -0.11 Rs from 0.45 Rs
+     - exact decoding from beat 1 at zero offset and from beat 96 otherwise, register reads during traffic
+   * - ``align_limits``
+     - 71
+     - no noise, zero offset, carrier phases of 25 and -40 degrees, 120 beats per run: 16-QAM at L = 2 with the tracker bypassed and ``ALIGN`` 47 on polarization 0 against a skew of 47 symbols on polarization 1, then QPSK at L = 4 with ``ALIGN`` 47 on polarization 1 against the same skew on polarization 0
+     - exact decoding from beat 30
+
+Both ring-mix tests log each run with its number (from 0, in the order above), settings and error count.
 
 The first test of the list also runs from a random initial state of ``pcr_top``.
 
@@ -230,7 +246,30 @@ The testbench is built once and the test is chosen at run time with ``+TEST=name
 Results
 -------
 
-The model figures below are those of the three-pass detector of commit 70cf563. The design results were taken on the simulator with the seeds of the list, against the RTL of commit 1d92305 together with the uncommitted detector and formal-check changes that were in the working tree at that time. The design does not yet follow the envelope and burst-cut rules of the specification, so many tests fail on the comparison with the model. The runs of earlier commits no longer apply, because the specification has changed since.
+The tests that are expected to fail are listed in ``dv/known_failures.txt`` with their reasons, once for each simulator. For every top-level test on that list the reason states that the output of the design matches the reference model, so the failing check is a decode or error-rate check that the algorithm as specified does not meet.
+
+.. list-table:: Known failures of the top-level tests
+   :header-rows: 1
+
+   * - test
+     - seed
+     - failing check
+   * - ``dr10``
+     - 35
+     - symbol error rate at 18 dB above twice that of the known-carrier receiver, because the reference noise of the L = 8 detector and the tracker cost more than that
+   * - ``middle_only``
+     - 62
+     - exact decoding from beat 137. The tracker holds the rate on middle-ring pairs, but pass 1 keeps the last diagonal anchor while the carrier phase drifts past the 26.6 degree sub-point margin.
+   * - ``ring_mix_lead``
+     - 67
+     - exact decoding from about beat 103 in the middle-only runs at an offset from ``INIT_OFFSET``, for the same reason as ``middle_only``
+   * - ``ring_mix_start``
+     - 68
+     - exact decoding in run 5 (middle and outer rings from the run start, L = 2). The refined envelope sample settles 12 to 16 % high for this mix, and outer symbols are taken for middle ones.
+
+``dr02`` and ``overdriven_pol`` with seed 66, which failed their decode checks on the reference model before, were taken off the list with the refined envelope sample of the algorithm chapter ("Refined sample", commit 0fa549e). No result of the current commit is recorded in this chapter.
+
+The paragraphs and the table below record earlier runs and do not describe the present design. The model figures are those of the three-pass detector of commit 70cf563. The design results were taken on the simulator with the seeds of the list, against the RTL of commit 1d92305 together with the uncommitted detector and formal-check changes that were in the working tree at that time. At that commit the design did not yet follow the envelope and burst-cut rules of the specification, so many tests failed on the comparison with the model. The tests ``ring_mix_lead``, ``ring_mix_start`` and ``align_limits`` did not exist then.
 
 .. list-table::
    :header-rows: 1
@@ -243,16 +282,16 @@ The model figures below are those of the three-pass detector of commit 70cf563. 
      -
    * - ``static_offset``, ``zero_sat``, ``bubbles``, ``reset_mid``, ``apb_midstream``, ``random`` (seeds 21, 22, 26 and 28), ``dr14``, ``dr15``, ``ring_subsets``, ``saturation_exact``, ``overdriven_pol`` (seed 64)
      - fail
-     - data and reliability, because the 16-QAM envelope is not held from beat 6 and does not follow the decisions from beat ``K`` on, and unusable symbols are not replaced in the envelope samples (in ``ring_subsets`` a ``W_EST`` read differs first)
+     - data and reliability, because the 16-QAM envelope was not held from beat 6 and did not follow the decisions from beat ``K`` on, and unusable symbols were not replaced in the envelope samples (in ``ring_subsets`` a ``W_EST`` read differed first)
    * - ``dr02``, ``dr10``, ``middle_only``, ``overdriven_pol`` (seed 66)
      - fail
-     - decode checks, which also fail on the reference model (see below)
+     - decode checks, which also failed on the reference model of that commit (see below)
 
-To separate the specification from the design, every test was also run with a second instance of the reference model in place of the design, in a scratch harness that is not part of the repository. Every test passes there except the following, whose decode checks fail on the algorithm as specified:
+To separate the specification from the design, every test was also run with a second instance of the reference model of commit 70cf563 in place of the design, in a scratch harness that is not part of the repository. Every test passed there except the following, whose decode checks failed on the algorithm as specified at that commit:
 
-* ``dr02``: 7325 wrong nibbles. The blind mean of the repeated inner, middle+, middle-, inner pattern is 2.29 d, 24 % low, which puts middle symbols above the tentative outer threshold. The decision-directed samples start at beat ``K`` and follow decisions that are partly wrong, so the envelope recovers slowly. In a 400-beat run of the same stimulus on the model, 238 nibbles from beat 100 on are wrong and none from beat 200 on, while each run of the test lasts 150 beats.
-* ``middle_only``: errors from beat 37 of the first run. With no inner or outer symbol, the tracker has no pairs and runs on with the rate that it had after the lead-in, and pass 1 keeps the anchor of the last diagonal symbol, so the phase drifts until the sub-point decisions flip.
-* ``overdriven_pol`` with seed 66: 42 errors at the start of the run at 47 degrees. Clipping hits only outer points, so the substituted lanes of the blind sample hold too few outer symbols and the envelope of the first beats is low. Seed 64 passes.
+* ``dr02``: 7325 wrong nibbles. The blind mean of the repeated inner, middle+, middle-, inner pattern was 2.29 d, 24 % low, which put middle symbols above the tentative outer threshold. The decision-directed samples started at beat ``K`` and followed decisions that were partly wrong, so the envelope recovered slowly. In a 400-beat run of the same stimulus on that model, 238 nibbles from beat 100 on were wrong and none from beat 200 on, while each run of the test lasts 150 beats.
+* ``middle_only``: errors from beat 37 of the first run. With no inner or outer symbol, the tracker of that commit had no pairs and ran on with the rate that it had after the lead-in, and pass 1 kept the anchor of the last diagonal symbol, so the phase drifted until the sub-point decisions flipped. Since commit a8d0fe3 the tracker measures the frequency on middle-ring pairs of the same sub-point in a beat without a diagonal pair, and the listed failure starts at beat 137.
+* ``overdriven_pol`` with seed 66: 42 errors at the start of the run at 47 degrees. Clipping hits only outer points, so the substituted lanes of the blind sample held too few outer symbols and the envelope of the first beats was low. Seed 64 passed.
 * ``dr10``: symbol error rate 1.27e-2 against 5.2e-4 for the known-carrier receiver.
 
 Burst testbench
@@ -394,6 +433,34 @@ Tests
      - 55
      - polarization 0 at 1.25 times the amplitude in three noise-free 16-QAM bursts (0 Rs at 47 degrees, where every outer point of part A clips, 0.2 Rs and -0.15 Rs), then at 1.5 times in two QPSK bursts
      - exact decoding of every payload symbol that is not saturated, reliability 0 on every saturated one, reports
+   * - ``burst_reports``
+     - 56, 57
+     - QPSK at L = 2: writes whose byte strobes leave ``CTRL``, ``ALIGN`` and ``IRQ_EN`` alone, a 10-symbol payload that ends in the sync beat, an empty payload, a burst without the sync word and two normal bursts whose reports wait while ``IRQ_EN`` is cleared and set again, clears of the burst counters, and a ``REPORT_POP`` write to the empty FIFO that meets the push of the next report
+     - no ``pslverr`` on the partial writes, ``CTRL.ENABLE`` kept, 10 and 0 symbols delivered, ``irq_o`` following ``IRQ_EN``, ``NOSYNC_COUNT`` 1 and every burst counter 0 after its clear, the report that meets the pop kept
+   * - ``burst_reset_states``
+     - 57
+     - 16-QAM at L = 4 with the rate seed, ``PAYLOAD_LEN`` 600: reset while idle, with the guard, the preamble, the sync search and the payload of a burst at the output stage, and inside the drain of a disable that follows a whole burst
+     - ID read in the first clock after each reset, empty FIFO, exact decoding and ``BURST_COUNT`` 1 for the whole burst, ``STATUS.DRAINING`` in the drain and ``STATUS`` 0 after the reset, 12 reads during traffic
+   * - ``burst_ring_mix``
+     - 58
+     - noise-free 16-QAM bursts with 2000 payload symbols, six at each L (inner and middle, middle only, outer only, inner only, inner and outer, middle and outer) at offsets of ±0.05, ±0.15 and ±0.25 Rs in an order shifted for each L, with the rate seed at L = 2 and 8
+     - exact decoding from payload symbol 0, 2000 symbols delivered per burst, reports with lock and offset
+   * - ``burst_qpsk_offsets``
+     - 59
+     - noise-free QPSK bursts with 2000 payload symbols, six at each L at offsets of 0.25, -0.2, 0.1, -0.25, 0 and 0.2 Rs rotated by one for each L, with the rate seed at L = 1 and 4
+     - exact decoding from payload symbol 0, 2000 symbols delivered per burst, reports with lock and offset
+   * - ``burst_short_payload``
+     - 60
+     - eight noise-free 16-QAM bursts, L = 2, no rate seed, ``PAYLOAD_LEN`` 24, at offsets from -0.2 to 0.15 Rs in steps of 0.05 Rs, preamble symbol 0 on lanes 3, 8 and so on to 38
+     - exact decoding from payload symbol 0, 24 symbols delivered per burst, reports with lock and offset
+   * - ``burst_open_lanes``
+     - 61
+     - one noise-free 16-QAM burst with preamble symbol 0 on each of the 48 lanes, in an order drawn from the seed, L = 2 with the rate seed, ``PAYLOAD_LEN`` 96, random offsets within ±0.2 Rs, sent in groups of eight so that the reports fit in the FIFO
+     - exact decoding from payload symbol 0, 96 symbols delivered per burst, reports with lock and offset
+   * - ``burst_out_of_range``
+     - 62
+     - two 16-QAM bursts at 0.05 Rs, L = 2 with the rate seed, ``PAYLOAD_LEN`` 4800. The first has a chirp of 3e16 Hz/s (30 GHz/us), which moves the carrier by about 0.18 Rs between the seed and the end of the payload.
+     - 4800 symbols delivered per burst, ``REPORT_FLAGS`` 9 (valid and tracker out of range) with the lock of the first burst, a normal report for the second. Decoding is compared with the model only, for both bursts.
 
 A test fails when a check fails, when fewer output beats or nibbles were compared than it requires, or when expected beats are still owed after ``LATENCY_BURST`` + 64 clocks.
 
@@ -409,6 +476,10 @@ The file lists ``dv/tb/burst_sim.f`` and ``dv/tb/burst_verilator.f`` hold the so
 Results
 -------
 
-Against the same RTL on the simulator, ``burst_basic``, ``burst_reset_mid``, ``burst_sync_timeout``, ``burst_gate_close_payload``, ``burst_regs_midburst`` and ``burst_seed`` pass. ``burst_lane47``, ``burst_lookalike``, ``burst_back_to_back``, ``burst_gate_close_preamble`` and ``burst_fifo_full`` fail on reads during traffic, where ``BURST_COUNT`` counts a burst start and ``STATUS.GATE`` follows the gate earlier than at *t* + 9 and *t* + 8. ``burst_bubbles``, ``burst_ring_subsets`` and ``burst_clipped_pol`` fail on data and reliability (envelope rules), and ``burst_disable_cut`` fails because no closing beat and no report follow a disable. On Verilator 5.052, ``burst_lookalike``, ``burst_disable_cut`` and ``burst_ring_subsets`` gave the same results with the first differences at the same edges against the same RTL, as did ``burst_basic``, ``burst_fifo_full`` and ``burst_clipped_pol`` against the RTL of commit f8fb6b4. The continuous tests ``ring_subsets``, ``saturation_exact``, ``overdriven_pol`` (seed 64) and ``dr15`` gave the same results on Verilator as on the simulator against the RTL of commit 1d92305, with the same first differences and the same numbers of compared beats, nibbles and reliabilities.
+The only burst test in ``dv/known_failures.txt`` is ``burst_short_payload`` (seed 60). Its decode check fails in the last two symbols of the 24-symbol payload of burst 3 (counted from 0, 16-QAM at L = 2 and -0.05 Rs), and the list states that the output matches the reference model. ``burst_clipped_pol`` was taken off the list with the refined envelope sample of the algorithm chapter (commit 0fa549e), which the burst build uses for 16-QAM on a polarization whose beat holds a saturated symbol. No result of the current commit is recorded in this chapter.
 
-With the reference model in place of the design every burst test passes except ``burst_clipped_pol``, whose decode check fails on the algorithm as specified: in the burst at 0 Rs and 47 degrees every outer point of part A on polarization 0 clips, so the substituted lanes of the blind samples hold inner symbols only, the envelope of the preamble is about half its value, and the payload decisions that the decision-directed samples then follow are wrong.
+The following paragraphs record earlier runs and do not describe the present design. They name only the tests that were run, and ``burst_ring_mix``, ``burst_qpsk_offsets``, ``burst_short_payload``, ``burst_open_lanes`` and ``burst_out_of_range`` did not exist then.
+
+Against the same RTL as the top-level runs (commit 1d92305 with the uncommitted changes named there) on the simulator, ``burst_basic``, ``burst_reset_mid``, ``burst_sync_timeout``, ``burst_gate_close_payload``, ``burst_regs_midburst`` and ``burst_seed`` passed. ``burst_lane47``, ``burst_lookalike``, ``burst_back_to_back``, ``burst_gate_close_preamble`` and ``burst_fifo_full`` failed on reads during traffic, where ``BURST_COUNT`` counted a burst start and ``STATUS.GATE`` followed the gate earlier than at *t* + 9 and *t* + 8. ``burst_bubbles``, ``burst_ring_subsets`` and ``burst_clipped_pol`` failed on data and reliability (envelope rules), and ``burst_disable_cut`` failed because no closing beat and no report followed a disable. On Verilator 5.052, ``burst_lookalike``, ``burst_disable_cut`` and ``burst_ring_subsets`` gave the same results with the first differences at the same edges against the same RTL, as did ``burst_basic``, ``burst_fifo_full`` and ``burst_clipped_pol`` against the RTL of commit f8fb6b4. The continuous tests ``ring_subsets``, ``saturation_exact``, ``overdriven_pol`` (seed 64) and ``dr15`` gave the same results on Verilator as on the simulator against the RTL of commit 1d92305, with the same first differences and the same numbers of compared beats, nibbles and reliabilities.
+
+In the runs recorded with commit 70dbfb9, with the reference model in place of the design, every burst test passed except ``burst_clipped_pol``, whose decode check failed on the algorithm as specified at that commit. In the burst at 0 Rs and 47 degrees every outer point of part A on polarization 0 clips, so the substituted lanes of the blind samples held inner symbols only. The envelope of the preamble was about half its value, and the payload decisions that the decision-directed samples then followed were wrong.

@@ -89,10 +89,16 @@ Tests
      - eight runs with random gain shifts 0 to 15, random ``GEAR_LEN`` and ``INIT_OFFSET``
    * - ``cfo_long_run``
      - 66,001 beats with ``GEAR_LEN`` = 40 and noisy phases, so a beat counter that wraps at 2^16 would bring the acquisition gains back
+   * - ``cfo_gear_steps``
+     - 16-QAM at 0.03 Rs sweeping by 0.0006 Rs per beat with gain shifts (1, 3) to (9, 15) and ``GEAR_LEN`` = 3 for 420 beats, then QPSK at -0.05 Rs sweeping by -0.0004 Rs per beat with shifts (5, 9) to (3, 7) and ``GEAR_LEN`` = 2, phase noise of ±30 LSB and 20 % bubbles, so the gains pass through every gear of a run
+   * - ``cfo_chirp``
+     - a sweep of ±0.0046 Rs per beat (80 GHz/us at 28.8 GBd), QPSK from 0 Rs and 16-QAM from 0.1 Rs, 300 beats each, with phase noise and 15 % bubbles
+   * - ``cfo_seed``
+     - rate seeds of both signs, a seed followed by a clear, two seeds on consecutive beats and a seed in bypass, with sweeping carriers and 25 % bubbles
    * - ``cfo_middle_pairs``
-     - 16-QAM at 0.04 Rs with ten beats of all rings and then middle-ring symbols alone, so the offset is held on middle pairs of the same sub-point
+     - 16-QAM at 0.04 Rs with phase noise of ±6 LSB, ten beats of all rings and then 290 beats of middle-ring symbols alone, 15 % bubbles, convergence check, so the offset is held on middle pairs of the same sub-point
    * - ``cfo_middle_mix``
-     - middle-ring runs with a rare diagonal symbol, from the first beat with a 0.02 Rs error of ``INIT_OFFSET``, and with phase noise of up to ±40 LSB that moves pairs across the window, with clipped and zero-magnitude symbols, then a QPSK run
+     - 16-QAM at -0.07 Rs with 97 % middle-ring symbols from the first beat and phase noise of ±20 LSB, then middle-ring symbols alone at 0.03 Rs with ``INIT_OFFSET`` 0.02 Rs away, phase noise of ±40 LSB that moves pairs across the detector window and 5 % zero-magnitude symbols, then a QPSK run, 10 % bubbles
 
 .. list-table:: MSDD tests (``tb_pcr_msdd``)
    :header-rows: 1
@@ -135,9 +141,11 @@ The tests are listed with their seeds in ``dv/unit/tests_cfo.txt`` and ``dv/unit
 Results
 -------
 
-Every test was run on both simulators at ``LANES`` = 48 and 4 with seed 1, and from a random start state with seed 5. Both simulators print the same test lines, with the same numbers of compared beats. Both suites also passed with seeds 2 to 16 on the simulator, alternating between 48 and 4 lanes, and with seeds 2 to 4 and 6 at 48 lanes on Verilator from a random start state. A suite runs in a few seconds on either simulator. The Verilator build at 48 lanes takes about two minutes.
+No unit test is listed in ``dv/known_failures.txt``. The runs below were recorded with commit 82d84e0 and cover the tests of that commit, which were 15 tracker tests (up to ``cfo_long_run`` in the table above) and all 20 MSDD tests. They were not repeated for the tracker tests ``cfo_gear_steps``, ``cfo_chirp`` and ``cfo_seed`` (commit e1464ef) and ``cfo_middle_pairs`` and ``cfo_middle_mix`` (commit a8d0fe3), which bring the tracker list to 20, nor for the changes to the tracker and the detector since then. No result of the current commit is recorded here.
 
-.. list-table::
+Every test was run on both simulators at ``LANES`` = 48 and 4 with seed 1, and from a random start state with seed 5. Both simulators printed the same test lines, with the same numbers of compared beats. Both suites also passed with seeds 2 to 16 on the simulator, alternating between 48 and 4 lanes, and with seeds 2 to 4 and 6 at 48 lanes on Verilator from a random start state. A suite ran in a few seconds on either simulator, and the Verilator build at 48 lanes took about two minutes.
+
+.. list-table:: Unit results at commit 82d84e0
    :header-rows: 1
 
    * - testbench
@@ -196,4 +204,6 @@ Besides the comparison with the model, some tests require the events that their 
    * - ``pream_random``
      - ten bursts with random thresholds, timeouts, offsets, chirp, noise, zero symbols and bubbles
 
-The tests are listed in ``dv/unit/tests_pream.txt`` and the sources in ``dv/unit/tb_pcr_pream.f``. Against the preamble unit of commits ec2b8e1, a26bab2 and 39bec72 (``PREAM_LAT`` = 8) every test passed on the simulator at ``LANES`` = 48 and 4 with seed 1, with seeds 2 (4 lanes) and 3 (48 lanes), and from a random start state (start-state seed 7), and on Verilator at 48 lanes with seed 1 and from a random start state with seed 5.
+The testbench holds two benches, one at ``LANES`` = 48 and one at 12 lanes, because the 64-symbol detection window reaches more than two beats back only on a bus narrower than 32 lanes. The runs of the 12-lane bench carry the suffix ``_lanes12`` (``pream_detect_lanes12``).
+
+The tests are listed in ``dv/unit/tests_pream.txt`` and the sources in ``dv/unit/tb_pcr_pream.f``. Against the preamble unit of commits ec2b8e1, a26bab2 and 39bec72 (``PREAM_LAT`` = 8) every test passed on the simulator at ``LANES`` = 48 and 4 with seed 1, with seeds 2 (4 lanes) and 3 (48 lanes), and from a random start state (start-state seed 7), and on Verilator at 48 lanes with seed 1 and from a random start state with seed 5. These runs predate the 12-lane bench (commit fbe7f91) and the two later changes to the detection and seed stages (commits 75b3f64 and 537435a), and were not repeated for them.
