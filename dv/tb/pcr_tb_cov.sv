@@ -17,7 +17,7 @@ module pcr_tb_cov_top
     input logic                       irq_i,
     input logic                       active_i,
     input logic                       draining_i,
-    input logic                       ingress_valid_i,
+    input logic                       ingress_sb_valid_i,
     input sideband_t                  ingress_sb_i,
     input logic                       egress_valid_i,
     input sideband_t                  egress_sb_i,
@@ -79,7 +79,7 @@ module pcr_tb_cov_top
   reset_cg resets = new;
 
   always @(posedge clk_i) begin
-    if (rst_ni && ingress_valid_i && ingress_sb_i.first) settings.sample();
+    if (rst_ni && ingress_sb_valid_i && ingress_sb_i.first) settings.sample();
     if (rst_ni && align_write) align_writes.sample();
   end
 
@@ -98,7 +98,9 @@ module pcr_tb_cov_top
   end
 
   if (BURST) begin : g_burst
-    localparam int HISTORY = STAGES + LAT_INGRESS - 1;
+    // the ingress sideband trails its beat, which entered SIDEBAND clocks before it
+    localparam int SIDEBAND = LAT_INGRESS + LAT_SIDEBAND;
+    localparam int HISTORY = STAGES + SIDEBAND - 1;
 
     typedef enum logic [1:0] {
       PHASE_GUARD,
@@ -119,7 +121,7 @@ module pcr_tb_cov_top
     logic                 irq_q;
 
     assign phase = egress_sb_i.first ? PHASE_PREAMBLE : phase_q;
-    assign burst_start = ingress_valid_i && ingress_sb_i.first;
+    assign burst_start = ingress_sb_valid_i && ingress_sb_i.first;
     assign irq_en_write = write_done && paddr_i == ADDR_IRQ_EN && pstrb_i[0];
     assign irq_en_change = (irq_en_write && pwdata_i[0] != irq_en_q) ||
         irq_en_q != irq_en_history_q[0] || irq_en_history_q[0] != irq_en_history_q[1];
@@ -203,16 +205,15 @@ module pcr_tb_cov_top
           if (phase_q == PHASE_PAYLOAD) phase_q <= PHASE_GUARD;
         end
 
-        // the ingress output holds the beat that entered LAT_INGRESS clocks ago
         valid_history_q <= {valid_history_q[HISTORY-2:0], s_tvalid_i};
         if (burst_start) begin
           for (int index = 0; index < HISTORY; index++) begin
-            if (!valid_history_q[index] && index != LAT_INGRESS - 1) begin
-              bubbles.sample(LAT_INGRESS - 1 - index);
+            if (!valid_history_q[index] && index != SIDEBAND - 1) begin
+              bubbles.sample(SIDEBAND - 1 - index);
             end
           end
-          if (!s_tvalid_i) bubbles.sample(LAT_INGRESS);
-          distance_q <= LAT_INGRESS + 1;
+          if (!s_tvalid_i) bubbles.sample(SIDEBAND);
+          distance_q <= SIDEBAND + 1;
         end else if (distance_q < STAGES) begin
           if (!s_tvalid_i) bubbles.sample(distance_q);
           distance_q <= distance_q + 1;
@@ -479,7 +480,7 @@ bind pcr_top pcr_tb_cov_top #(
     .irq_i          (irq_o),
     .active_i       (active),
     .draining_i     (draining),
-    .ingress_valid_i(ingress_valid),
+    .ingress_sb_valid_i(ingress_sb_valid),
     .ingress_sb_i   (ingress_sb),
     .egress_valid_i (slice_valid),
     .egress_sb_i    (slice_sb),
