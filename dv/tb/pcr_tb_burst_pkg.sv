@@ -1470,6 +1470,59 @@ package pcr_tb_burst_pkg;
     endtask
   endclass
 
+  // a pop of the empty FIFO, then the last push meets a pop with one report stored
+  class test_burst_fifo_corners extends pcr_burst_test;
+    int lead_guard;
+
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 2 * 96 * 2;
+      lead_guard  = 192;
+    endfunction
+
+    virtual task body();
+      longint push_edge;
+      int count;
+      env.new_burst_channel(seed, 1);
+      env.setup(1, 1, 1, 96);
+      env.write_ok(ADDR_REPORT_POP, 0);
+      env.expect_empty();
+      env.read_value(ADDR_LOST_COUNT, count);
+      env.require(count == 0, $sformatf("LOST_COUNT %0d after a pop of the empty FIFO", count));
+      // a long guard gives the register reader time for every register during traffic
+      for (int burst = 0; burst < 2; burst++) begin
+        env.guard_to_lane(env.random.range(0, TB_LANES - 1), burst == 0 ? lead_guard : 4800);
+        void'(env.add_burst(env.random.uniform(-0.2, 0.2), 1.0, 96));
+      end
+      env.guard_to_lane(0);
+      env.send_queued();
+      env.stop_snoop();
+      // the report of burst 1 is stored at the output edge of its last beat plus one, while
+      // the report of burst 0 waits in the FIFO
+      push_edge = env.last_edge[1] + longint'(env.scoreboard.latency) + 1;
+      while (env.burst_scoreboard.edge_count < push_edge - 3) @(negedge env.vif.clk);
+      env.require(env.burst_scoreboard.edge_count == push_edge - 3, "pop write started late");
+      begin
+        bit [31:0] unused;
+        bit err;
+        env.apb.access(1, ADDR_REPORT_POP, 0, 4'hF, unused, err, 1);
+      end
+      env.wait_burst_quiet();
+      env.read_value(ADDR_LOST_COUNT, count);
+      env.require(count == 0, $sformatf("LOST_COUNT %0d, expected 0", count));
+      env.expect_report(1);
+      env.expect_empty();
+    endtask
+  endclass
+
+  // the same with 100 guard beats ahead of the first burst after reset
+  class test_burst_long_lead extends test_burst_fifo_corners;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      lead_guard = 4800;
+    endfunction
+  endclass
+
   function automatic pcr_burst_test make_burst_test(string name, pcr_burst_env env, int seed);
     test_burst_basic basic;
     test_burst_lane47 lane47;
@@ -1480,6 +1533,8 @@ package pcr_tb_burst_pkg;
     test_burst_gate_close_payload gate_close_payload;
     test_burst_sync_timeout sync_timeout;
     test_burst_fifo_full fifo_full;
+    test_burst_fifo_corners fifo_corners;
+    test_burst_long_lead long_lead;
     test_burst_regs_midburst regs_midburst;
     test_burst_bubbles bubbles;
     test_burst_seed seed_test;
@@ -1524,6 +1579,14 @@ package pcr_tb_burst_pkg;
       "burst_fifo_full": begin
         fifo_full = new(env, seed);
         return fifo_full;
+      end
+      "burst_fifo_corners": begin
+        fifo_corners = new(env, seed);
+        return fifo_corners;
+      end
+      "burst_long_lead": begin
+        long_lead = new(env, seed);
+        return long_lead;
       end
       "burst_regs_midburst": begin
         regs_midburst = new(env, seed);
