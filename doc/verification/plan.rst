@@ -43,6 +43,12 @@ The tests below reach cases that the other tests leave out. They run in the top-
    * - ``burst_short_payload``
      - 60
      - eight noise-free 16-QAM bursts of 24 payload symbols at offsets -0.2 Rs to 0.15 Rs in steps of 0.05 Rs. Decoding must be exact from payload symbol 0.
+   * - ``burst_fifo_corners``
+     - 63
+     - a pop of the empty report FIFO, after which ``LOST_COUNT`` is 0 and the FIFO is empty, then two noise-free QPSK bursts of 96 payload symbols with a pop write timed so that it meets the push of the second report while the first is stored. ``LOST_COUNT`` stays 0 and the one report left is that of the second burst.
+   * - ``burst_long_lead``
+     - 63
+     - the same as ``burst_fifo_corners`` with 100 guard beats ahead of the first burst after reset. It fails and is listed in ``dv/known_failures.txt``: a ``W_EST`` read in that guard differs from the model.
    * - ``burst_out_of_range``
      - 62
      - a burst of 4800 payload symbols under a chirp of 30 GHz/us, which moves the carrier by about 0.18 Rs between the seed and the end of the burst, then the same burst without chirp. The first report has the out-of-range flag and the second does not. Decoding is not checked, since the tracking gains are not designed for this chirp.
@@ -129,7 +135,7 @@ Each point is a coverpoint or a plain cross of a covergroup, named as covergroup
      - change of ``irq_o``
    * - ``bubble_cg.distance``
      - an input bubble 1 to ``LATENCY_BURST`` - 1 clocks ahead of the burst-start beat and as many behind it, so that it meets the beat at every stage of the pipeline
-     - burst-start beat at the ingress output and the input bubbles around it
+     - burst-start flag of the ingress sideband, which trails its beat by ``LAT_SIDEBAND`` clocks, and the input bubbles around the beat it belongs to
    * - ``reset_cg.state``
      - reset asserted while idle, active and draining
      - falling edge of ``rst_ni`` after the first release
@@ -182,7 +188,7 @@ Checker code is excluded as a class: every line inside an ```ifndef SYNTHESIS`` 
 Results
 -------
 
-``make coverage`` has not run whole on the committed flow. The figures below come from ``scripts/coverage_report.py`` on the coverage files of 23 passing top-level Verilator runs (the tests of ``dv/tb/tests.txt`` from ``smoke`` to ``drain_status`` without the known failures ``dr02`` and ``dr10``, and ``align_limits``) and of the tracker unit suite, on the RTL of commit a16c837 with the cover code and tests of this chapter. The burst suite, the MSDD and preamble unit suites and the remaining top-level runs are not in them, so they are not a result of ``make coverage``. The coverage build of the burst testbench was killed by the kernel for lack of memory on the shared machine, and the unit builds did not finish in time.
+The figures below are those of ``make coverage`` after ``make test`` in a clean clone of commit 16c909e, run with the commands of CI. The target failed on three cover points and met both targets of lines and branches. The points were ``fifo_cg.pop`` (no pop of the empty FIFO), ``fifo_cg.push_meets_pop`` (no push meeting a pop with 1 to 15 reports stored) and one bin of ``bubble_cg.distance``. The first two are reached by ``burst_fifo_corners``. The bin of ``bubble_cg.distance`` could not be hit, because the cover code took the burst-start flag of the ingress sideband for that of the beat at the ingress output, while the sideband trails its beat by ``LAT_SIDEBAND`` clocks, so the missing bin was the burst-start beat itself. The cover code now measures from the beat the flag belongs to.
 
 .. list-table::
    :header-rows: 1
@@ -191,38 +197,44 @@ Results
      - lines
      - branches
    * - ``pcr_amp``
-     - 53/53
-     - 23/23
+     - 57/57
+     - 25/25
    * - ``pcr_cfo``
-     - 88/91
-     - 36/37
+     - 86/86
+     - 35/35
    * - ``pcr_cfo_detector``
-     - 191/191
-     - 63/63
-   * - ``pcr_cfo_tracker``
-     - 102/102
-     - 47/47
-   * - ``pcr_cordic``
+     - 192/192
      - 61/61
-     - 27/27
+   * - ``pcr_cfo_tracker``
+     - 94/94
+     - 45/45
+   * - ``pcr_cordic``
+     - 57/61
+     - 25/27
    * - ``pcr_cordic_lane``
      - 61/61
      - 25/25
-   * - ``pcr_egress``
+   * - ``pcr_delay``
      - 22/22
-     - 11/12
+     - 6/6
+   * - ``pcr_egress``
+     - 135/135
+     - 53/55
    * - ``pcr_ingress``
-     - 161/169
-     - 52/53
+     - 213/213
+     - 76/77
    * - ``pcr_ingress_compress``
      - 6/6
      - 0/0
    * - ``pcr_ingress_envelope``
-     - 84/84
-     - 51/51
+     - 130/131
+     - 79/81
+   * - ``pcr_ingress_gate``
+     - 184/184
+     - 64/65
    * - ``pcr_mem``
      - 3/3
-     - 3/4
+     - 4/4
    * - ``pcr_msdd``
      - 207/209
      - 56/58
@@ -230,17 +242,35 @@ Results
      - 23/23
      - 9/9
    * - ``pcr_msdd_norm``
-     - 72/78
-     - 30/36
+     - 94/100
+     - 38/44
    * - ``pcr_msdd_refine``
      - 39/42
      - 9/12
    * - ``pcr_msdd_thresholds``
      - 32/32
      - 8/8
+   * - ``pcr_pream``
+     - 14/14
+     - 2/2
+   * - ``pcr_pream_compress``
+     - 24/24
+     - 2/2
+   * - ``pcr_pream_detect``
+     - 95/95
+     - 28/28
+   * - ``pcr_pream_seed``
+     - 112/112
+     - 35/36
+   * - ``pcr_pream_sync``
+     - 63/63
+     - 19/19
    * - ``pcr_regs``
-     - 181/219
-     - 103/127
+     - 217/217
+     - 125/126
+   * - ``pcr_regs_fifo``
+     - 14/14
+     - 15/15
    * - ``pcr_slice``
      - 144/149
      - 51/56
@@ -248,13 +278,9 @@ Results
      - 15/15
      - 4/4
    * - total
-     - 1545/1610 (96.0 %)
-     - 608/652 (93.3 %)
+     - 2333/2354 (99.1 %)
+     - 899/925 (97.2 %)
 
-Of the cover points, every bin of ``settings_cg`` (bypass and both alignments at 0, between and at 47 included, from ``align_limits``), ``align_write_cg`` and ``gear_cg.gear`` was hit. ``gear_cg.restart`` and the idle and draining bins of ``reset_cg.state`` are hit only by burst tests, and every point of the burst build had no data.
-
-The burst tests were run on the simulator with a copy of the cover code that prints each sample. ``burst_open_lanes`` (seed 61) opened the gate on all 48 lanes, and every ``open_o`` of the gate took a lane from the gate rule. ``burst_reports`` (seed 57) gave one edge of ``irq_o`` in each direction put down to ``IRQ_EN``, and ``burst_reset_states`` (seed 57) sampled a reset in each of the four burst phases. ``burst_out_of_range`` (seed 62) passed with the out-of-range flag on the chirped burst. ``align_limits`` (seed 71) passed on both the simulator and Verilator.
-
-``burst_short_payload`` (seed 60) fails on the simulator. Burst 3 (offset -0.05 Rs, preamble symbol 0 on lane 18, ``PAYLOAD_LEN`` 24, 16-QAM at L = 2) decodes payload symbols 22 and 23 of polarization 1 as 0xE and 0x7 where 0xA and 0xF were sent, and the output matches the reference model. In an earlier version of ``burst_open_lanes`` with 24 payload symbols (seed 59), five bursts showed the same kind of error between payload symbols 16 and 23, and with 96 payload symbols none did.
+``pcr_msdd_refine`` (75.0 % of its branches) and ``pcr_msdd_norm`` (86.4 %) are below 90 % on their own. Their holes are the case items of the ring-weight functions of the detector, listed in ``$(BUILD)/coverage/holes.txt``. The detector calls these functions for every tap, and why the counters record no hit in them was not investigated. The target applies to the RTL as a whole.
 
 The coverage counters and the cover code make every Verilator run slower. On the top-level testbench the Verilator CPU time went from 2.9 s to 5.9 s for ``smoke``, from 4.3 s to 8.4 s for ``latency`` and from 10.3 s to 28.0 s for ``random`` (seed 21), measured against a build without coverage from the RTL of an hour earlier. The coverage build of the top-level testbench took 51 minutes of wall time with ``JOBS=2`` at a load average of 20 to 36, and a build without coverage was not timed on the same RTL.
