@@ -43,11 +43,11 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
 
 ## Features
 
-- 48 lanes by 2 polarizations per clock, fixed latency of 43 clocks (51 in the burst build), bubbles pass as bubbles and never change the output.
+- 48 lanes by 2 polarizations per clock, fixed latency of 45 clocks (53 in the burst build), bubbles pass as bubbles and never change the output.
 - 16-QAM and QPSK with the differential precoding written in `doc/algorithm.rst`.
-- Frequency tracker of type 2 whose gains narrow in steps from an acquisition pair to a tracking pair, 24-bit wrapping phase ramp with the rate term inside the beat, bypass and programmed initial offset.
+- Frequency tracker of type 2 that measures on pairs of diagonal symbols, or on pairs of middle-ring symbols of one sub-point in a beat without a diagonal pair, and whose gains narrow in steps from an acquisition pair to a tracking pair, 24-bit wrapping phase ramp with the rate term inside the beat, bypass and programmed initial offset.
 - MSDD of length 1, 2, 4 or 8 with a three-pass look-ahead: tentative decisions on a 16-symbol window, then two refinements that fold each decided tap about the symbol's own estimate, weights 1, 5 and 9, and taps that disagree with their class or lie far from the estimate left out.
-- Ring thresholds from an envelope that follows the slicer's decided rings after a blind start, with saturated and zero-magnitude symbols kept out. Saturated symbols get reliability 0.
+- Ring thresholds from an envelope that starts from a sample refined inside its beat by two ring-weighted steps, so that any two rings set the amplitude, and then follows the slicer's decided rings. Saturated and zero-magnitude symbols are kept out of the samples, and saturated symbols get reliability 0.
 - APB4 registers with counters, a live frequency readback and a C header (`sw/pcr_regs.h`).
 - Two builds from one top module (`BURST` parameter): the continuous build, and the burst build with burst gate, preamble acquisition, per-burst clear, burst markers, a defined end for a burst cut by a disable, and a report FIFO (`doc/burst.rst`).
 
@@ -74,7 +74,7 @@ The test command, which CI runs, is
 make lint test elab formal mutants coverage
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds at 48 and 4 lanes. `make test` builds the model self-test and runs every unit and top-level test of both builds on the simulator and on Verilator, with assertions and the formal checkers bound, once per suite from a random start state, runs the performance targets that have a stated limit on the bit-exact model, and closes with a line `N passed, N failed`. `make elab` runs the synthesis lint of both builds for latches, loops and undriven or multiply driven nets, and checks that no multiplier, divider or modulo cell is inferred. `make formal` runs the proofs of `doc/verification/formal.rst`. `make mutants` plants each deliberate fault of `dv/mutants/table.rst` in a copy of the RTL and runs its catching test or proof. `make coverage` (not yet in CI, see below), `make synth` (both builds at full size) and `make perf` (every performance target) run outside CI. The performance models need Python 3 with NumPy and SciPy, which `.ci/run` installs. The tools each step uses are listed in `tools/README.rst`.
+`make lint` runs Verilator `-Wall` and slang on both builds at 48 and 4 lanes. `make test` builds the model self-test and runs every unit and top-level test of both builds on the simulator and on Verilator, with assertions and the formal checkers bound, once per suite from a random start state, runs the performance targets that have a stated limit on the bit-exact model, and closes with a line `N passed, N failed`. `make elab` runs the synthesis lint of both builds for latches, loops and undriven or multiply driven nets, and checks that no multiplier, divider or modulo cell is inferred. `make formal` runs the proofs of `doc/verification/formal.rst`. `make mutants` plants each deliberate fault of `dv/mutants/table.rst` in a copy of the RTL and runs its catching test or proof. `make coverage` merges the line, branch and cover-point counts that the Verilator runs of `make test` write and fails below the targets of `doc/verification/plan.rst`. `make synth` (both builds at full size) and `make perf` (every performance target) run outside CI. The performance models need Python 3 with NumPy and SciPy, which `.ci/run` installs. The tools each step uses are listed in `tools/README.rst`.
 ## Measured results
 
 Every figure below was produced by the make target named beside it. The performance figures come from the bit-exact reference model, which the top-level tests compare with the RTL beat for beat. `doc/performance.rst` gives the conditions, the loss budget and the full tables.
@@ -85,17 +85,17 @@ Every figure below was produced by the make target named beside it. The performa
 | genie-aided serial detector at L = 8, Es/N0 at BER 1e-3, 16-QAM / QPSK | | 17.18 dB / 10.10 dB | `genie` |
 | block look-ahead against the serial detector at BER 1e-3, L = 8, 16-QAM / QPSK | stated, no limit | 0.26 dB / -0.01 dB | `lookahead` |
 | estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.08 dB / 0.01 dB | `penalty` |
-| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.13 / 1.07 times | `capture` |
-| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.03 / 1.16 times | `burst_capture` |
-| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 20 (3 of 16 sweeps above 16) / 5 | `chirp` |
+| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.11 / 1.07 times | `capture` |
+| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.06 / 1.16 times | `burst_capture` |
+| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 21 (3 of 16 sweeps above 16) / 5 | `chirp` |
 | 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | carrier lost in 3 / 7 of 8 bursts | `burst_chirp` |
-| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 2.28e-3 and 2.36e-3 / 1.58e-3 | `acquisition` |
-| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 2.51e-3 | `review` |
-| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -114.4 ps / -152.7 ps in the netlist report (95 / 126 endpoints), -21 ps / -46 ps by the layout estimate | `synth` |
-| size at 48 lanes, continuous / burst build | | 1,383,339 cells, 188,181 um2 / 1,596,383 cells, 219,305 um2 | `synth` |
-| formal proofs at 4 lanes | every proof decided and passed | every proof of the 8 proof files passed | `formal` |
+| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 2.29e-3 and 2.36e-3 / 1.58e-3 | `acquisition` |
+| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 2.49e-3 | `review` |
+| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +48.5 ps / -46.5 ps in the netlist report (0 / 30 failing endpoints), met with 67 ps / 64 ps to spare by the layout estimate | `synth` |
+| size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2 | `synth` |
+| formal proofs at 4 lanes | every proof decided and passed | every proof of the 9 proof files passed | `formal` |
 | mutants | 30 rows, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
-| line and branch coverage of the RTL | 90 % each | 98.4 % lines, 94.6 % branches on the passing runs of an earlier commit, cover points incomplete | `coverage` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every point hit | 99.1 % lines, 97.2 % branches; three points short on that run, hit since by a new test and a fix of the cover code (`doc/verification/plan.rst`) | `coverage` |
 
 ## Known issues
 
@@ -103,19 +103,22 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 
 | issue | reason |
 | --- | --- |
-| 16-QAM burst acquisition target missed (`acquisition`, `review`) | 2.28e-3 against 2e-3. The known-carrier chain reaches 2e-3 at 16.36 dB, so the target leaves 0.61 dB, and the serial L = 8 detector alone loses about that. Two redesigns (weights and ring rule of the taps, then the three-pass look-ahead with tap limits) took `review` from 7.4e-3 to 2.5e-3 |
-| 16-QAM chirp target missed (`chirp`) | longest run 20 in 3 of 16 sweeps, all while the tracker acquires. Before the rate is learned, the 8-beat lag alone leaves up to 0.04 Rs of residual, against a detector tolerance of about 0.008 Rs. A frequency-aided detector or a shorter lag is needed |
-| burst chirp target missed (`burst_chirp`) | the rate seed from two half-window means of part A is too noisy for the tracking gains, so the tracker loses the carrier. A fit of the rate to the unwrapped part-A phase is the likely cure and is not built |
+| 16-QAM burst acquisition target missed (`acquisition`, `review`) | 2.29e-3 against 2e-3. The known-carrier chain reaches 2e-3 at 16.36 dB, so the target leaves 0.61 dB, and the serial L = 8 detector alone loses about that. Two redesigns (weights and ring rule of the taps, then the three-pass look-ahead with tap limits) took `review` from 7.4e-3 to 2.49e-3 |
+| 16-QAM chirp target missed (`chirp`) | longest run 21 in 3 of 16 sweeps, all while the tracker acquires. Before the rate is learned, the 8-beat lag alone leaves up to 0.04 Rs of residual, against a detector tolerance of about 0.008 Rs. A frequency-aided detector or a shorter lag is needed |
+| burst chirp target missed (`burst_chirp`) | the rate seed from two half-window means of part A is too noisy for the tracking gains, so the tracker loses the carrier in 3 of 8 16-QAM and 7 of 8 QPSK bursts. A fit of the rate to the unwrapped part-A phase is the likely cure and is not built |
 | burst build needs a `GAIN` write for its targets | the burst targets write `GAIN` = 0x0000_F762 (tracking gains from the seed). With the reset value the wide gears' noise falls on the whole short payload |
-| tests `dr02`, `middle_only`, `overdriven_pol` 66, `burst_clipped_pol` | the decided-ring envelope does not recover from a blind start 24 % low (inner and middle only), a run with no diagonal symbol starves the tracker and pass 1, and leaving clipped symbols out biases the blind start when mostly outer points clip. Every output still matches the model |
+| tests `middle_only`, `ring_mix_lead` | in a run of middle-ring symbols alone the tracker now holds the rate on pairs of one sub-point, but pass 1 keeps the anchor of the last diagonal symbol while the carrier phase drifts, until the sub-point decisions flip. The middle pairs hold only a rate that is already acquired (their window is left beyond about 0.047 Rs), and at `SNR_ref` the float model loses middle-only tracking. Outputs match the model |
+| test `ring_mix_start` (run 5) | middle and outer symbols alone from the start of a continuous run leave the refined envelope sample 12 to 16 % high, so outer symbols are taken for middle ones. Inner alone and outer alone cannot be told apart from a run start at all. Outputs match the model |
+| test `burst_short_payload` | the last two symbols of one 24-symbol payload (16-QAM, L = 2, -0.05 Rs) decode wrongly, noise-free. The cause is not found. Outputs match the model |
+| test `burst_long_lead` | a `W_EST` read during 100 guard beats ahead of the first burst after reset returns 0xffa06742 where the model gives 0. The cause is not found. Data and reports match the model |
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
-| setup slack not met at full size (`synth`) | both builds miss 600 MHz after this round of retiming. The worst paths are the decided-ring sample of `pcr_amp` (-114 / -153 ps), the tracker's loop stage (-93 / -48 ps) and the detector's refinement windows (-44 / -20 ps), and in the burst build also the register inputs from the ports (-68 ps) and the preamble detection (-60 ps). The burst gate's state loop missed by up to 154 ps with the ingress synthesized alone. Slack varies by up to about 50 ps between runs |
-| envelope lag `K` follows the unit latencies | `K` is 53 beats from the present latencies and changes output bits whenever a unit gains a stage |
+| setup slack of the burst build not met at full size (`synth`) | -46.5 ps in the netlist report after two rounds of retiming, 30 endpoints: the burst gate's count loop (-46.5 ps), the rate seed into the ramp (-35 ps), the preamble seed into the sync search (-25 ps), the report counters (-17 ps) and the envelope refinement (-11 ps). The continuous build meets the clock (+48.5 ps). Slack varies by up to about 50 ps between runs |
+| refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
 | clipped QPSK symbols and clipped middle-ring taps of passes 2 and 3 | they still enter the tracker's pairs and the detector's refinement taps |
 | a burst starting on lane 47 | lanes 0 to 46 of its first beat carry guard noise into the first taps, tracker beat and envelope sample |
-| noise-free decoding away from `INIT_OFFSET` | the specification gives no start symbol for exact decoding when the offset is not the programmed one |
-| `GAIN` with `kr` not above `kw` | the recursion is unstable there, and the block's behaviour for such a write is not specified or tested |
-| mutant rows 16 and 35 are waived by argument | the equivalence proof of row 16 did not finish at 2 or 4 lanes, and row 35 reaches no port of the continuous build but is not proved |
-| `make coverage` not in CI | it runs, but several cover-point bins have no hit (bypass, alignment extremes, 32 of 48 gate-opening lanes, gate closing in the sync search, out-of-range and lost reports, interrupt edges), and with fresh builds it took over an hour on the shared machine |
-| burst isolation proved for the egress only | the miters of the slicer and tracker were not decided, the other units have none, and the egress proof assumes no cut in flight at a burst start |
+| noise-free decoding away from `INIT_OFFSET` | the specification gives no start symbol for exact decoding when the offset is not the programmed one. The tests start their decode check at beat 96 there |
+| decode check of the scoreboard | it checks 16-QAM from L + 1 symbols after the first diagonal symbol, while the specification promises L + 9, so a test that started its check at the first beat could fail on behaviour that the specification allows |
+| `GAIN` with `kr` not above `kw` | the recursion is unstable there. `doc/capture.rst` leaves the behaviour unspecified, and no test writes such a value |
+| mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
+| burst isolation proved for the egress and the slicer only | the tracker, detector, ingress envelope and preamble unit have no isolation proof. The slicer's two-copy property has no single-copy form, so it does not run in simulation, and the egress proof assumes no cut in flight at a burst start |
 | layout, equivalence and the gate-level test | not built yet |
