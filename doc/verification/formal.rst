@@ -98,7 +98,7 @@ Fixed latency
   The latency checker derives acceptance from the ports alone. ``CTRL.ENABLE`` follows the APB writes, and a disable of an active block drains it for ``LATENCY_CONT`` + 2 clocks (``LATENCY_BURST`` + 2 in the burst build), in which nothing is accepted. A beat is accepted when ``s_tvalid_i`` is high, the enable is set and the block is not draining. The checker reads the latencies from ``pcr_pkg``. Every accepted beat must reach the egress exactly ``LATENCY`` - 1 clocks later, and no other beat may, whatever the bubbles and APB traffic. In the continuous build ``m_tvalid_o`` must equal the acceptance ``LATENCY`` clocks earlier. In the burst build the egress proof shows that ``m_tvalid_o`` and the report push follow a beat at the egress input by one clock, so every delivered beat and every report leaves exactly ``LATENCY_BURST`` clocks after its input beat, and a beat that is not delivered reaches the egress, where delivery is decided, at the same distance as a delivered one.
 
 First beat after reset
-  In the continuous build the first valid beat that enters the detectors after a reset must carry ``first``. The checker is bound to ``pcr_top`` and reads the beats between the tracker and the detectors. The ingress opens every run with a first beat, so the detector never reads its anchor or its history for a beat that has no predecessor since reset. The rule is an assertion of ``latency_cont.sby``, which proved it on an earlier working tree but did not decide it in the last run (see Results). The rule does not hold in the burst build, where beats reach the detectors before the first gate opening and none of them carries ``first``. The burst test ``burst_basic`` (seed 41) broke the rule on the simulator, so the checker asserts nothing in that build. Mutant row 16 (``dv/mutants/table.rst``) depends on the rule.
+  In the continuous build the first valid beat that enters the detectors after a reset must carry ``first``. The checker is bound to ``pcr_top`` and reads the beats between the tracker and the detectors. The ingress opens every run with a first beat, so the detector never reads its anchor or its history for a beat that has no predecessor since reset. The rule is an assertion of ``latency_cont.sby``, which proves it. The rule does not hold in the burst build, where beats reach the detectors before the first gate opening and none of them carries ``first``. The burst test ``burst_basic`` (seed 41) broke the rule on the simulator, so the checker asserts nothing in that build. Mutant row 16 (``dv/mutants/table.rst``) depends on the rule.
 
 Burst isolation
   The egress miter holds two copies of ``pcr_egress`` in the burst build. Both start from any state without a reset and take different inputs until the solver chooses a burst-start beat. From that beat on the second copy is driven from the inputs of the first, so the logic after the join is shared. Every output of both copies must then be equal from the clock in which the burst-start beat leaves, the delivered beats, markers and pushed reports included, so no egress state from before the burst-start beat reaches the next burst. The end of a burst cut by a disable is excluded in one respect: the solver may not choose a burst-start beat while a cut is still on its way to the egress. A disable drains the block for ``LATENCY_BURST`` + 2 clocks before the next beat can be accepted, which is longer than the cut's delay to the egress, so this assumption holds at the top level, where it is argued and not proved. The cut input of both copies is held at zero, so the miter does not cover a cut that arrives after the join.
@@ -108,7 +108,7 @@ Burst isolation
 Results
 -------
 
-The last run of ``make formal`` with ``JOBS=2`` took the tree of commit 4e17106, on a machine shared with other jobs. Every cover point was reached and every proof passed except those of ``latency_cont.sby`` and ``latency_burst.sby``, so the target failed. The times below are from that run.
+The last run of ``make formal`` with ``JOBS=4`` took the tree of commit 4376860 with the requester assumption of commit 16c909e, on a machine shared with other jobs. Every proof passed and every cover point was reached. The times below are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -118,33 +118,33 @@ The last run of ``make formal`` with ``JOBS=2`` took the tree of commit 4e17106,
      - seconds
    * - ``regs_fifo.sby``
      - pass, covers reached
-     - 36
+     - 11
    * - ``regs.sby``
      - pass, covers reached
-     - 26
+     - 11
    * - ``cfo_wrap.sby``
      - pass, covers reached
-     - 264
+     - 90
    * - ``cfo_derotation.sby``
      - pass, covers reached
-     - 288
+     - 104
    * - ``latency_cont.sby``
-     - fail, covers reached
-     - 2979
+     - pass, covers reached
+     - 206
    * - ``latency_burst.sby``
-     - fail, covers reached
-     - 1934
+     - pass, covers reached
+     - 201
    * - ``egress.sby``
      - pass, covers reached
-     - 7
+     - 4
    * - ``isolation_egress.sby``
      - pass, cover reached
-     - 139
+     - 26
    * - ``isolation_slice.sby``
      - pass, cover reached
-     - 125
+     - 51
 
-In ``latency_cont.sby`` PDR found that ``output_in_step`` fails 49 clocks after the start. The replay of the trace on the full model did not finish on the loaded machine, so no signal values are known. The first-beat assertion of the same proof was not decided, because PDR stops at the first failure. In ``latency_burst.sby`` PDR found a trace in which ``egress_in_step`` fails. A beat is accepted in the first clock after the write that sets ``CTRL.ENABLE`` (clock 3), and ``LATENCY_BURST`` - 1 clocks later (clock 55) the egress input has no valid beat. The trace records only the signals that the reduced model kept, so it does not show where the beat was lost. Both failures are new since the previous run, which passed, and the RTL of the ingress, the preamble unit, the envelope, the detector and the register block changed in between. ``latency_cont.sby`` passed, first-beat assertion included, on an earlier working tree that held uncommitted changes of the envelope and the package, so the tree of 4e17106 may lack part of a change that was committed later.
+The run before it, on commit 4e17106, failed in ``latency_cont.sby`` and ``latency_burst.sby``. A beat was accepted by the latency checker after a write to ``CTRL.ENABLE`` whose access phase came in the first clock after reset without a setup phase. The register block now answers such an access with an error and does not write, as APB4 allows no access phase without its setup phase, while the checker counted the write. The requester assumption (``pcr_apb_assume.sv``) now keeps the requester idle in the first clock after reset, so every access phase follows its own setup phase.
 
 Limits
 ------
