@@ -299,7 +299,7 @@ A read of the landed RTL, testbench and documents found the faults below. Each w
    * - L-8
      - The burst gate missed 600 MHz by 208 ps (energy compare) and 144 ps (state), and the tracker's rate path by 14.6 ps.
      - serious
-     - The gate's sums, compare, lane positions and state each have a stage, and the tracker's ``W + 7R`` stays in carry-save form. The gate state loop and the tracker's loop stage still miss the clock, which is listed as a known issue.
+     - The gate's sums, compare, lane positions and state each have a stage, and the tracker's ``W + 7R`` stays in carry-save form. A second round split the decided envelope sample, the detector's total weights, the preamble detection and seed, the APB decode and the gate's count compare, and gave the frequency unit's adders parallel-prefix carries. The continuous build now meets the clock (+48.5 ps), and the burst build misses it by 46.5 ps in the gate's count loop and four smaller paths, which is listed as a known issue.
      - ``make synth``
    * - L-9
      - ``pcr_ingress.sv`` had 916 lines.
