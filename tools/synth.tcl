@@ -1,5 +1,5 @@
 # arguments are name=value words, and lib, param and dont_use may repeat
-set options [dict create top {} files {} sdc {} out {} threads 1 effort medium stage {} reset {}]
+set options [dict create top {} files {} sdc {} out {} threads 1 effort medium stage {} reset {} stages {}]
 set libraries {}
 set parameters {}
 set dont_use {}
@@ -91,7 +91,12 @@ set_layout_estimate -figures {hand_over 0}
 
 read_sdc [dict get $options sdc]
 
-synthesize -effort [dict get $options effort]
+# the inner stages guide the equivalence checker
+set synthesize_options [list -effort [dict get $options effort]]
+if {[dict get $options stages] ne {}} {
+  lappend synthesize_options -stages [dict get $options stages]
+}
+synthesize {*}$synthesize_options
 
 # results
 write_netlist $out/[dict get $options top].v
