@@ -303,3 +303,8 @@ $(PERF_TARGETS): $(PERF_DRIVER)
 	python3 -B dv/perf/pcr_targets.py $@ --driver $(PERF_DRIVER)
 
 perf: $(PERF_TARGETS)
+
+# layout, equivalence of the routed netlists and the gate-level test at 4 lanes, outside CI
+
+.PHONY: pnr eqcheck gate
+include tools/pnr.mk
