@@ -1,5 +1,10 @@
+// a gate-level run sets PCR_TB_LANES to the size of its netlist
 interface pcr_tb_if #(
+`ifdef PCR_TB_LANES
+    parameter int unsigned LANES = `PCR_TB_LANES
+`else
     parameter int unsigned LANES = 48
+`endif
 ) (
     input logic clk
 );

@@ -2,7 +2,11 @@ package pcr_tb_pkg;
 
   import pcr_pkg::*;
 
+`ifdef PCR_TB_LANES
+  localparam int TB_LANES = `PCR_TB_LANES;
+`else
   localparam int TB_LANES = 48;
+`endif
   localparam int IN_BITS = TB_LANES * 40;
   localparam int OUT_BITS = TB_LANES * 8;
   localparam int USER_BITS = TB_LANES * 6 + 1;
@@ -1195,9 +1199,10 @@ package pcr_tb_pkg;
       if (sb.beats_checked < min_beats)
         sb.error($sformatf("only %0d output beats compared, %0d needed", sb.beats_checked, min_beats
                  ));
-      if (sb.nibbles_checked < min_nibbles)
-        sb.error($sformatf(
-                 "only %0d decoded nibbles compared, %0d needed", sb.nibbles_checked, min_nibbles));
+      // the figures are written for 48 lanes and shrink with a smaller netlist
+      if (sb.nibbles_checked < min_nibbles * TB_LANES / 48)
+        sb.error($sformatf("only %0d decoded nibbles compared, %0d needed", sb.nibbles_checked,
+                           min_nibbles * TB_LANES / 48));
       if (sb.expected.size() != 0)
         sb.error($sformatf("%0d expected beats left over", sb.expected.size()));
       if (snoop_required || env.snoop_total > 0) begin
