@@ -63,7 +63,7 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
 | `dv/perf/` | floating-point models, BER theory and the performance targets |
 | `doc/` | specification, microarchitecture, design review and verification plan in reStructuredText |
 | `sw/` | register header |
-| `syn/`, `lint/` | constraints, the burst-build wrapper for the synthesis lint, multiplier check and lint waivers |
+| `syn/`, `lint/` | constraints, the burst-build wrapper for the synthesis lint, multiplier check, layout settings and hooks (`syn/pnr/`) and lint waivers |
 | `tools/` | everything specific to the team's synthesis, simulation, layout and equivalence tools, with their versions |
 
 ## Build and test
@@ -74,7 +74,7 @@ The test command, which CI runs, is
 make lint test elab formal mutants coverage
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds at 48 and 4 lanes. `make test` builds the model self-test and runs every unit and top-level test of both builds on the simulator and on Verilator, with assertions and the formal checkers bound, once per suite from a random start state, runs the performance targets that have a stated limit on the bit-exact model, and closes with a line `N passed, N failed`. `make elab` runs the synthesis lint of both builds for latches, loops and undriven or multiply driven nets, and checks that no multiplier, divider or modulo cell is inferred. `make formal` runs the proofs of `doc/verification/formal.rst`. `make mutants` plants each deliberate fault of `dv/mutants/table.rst` in a copy of the RTL and runs its catching test or proof. `make coverage` merges the line, branch and cover-point counts that the Verilator runs of `make test` write and fails below the targets of `doc/verification/plan.rst`. `make synth` (both builds at full size) and `make perf` (every performance target) run outside CI. The performance models need Python 3 with NumPy and SciPy, which `.ci/run` installs. The tools each step uses are listed in `tools/README.rst`.
+`make lint` runs Verilator `-Wall` and slang on both builds at 48 and 4 lanes. `make test` builds the model self-test and runs every unit and top-level test of both builds on the simulator and on Verilator, with assertions and the formal checkers bound, once per suite from a random start state, runs the performance targets that have a stated limit on the bit-exact model, and closes with a line `N passed, N failed`. `make elab` runs the synthesis lint of both builds for latches, loops and undriven or multiply driven nets, and checks that no multiplier, divider or modulo cell is inferred. `make formal` runs the proofs of `doc/verification/formal.rst`. `make mutants` plants each deliberate fault of `dv/mutants/table.rst` in a copy of the RTL and runs its catching test or proof. `make coverage` merges the line, branch and cover-point counts that the Verilator runs of `make test` write and fails below the targets of `doc/verification/plan.rst`. `make synth` (both builds at full size), `make perf` (every performance target) and `make pnr` run outside CI. `make pnr` synthesizes both builds at 4 lanes, places and routes them at both corners, proves each routed netlist equal to its RTL and runs one top-level test on each synthesized netlist from X (`syn/README.rst`), and `make eqcheck` and `make gate` repeat its last two steps. The performance models need Python 3 with NumPy and SciPy, which `.ci/run` installs. The tools each step uses are listed in `tools/README.rst`.
 ## Measured results
 
 Every figure below was produced by the make target named beside it. The performance figures come from the bit-exact reference model, which the top-level tests compare with the RTL beat for beat. `doc/performance.rst` gives the conditions, the loss budget and the full tables.
@@ -94,6 +94,12 @@ Every figure below was produced by the make target named beside it. The performa
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +48.5 ps / -46.5 ps in the netlist report (0 / 30 failing endpoints), met with 67 ps / 64 ps to spare by the layout estimate | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2 | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 9 proof files passed | `formal` |
+| layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +178.2 ps and +24.5 ps / +174.7 ps and +22.7 ps | `pnr` |
+| layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +864.8 ps and +62.1 ps / +824.4 ps and +56.5 ps | `pnr` |
+| layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 163,465, 22,620 um2, 46.9 % / 209,123, 29,387 um2, 47.1 % | `pnr` |
+| layout at 4 lanes, router DRC violations and unrouted nets, both builds | none | 0 and 0 / 0 and 0 | `pnr` |
+| routed netlist at 4 lanes against its RTL, continuous / burst build | proved, exit 0 | proved (1,658 s) / proved (2,663 s), one thread each | `pnr` |
+| synthesized netlist at 4 lanes from X, one top-level test, continuous (`smoke`) / burst (`burst_basic`) | test passes, control outputs known out of reset | passed, known on 311 / 1,359 edges | `pnr` |
 | mutants | 30 rows, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every point hit | 99.1 % lines, 97.2 % branches; three points short on that run, hit since by a new test and a fix of the cover code (`doc/verification/plan.rst`) | `coverage` |
 
@@ -121,4 +127,5 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | `GAIN` with `kr` not above `kw` | the recursion is unstable there. `doc/capture.rst` leaves the behaviour unspecified, and no test writes such a value |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation proved for the egress and the slicer only | the tracker, detector, ingress envelope and preamble unit have no isolation proof. The slicer's two-copy property has no single-copy form, so it does not run in simulation, and the egress proof assumes no cut in flight at a burst start |
-| layout, equivalence and the gate-level test | not built yet |
+| layout at 4 lanes only (`pnr`) | the full block of about 1.5 million cells is not placed and routed, so the wiring of 48 lanes is known only from the estimate of `synth` |
+| equivalence proofs let an x of the RTL take any value (`pnr`) | the reciprocal table of `pcr_pkg.sv` is a `unique case`, and the burst build's report FIFO holds an unreachable x, so the job follows the checker's notes and a netlist that differs only where the reference has x still passes |
