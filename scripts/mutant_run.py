@@ -12,6 +12,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).parent))
+from jobslots import Slots  # noqa: E402
 from mutant_draw import read_table  # noqa: E402
 
 FAILURE = re.compile(r"^(TEST \S+ FAILED|%Error|ERROR)", re.M)
@@ -138,17 +139,28 @@ def main():
     archive = subprocess.run(["git", "archive", "HEAD"], capture_output=True, check=True).stdout
     subprocess.run(["tar", "-x", "-C", str(base)], input=archive, check=True)
 
+    slots = Slots(alone=jobs)
+
     # every test must pass on the unchanged design first
-    baseline = {}
-    for test in sorted({row["test"] for row in rows if not row["test"].startswith(PROOF)} - {WAIVED}):
+    def check(test):
         copy = out / ("baseline-" + test)
         shutil.copytree(base, copy)
-        result, evidence, seconds = run_test(copy, test, 1800)
-        baseline[test] = (result, seconds)
-        print(f"baseline {test}: { {'survived': 'passed', 'killed': 'failed'}.get(result, result)} "
-              f"({seconds:.0f} s) {' '.join(evidence)}", flush=True)
+        with slots.slot():
+            return run_test(copy, test, 1800)
+
+    baseline = {}
+    tests = sorted({row["test"] for row in rows if not row["test"].startswith(PROOF)} - {WAIVED})
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for test, (result, evidence, seconds) in zip(tests, pool.map(check, tests)):
+            baseline[test] = (result, seconds)
+            print(f"baseline {test}: { {'survived': 'passed', 'killed': 'failed'}.get(result, result)} "
+                  f"({seconds:.0f} s) {' '.join(evidence)}", flush=True)
 
     def one(row):
+        with slots.slot():
+            return planted(row)
+
+    def planted(row):
         if row["test"] == WAIVED:
             return row, WAIVED, [], 0.0
         if row["test"].startswith(PROOF):

@@ -12,6 +12,26 @@ limit=${TEST_TIMEOUT:-600}
 rm -rf "$log_dir"
 mkdir -p "$log_dir"
 
+# Under a parallel make that runs several steps side by side, every run but the one on this
+# job's own slot takes a slot of that make, so the steps together stay within its -j.
+slots=
+if [[ ${MAKEFLAGS:-} =~ --jobserver-auth=fifo:([^[:space:]]+) && -p ${BASH_REMATCH[1]} ]]; then
+  exec {slots}<>"${BASH_REMATCH[1]}"
+fi
+own_run=
+token=
+
+# a token from the make, or none when the own slot is free
+take_slot() {
+  token=
+  [[ -n $slots ]] || return 0
+  while [[ -n $own_run && " $(jobs -rp | tr '\n' ' ') " == *" $own_run "* ]]; do
+    IFS= read -r -t 1 -n 1 -u "$slots" token && return 0
+  done
+  token=
+  own_run=
+}
+
 declare -A known
 while read -r name reason; do
   [[ -z $name || $name == \#* ]] && continue
@@ -63,10 +83,11 @@ judge() {
 }
 
 run_one() {
-  local run=$1 expected=$2 command=$3 log=$log_dir/$1.log start rc
+  local run=$1 expected=$2 command=$3 slot=$4 log=$log_dir/$1.log start rc
   start=$SECONDS
   timeout --kill-after=10 "$limit" bash -c "$command" >"$log" 2>&1
   rc=$?
+  [[ -z $slot ]] || printf '%s' "$slot" >&"$slots"
   judge "$run" "$expected" "$log" "$rc" "$((SECONDS - start))" | sort >"$log_dir/$run.result"
 }
 
@@ -77,7 +98,9 @@ while IFS=$'\t' read -r run expected command; do
   [[ -n $command ]] || { echo "error: bad plan line for $run" >&2; exit 2; }
   runs+=("$run")
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  run_one "$run" "$expected" "$command" &
+  take_slot
+  run_one "$run" "$expected" "$command" "$token" &
+  [[ -n $token || -z $slots ]] || own_run=$!
 done <"$plan"
 wait
 
