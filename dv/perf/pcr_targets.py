@@ -7,11 +7,14 @@ import os
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "scripts"))
 import pcr_float  # noqa: E402
+from jobslots import Slots  # noqa: E402
 
 MODULATIONS = ("qam16", "qpsk")
 FLOAT_NAME = {"qam16": "16qam", "qpsk": "qpsk"}
@@ -55,8 +58,27 @@ BURST_CHIRP_PAYLOAD = (1 << 20) - 1
 BURST_CHIRP_SEEDS = (7, 8, 9, 10)
 
 
+# model runs of one target that may go side by side, set by --jobs
+JOBS = 1
+
+
 class Miss(Exception):
     pass
+
+
+def run_all(function, calls):
+    """Run independent points side by side and return their results in the order of the calls."""
+    if JOBS <= 1:
+        return [function(*args, **settings) for args, settings in calls]
+    slots = Slots()
+
+    def one(args, settings):
+        with slots.slot():
+            return function(*args, **settings)
+
+    with ThreadPoolExecutor(max_workers=JOBS) as pool:
+        futures = [pool.submit(one, args, settings) for args, settings in calls]
+        return [future.result() for future in futures]
 
 
 def run_driver(driver, modulation, esn0_db, beats, seed=SEED, lsel=3, bypass=False, offset=0.0,
@@ -227,18 +249,27 @@ def target_theory(driver):
     return misses
 
 
+def penalty_rows(driver, modulation):
+    rows = []
+    start = snr_ref(modulation) + 3.0
+    for lsel in (3, 2, 1, 0):
+        bypass, bypass_points, bits = threshold(
+            bit_exact_measure(driver, modulation, lsel=lsel, bypass=True), start)
+        tracked, tracked_points, _ = threshold(bit_exact_measure(driver, modulation, lsel=lsel), bypass)
+        start = bypass
+        rows.append((lsel, bypass, bypass_points, bits, tracked, tracked_points))
+    return rows
+
+
 def target_penalty(driver):
     misses = []
     print("tracker penalty at BER 1e-3, zero offset, bit-exact model")
     print(f"{'modulation':<10} {'L':>2} {'bypass':>8} {'tracker':>8} {'penalty':>8} {'limit':>6} {'bits/point':>11}")
-    for modulation in MODULATIONS:
-        start = snr_ref(modulation) + 3.0
-        for lsel in (3, 2, 1, 0):
+    # each modulation walks its own chain of thresholds, so the two chains run side by side
+    chains = run_all(penalty_rows, [((driver, modulation), {}) for modulation in MODULATIONS])
+    for modulation, rows in zip(MODULATIONS, chains):
+        for lsel, bypass, bypass_points, bits, tracked, tracked_points in rows:
             length = 1 << lsel
-            bypass, bypass_points, bits = threshold(
-                bit_exact_measure(driver, modulation, lsel=lsel, bypass=True), start)
-            tracked, tracked_points, _ = threshold(bit_exact_measure(driver, modulation, lsel=lsel), bypass)
-            start = bypass
             penalty = tracked - bypass
             print(f"{LABEL[modulation]:<10} {length:2d} {bypass:8.2f} {tracked:8.2f} {penalty:8.2f} "
                   f"{PENALTY_LIMIT_DB:6.1f} {bits:11d}")
@@ -252,9 +283,18 @@ def target_penalty(driver):
 
 def target_capture(driver):
     misses = []
+    calls = []
     for modulation in MODULATIONS:
         esn0 = snr_ref(modulation) + 1.0
-        reference = run_driver(driver, modulation, esn0, POINT_BEATS[modulation])
+        calls.append(((driver, modulation, esn0, POINT_BEATS[modulation]), {}))
+        for centre in CAPTURE_CENTRES:
+            for relative in CAPTURE_OFFSETS:
+                calls.append(((driver, modulation, esn0, POINT_BEATS[modulation]),
+                              {"offset": round(centre + relative, 4), "init_offset": centre}))
+    results = iter(run_all(run_driver, calls))
+    for modulation in MODULATIONS:
+        esn0 = snr_ref(modulation) + 1.0
+        reference = next(results)
         limit = CAPTURE_RATIO * reference["ber"]
         print(f"static offset capture, {LABEL[modulation]}, L = 8, {esn0:.2f} dB, first {SKIP_BEATS} beats skipped, "
               f"zero-offset BER {reference['ber']:.3e}, limit {limit:.3e}, {reference['bits']} bits per point")
@@ -262,8 +302,7 @@ def target_capture(driver):
         for centre in CAPTURE_CENTRES:
             for relative in CAPTURE_OFFSETS:
                 offset = round(centre + relative, 4)
-                fields = run_driver(driver, modulation, esn0, POINT_BEATS[modulation], offset=offset,
-                                    init_offset=centre)
+                fields = next(results)
                 locked = abs(wrapped(fields["w_final_rs"] - offset)) <= CAPTURE_LOCK_RS
                 good = fields["ber"] <= limit and locked
                 print(f"{centre:11.2f} {offset:8.3f} {fields['ber']:10.3e} {fields['ber'] / reference['ber']:6.2f} "
@@ -283,12 +322,16 @@ def target_chirp(driver):
           f"one run per seed and direction, and one without the sweep for comparison")
     print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'sweep':>6} {'longest run':>12} {'ends in beat':>13} "
           f"{'after skip':>11} {'BER':>10} {'BER after skip':>15} {'w error':>8} {'bits':>8}")
+    calls = [((driver, modulation, snr_ref(modulation) + 1.0, beats),
+              {"seed": seed, "chirp": chirp, "linewidth": CHIRP_LINEWIDTH_HZ})
+             for modulation in MODULATIONS for seed in CHIRP_SEEDS
+             for chirp in (0.0, CHIRP_HZ_PER_S, -CHIRP_HZ_PER_S)]
+    results = iter(run_all(run_driver, calls))
     for modulation in MODULATIONS:
         esn0 = snr_ref(modulation) + 1.0
         for seed in CHIRP_SEEDS:
             for chirp in (0.0, CHIRP_HZ_PER_S, -CHIRP_HZ_PER_S):
-                fields = run_driver(driver, modulation, esn0, beats, seed=seed, chirp=chirp,
-                                    linewidth=CHIRP_LINEWIDTH_HZ)
+                fields = next(results)
                 error = wrapped(fields["w_final_rs"] - fields["channel_frequency_rs"])
                 print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {'up' if chirp > 0 else 'down' if chirp < 0 else 'off':>6} "
                       f"{fields['longest_run']:12d} {fields['longest_run_end'] // LANES:13d} "
@@ -382,10 +425,14 @@ def target_acquisition(driver):
           f"in turn, L = 8, GAIN {BURST_GAIN:#010x}")
     print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'BER':>10} {'first 1024':>11} {'limit':>8} {'missed':>6} "
           f"{'bits':>9}")
+    calls = [((driver, modulation, snr_ref(modulation), ACQUISITION_BURSTS),
+              {"seed": seed, "step": ACQUISITION_STEP_RS})
+             for modulation in MODULATIONS for seed in ACQUISITION_SEEDS]
+    results = iter(run_all(run_burst, calls))
     for modulation in MODULATIONS:
         esn0 = snr_ref(modulation)
         for seed in ACQUISITION_SEEDS:
-            fields = run_burst(driver, modulation, esn0, ACQUISITION_BURSTS, seed=seed, step=ACQUISITION_STEP_RS)
+            fields = next(results)
             print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {fields['ber']:10.3e} {fields['head_ber']:11.3e} "
                   f"{ACQUISITION_BER:8.1e} {fields['missed']:6d} {fields['bits']:9d}")
             faults = burst_faults(fields)
@@ -397,16 +444,23 @@ def target_acquisition(driver):
 
 def target_burst_capture(driver):
     misses = []
+    calls = []
     for modulation in MODULATIONS:
         esn0 = snr_ref(modulation) + 1.0
-        reference = run_burst(driver, modulation, esn0, BURST_CAPTURE_BURSTS)
+        calls.append(((driver, modulation, esn0, BURST_CAPTURE_BURSTS), {}))
+        calls += [((driver, modulation, esn0, BURST_CAPTURE_BURSTS), {"offset": offset})
+                  for offset in BURST_CAPTURE_OFFSETS]
+    results = iter(run_all(run_burst, calls))
+    for modulation in MODULATIONS:
+        esn0 = snr_ref(modulation) + 1.0
+        reference = next(results)
         limit = CAPTURE_RATIO * reference["ber"]
         print(f"burst static offset capture, {LABEL[modulation]}, {esn0:.2f} dB, {BURST_CAPTURE_BURSTS} bursts of "
               f"{BURST_PAYLOAD} symbols per offset, zero-offset BER {reference['ber']:.3e}, limit {limit:.3e}, "
               f"{reference['bits']} bits per offset")
         print(f"{'offset':>8} {'BER':>10} {'ratio':>6} {'missed':>6} {'result':>6}")
         for offset in BURST_CAPTURE_OFFSETS:
-            fields = run_burst(driver, modulation, esn0, BURST_CAPTURE_BURSTS, offset=offset)
+            fields = next(results)
             faults = burst_faults(fields)
             if fields["ber"] > limit:
                 faults.append(f"BER {fields['ber']:.3e} is {fields['ber'] / reference['ber']:.2f} times zero offset")
@@ -423,12 +477,17 @@ def target_burst_chirp(driver):
           f"and direction, GAIN {BURST_GAIN:#010x}")
     print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'sweep':>6} {'longest run':>12} {'at symbol':>10} "
           f"{'BER':>10} {'first 1024':>11} {'missed':>6} {'bits':>8}")
+    calls = [((driver, modulation, snr_ref(modulation) + 1.0, 1),
+              {"seed": seed, "payload": BURST_CHIRP_PAYLOAD, "chirp": chirp, "linewidth": CHIRP_LINEWIDTH_HZ,
+               "rate_seed": True})
+             for modulation in MODULATIONS for seed in BURST_CHIRP_SEEDS
+             for chirp in (CHIRP_HZ_PER_S, -CHIRP_HZ_PER_S)]
+    results = iter(run_all(run_burst, calls))
     for modulation in MODULATIONS:
         esn0 = snr_ref(modulation) + 1.0
         for seed in BURST_CHIRP_SEEDS:
             for chirp in (CHIRP_HZ_PER_S, -CHIRP_HZ_PER_S):
-                fields = run_burst(driver, modulation, esn0, 1, seed=seed, payload=BURST_CHIRP_PAYLOAD, chirp=chirp,
-                                   linewidth=CHIRP_LINEWIDTH_HZ, rate_seed=True)
+                fields = next(results)
                 direction = "up" if chirp > 0 else "down"
                 print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {direction:>6} {fields['longest_run']:12d} "
                       f"{fields['longest_run_index']:10d} {fields['ber']:10.3e} {fields['head_ber']:11.3e} "
@@ -459,7 +518,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("target", choices=sorted(TARGETS))
     parser.add_argument("--driver", required=True, help="bit-exact model driver")
+    parser.add_argument("--jobs", type=int, default=1, help="model runs side by side")
     args = parser.parse_args()
+    global JOBS
+    JOBS = max(1, args.jobs)
     started = time.time()
     try:
         misses = TARGETS[args.target](os.path.abspath(args.driver))
