@@ -62,6 +62,10 @@ COV_SOURCES := dv/tb/pcr_tb_cov.sv
 # like side effects
 COV_FLAGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
 
+# A sub-make joins the job slots of a parallel make that runs several CI steps side by side, and
+# takes JOBS slots of its own otherwise. The scripts of the steps take slots the same way.
+sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+
 VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
   -CFLAGS -O0 --build-jobs $(JOBS) $(COV_FLAGS)
 
@@ -77,15 +81,25 @@ tools:
 
 # lint
 
-lint: tools $(SHIPPED_F)
+LINT_RUNS := $(foreach build,$(SHIPPED),$(foreach lanes,$(LINT_LANES),lint-$(build)-$(lanes)))
+
+.PHONY: lint-waivers $(LINT_RUNS)
+
+lint: lint-waivers $(LINT_RUNS)
+
+lint-waivers:
 	@if grep -n 'lint_off' $(filter-out %.f,$(RTL_SRC)); then \
 	  echo "error: lint waivers belong in lint/" >&2; exit 1; fi
-	@set -e; $(foreach build,$(SHIPPED),for lanes in $(LINT_LANES); do \
-	  echo "lint $($(build)_F) LANES=$$lanes BURST=$($(build)_BURST)"; \
-	  verilator --lint-only -Wall lint/verilator.vlt -f $($(build)_F) --top-module $(TOP) \
-	    -GLANES=$$lanes -GBURST=$($(build)_BURST); \
-	  slang -f lint/slang.f -f $($(build)_F) --top $(TOP) -G LANES=$$lanes -G BURST=$($(build)_BURST) -q; \
-	done;)
+
+# $(1) build, $(2) lanes
+define lint_run
+lint-$(1)-$(2): tools $$($(1)_F)
+	@echo "lint $$($(1)_F) LANES=$(2) BURST=$$($(1)_BURST)"
+	@verilator --lint-only -Wall lint/verilator.vlt -f $$($(1)_F) --top-module $$(TOP) \
+	  -GLANES=$(2) -GBURST=$$($(1)_BURST)
+	@slang -f lint/slang.f -f $$($(1)_F) --top $$(TOP) -G LANES=$(2) -G BURST=$$($(1)_BURST) -q
+endef
+$(foreach build,$(SHIPPED),$(foreach lanes,$(LINT_LANES),$(eval $(call lint_run,$(build),$(lanes)))))
 
 # elaboration checks
 
@@ -95,24 +109,34 @@ cont_ELAB_EXTRA :=
 burst_ELAB_TOP := pcr_top_burst
 burst_ELAB_EXTRA := syn/pcr_top_burst.sv
 
-elab: tools nomul $(SHIPPED_F) syn/pcr_top_burst.sv
-	@set -e; $(foreach build,$(SHIPPED),mkdir -p $(BUILD)/elab/$(build); \
-	  echo "synthesis lint $($(build)_F) top $($(build)_ELAB_TOP)"; \
-	  $(call elab_lint,$($(build)_ELAB_TOP),$(BUILD)/elab/$(build)/,$($(build)_F),$($(build)_ELAB_EXTRA));)
+ELAB_RUNS := $(addprefix elab-,$(SHIPPED))
+NOMUL_RUNS := $(foreach build,$(SHIPPED),$(foreach lanes,$(LINT_LANES),nomul-$(build)-$(lanes)))
+
+.PHONY: $(ELAB_RUNS) $(NOMUL_RUNS)
+
+elab: nomul $(ELAB_RUNS)
+
+$(ELAB_RUNS): elab-%: tools $(SHIPPED_F) syn/pcr_top_burst.sv
+	@mkdir -p $(BUILD)/elab/$*
+	@echo "synthesis lint $($*_F) top $($*_ELAB_TOP)"
+	@$(call elab_lint,$($*_ELAB_TOP),$(BUILD)/elab/$*/,$($*_F),$($*_ELAB_EXTRA))
 
 # the coarse steps take minutes at full size, so LANES=48 stops after proc
 NOMUL_STEPS_48 := :coarse
 NOMUL_STEPS_4 :=
 
-nomul: tools $(SHIPPED_F)
-	@mkdir -p $(BUILD)/nomul
-	@set -e; $(foreach build,$(SHIPPED),for lanes in $(LINT_LANES); do \
-	  echo "multiplier check $($(build)_F) LANES=$$lanes BURST=$($(build)_BURST)"; \
-	  steps=$$(test $$lanes = 48 && echo "$(NOMUL_STEPS_48)" || echo "$(NOMUL_STEPS_4)"); \
-	  yosys -q -l $(BUILD)/nomul/$(build)_lanes$$lanes.log -p "read_slang --no-proc --keep-hierarchy \
-	    --unroll-limit 1000000 -f $($(build)_F) --top $(TOP) -G LANES=$$lanes -G BURST=$($(build)_BURST); \
-	    script syn/nomul.ys $$steps" >/dev/null; \
-	done;)
+nomul: $(NOMUL_RUNS)
+
+# $(1) build, $(2) lanes
+define nomul_run
+nomul-$(1)-$(2): tools $$($(1)_F)
+	@mkdir -p $$(BUILD)/nomul
+	@echo "multiplier check $$($(1)_F) LANES=$(2) BURST=$$($(1)_BURST)"
+	@yosys -q -l $$(BUILD)/nomul/$(1)_lanes$(2).log -p "read_slang --no-proc --keep-hierarchy \
+	  --unroll-limit 1000000 -f $$($(1)_F) --top $$(TOP) -G LANES=$(2) -G BURST=$$($(1)_BURST); \
+	  script syn/nomul.ys $$(NOMUL_STEPS_$(2))" >/dev/null
+endef
+$(foreach build,$(SHIPPED),$(foreach lanes,$(LINT_LANES),$(eval $(call nomul_run,$(build),$(lanes)))))
 
 # tests
 
@@ -177,13 +201,13 @@ $(BUILD)/test/plan.tsv: Makefile tools/tools.mk $(foreach suite,$(SUITES),$($(su
 	@mkdir -p $(@D)
 	@rm -f $@
 	@$(call plan_line,model.selftest,-,$(BUILD)/model/selftest)
-	@$(foreach target,$(PERF_TESTS),$(call plan_line,perf.$(target),$(target),python3 -B dv/perf/pcr_targets.py $(target) --driver $(BUILD)/perf/pcr_perf))
+	@$(foreach target,$(PERF_TESTS),$(call plan_line,perf.$(target),$(target),python3 -B dv/perf/pcr_targets.py $(target) --driver $(BUILD)/perf/pcr_perf --jobs $(JOBS)))
 	@$(foreach suite,$(SUITES),$(call $($(suite)_MODE)_runs,$(suite)))
 
 plan: $(BUILD)/test/plan.tsv
 
 test: tools $(BUILD)/test/plan.tsv
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) sim-builds
+	-@$(MAKE) --no-print-directory -k $(sub_jobs) sim-builds
 	@rm -rf $(BUILD)/test/coverage
 	@mkdir -p $(BUILD)/test/coverage
 	scripts/run_tests.sh $(BUILD)/test/plan.tsv dv/known_failures.txt $(BUILD)/test/logs
@@ -199,7 +223,7 @@ formal: tools
 	@test -n "$(FORMAL_PROOFS)" || { echo "error: no proofs in dv/formal" >&2; exit 1; }
 	@rm -rf $(FORMAL_DIR)
 	@mkdir -p $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+	@$(MAKE) --no-print-directory -k $(sub_jobs) $(addprefix formal-,$(FORMAL_PROOFS))
 
 # abc hangs under a long TMPDIR
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
@@ -232,8 +256,9 @@ COV_TARGET := 90
 
 # Runs whose data is missing, older than their binary or from a run that did not pass are
 # repeated here, and the known failures stay out of the figures.
-coverage: tools $(BUILD)/test/plan.tsv
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(BUILD)/vl/libmodel.a $(VL_BINARIES)
+# coverage reads what the test runs leave, so it waits for them when both are goals
+coverage: tools $(BUILD)/test/plan.tsv | $(filter test,$(MAKECMDGOALS))
+	-@$(MAKE) --no-print-directory -k $(sub_jobs) $(BUILD)/vl/libmodel.a $(VL_BINARIES)
 	@rm -rf $(COV_DIR)
 	@mkdir -p $(COV_DIR) $(BUILD)/test/coverage
 	@python3 -B scripts/coverage_runs.py $(BUILD)/test/plan.tsv dv/known_failures.txt $(BUILD)/test/logs \
@@ -300,6 +325,6 @@ $(PERF_DRIVER): dv/perf/pcr_perf.c $(wildcard dv/model/*.[ch])
 	  dv/perf/pcr_perf.c $(MODEL_C) -lm
 
 $(PERF_TARGETS): $(PERF_DRIVER)
-	python3 -B dv/perf/pcr_targets.py $@ --driver $(PERF_DRIVER)
+	python3 -B dv/perf/pcr_targets.py $@ --driver $(PERF_DRIVER) --jobs $(JOBS)
 
 perf: $(PERF_TARGETS)
