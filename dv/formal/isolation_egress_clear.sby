@@ -1,0 +1,21 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 12
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL --top pcr_isolation_egress_formal -f rtl/pcr_burst.f formal/pcr_formal_reset.sv formal/pcr_isolation_egress_check.sv formal/pcr_bind_isolation_egress.sv formal/pcr_isolation_egress_formal.sv
+prep -top pcr_isolation_egress_formal
+async2sync
+
+[files]
+rtl rtl
+formal dv/formal

@@ -1,0 +1,20 @@
+`default_nettype none
+
+bind pcr_ingress_gate pcr_isolation_gate_check #(
+    .LANES  (LANES),
+    .COUNT_W(COUNT_W)
+) u_isolation_check (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid6_i (valid_q[6]),
+    .valid7_i (valid_q[7]),
+    .need_i   (need_q),
+    .loud_i   (loud_q),
+    .quiet_i  (quiet_q),
+    .open_i   (open_now),
+    .mode_i   (mode_q),
+    .count_q_i(count_q),
+    .count_d_i(count_d)
+);
+
+`default_nettype wire
