@@ -7,6 +7,7 @@ module pcr_egress_miter_formal
     input logic                                                  rst_ni,
     input logic                                                  join_i,
     input logic      [1:0]                                       valid_i,
+    input logic      [1:0]                                       cut_i,
     input logic      [1:0][NUM_POL-1:0][LANES-1:0][NIBBLE_W-1:0] nibble_i,
     input logic      [1:0][NUM_POL-1:0][LANES-1:0][   REL_W-1:0] rel_i,
     input logic      [1:0][NUM_POL-1:0][LANES-1:0]               sat_i,
@@ -36,12 +37,14 @@ module pcr_egress_miter_formal
   // the second copy is driven from the first once they are joined, so the logic after the
   // join is shared structurally
   logic                                             valid_second;
+  logic                                             cut_second;
   logic      [NUM_POL-1:0][LANES-1:0][NIBBLE_W-1:0] nibble_second;
   logic      [NUM_POL-1:0][LANES-1:0][   REL_W-1:0] rel_second;
   logic      [NUM_POL-1:0][LANES-1:0]               sat_second;
   sideband_t                                        sb_second;
 
   assign valid_second = joined ? valid_i[0] : valid_i[1];
+  assign cut_second = joined ? cut_i[0] : cut_i[1];
   assign nibble_second = joined ? nibble_i[0] : nibble_i[1];
   assign rel_second = joined ? rel_i[0] : rel_i[1];
   assign sat_second = joined ? sat_i[0] : sat_i[1];
@@ -58,7 +61,7 @@ module pcr_egress_miter_formal
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .valid_i       (copy == 0 ? valid_i[0] : valid_second),
-        .cut_i         (1'b0),
+        .cut_i         (copy == 0 ? cut_i[0] : cut_second),
         .nibble_i      (copy == 0 ? nibble_i[0] : nibble_second),
         .rel_i         (copy == 0 ? rel_i[0] : rel_second),
         .sat_i         (copy == 0 ? sat_i[0] : sat_second),
@@ -73,11 +76,12 @@ module pcr_egress_miter_formal
     );
   end
 
-  // the drain of a disable outlasts the cut's way to the egress, so no cut is in flight when a
-  // burst starts
-  no_cut_at_start :
-  assume property (@(posedge clk_i) !join_i || g_copy[0].u_egress.g_burst.cut_q == '0
-      && g_copy[1].u_egress.g_burst.cut_q == '0);
+  // A cut still on its way at the burst-start beat was issued after that beat was accepted,
+  // since a cut never shares a slot with a beat (isolation_cut), so it belongs to this burst
+  // and both copies hold it.
+  same_cuts_at_start :
+  assume property (@(posedge clk_i) !join_i
+      || g_copy[0].u_egress.g_burst.cut_q == g_copy[1].u_egress.g_burst.cut_q);
 
   // from the clock after the burst-start beat, when its output leaves
   logic entered_q = 1'b0;
