@@ -1,0 +1,11 @@
+dv/formal/pcr_isolation_ingress_check.sv
+dv/formal/pcr_isolation_gate_check.sv
+dv/formal/pcr_isolation_pream_check.sv
+dv/formal/pcr_isolation_sync_check.sv
+dv/formal/pcr_isolation_egress_check.sv
+dv/formal/pcr_isolation_cut_check.sv
+dv/formal/pcr_bind_isolation_ingress.sv
+dv/formal/pcr_bind_isolation_gate.sv
+dv/formal/pcr_bind_isolation_pream.sv
+dv/formal/pcr_bind_isolation_egress.sv
+dv/formal/pcr_bind_isolation_cut.sv
