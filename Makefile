@@ -17,7 +17,7 @@ SHIPPED_F := $(foreach build,$(SHIPPED),$($(build)_F))
 RTL_SRC := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 
 MODEL_C := $(filter-out %_selftest.c,$(wildcard dv/model/*.c))
-DV_SRC := $(wildcard dv/model/*.[ch] dv/tb/* dv/unit/*)
+DV_SRC := $(wildcard dv/model/*.[ch] dv/tb/* dv/unit/* dv/formal/*.sv dv/formal/*.f)
 RANDOM_INIT_SEED := 7
 
 include tools/tools.mk
@@ -233,6 +233,9 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	TMPDIR=/tmp sby -f --prefix $(abspath $(FORMAL_DIR))/$* dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; \
 	status=$$?; \
 	grep -E 'DONE|failed assertion|unreached cover|summary: +(reached|engine)' $(FORMAL_DIR)/$*.log; \
+	if grep -q 'is used but has no driver' $(FORMAL_DIR)/$*.log; then \
+	  grep -o 'Wire .* is used but has no driver' $(FORMAL_DIR)/$*.log | sort -u; \
+	  echo "error: formal $* reads a wire that the proof front end left undriven" >&2; status=1; fi; \
 	echo "formal $* exit $$status in $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
