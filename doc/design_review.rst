@@ -311,3 +311,28 @@ A read of the landed RTL, testbench and documents found the faults below. Each w
      - minor
      - The stand-in and its file list are removed.
      - ``make test``
+
+Second review of the landed design
+----------------------------------
+
+A second read of the landed RTL, tests and documents found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R-4
+     - Burst isolation was proved for the egress and the slicer only, and the egress proof assumed that no cut of a disable is on its way at a burst start. A burst that opens on the last beat before a disable has its own cut behind its first beat, so that assumption does not hold in general.
+     - serious
+     - Single-copy isolation properties for the burst registers of the ingress, the gate's count, the detection and sync search state of the preamble unit and the egress state, each proved at four lanes and bound as concurrent SVA into every burst test. A proof on the whole burst build that no cut reaches the egress in the slot of a beat, so a cut on its way at a burst start belongs to that burst, and the egress miter shares such cuts between its copies instead of excluding them. The gate's energy history is kept on purpose and has no miter. The tracker, the delay line, the MSDD, the envelope, the decided-ring envelope and the preamble seed are left to their designers, in the pattern of ``doc/verification/formal.rst``.
+     - ``make formal`` (``isolation_ingress``, ``isolation_gate``, ``isolation_pream``, ``isolation_egress_clear``, ``isolation_cut``, ``isolation_egress``), every burst test of ``make test``
+   * - R-10
+     - A clean CI run took 2,518 s and later 1,434 s on 8 cores with its steps one after another, and the coming tests and stages would push it past 30 minutes.
+     - minor
+     - The CI steps run side by side under one ``-j`` and share its job slots with the test runner, the mutant runner and the performance targets, whose independent points run side by side with the same output. Lint and the elaboration checks run per build. Each Verilator binary is built once per suite. The simulator compiles in every run and keeps nothing in its cache folder, so its parallel runs share nothing there.
+     - ``.ci/run``, ``doc/verification/plan.rst`` (CI time)

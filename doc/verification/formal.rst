@@ -6,7 +6,7 @@ The formal proofs run in SymbiYosys on small configurations of the RTL, at ``LAN
 Checkers and harnesses
 ----------------------
 
-Every property is written twice in its checker. The formal form is a clocked ``assert property`` of one expression, which is all that the proof front end accepts, with the registers that the expression needs kept in the checker. The concurrent form beside it uses implication and delays and is compiled only outside the proofs. The checkers are bound into the design by ``dv/formal/pcr_bind_*.sv``, which the testbench file lists include through ``dv/formal/pcr_checks.f``, so both forms also run in the simulator in every top-level test and in the tracker's unit testbench. A checker reads the ports of its unit and, where a property is about internal state, the named registers of that state.
+Every property is written twice in its checker. The formal form is a clocked ``assert property`` of one expression, which is all that the proof front end accepts, with the registers that the expression needs kept in the checker. The concurrent form beside it uses implication and delays and is compiled only outside the proofs. The checkers are bound into the design by ``dv/formal/pcr_bind_*.sv``, which the testbench file lists include through ``dv/formal/pcr_checks.f``, so both forms also run in the simulator in every top-level test and in the tracker's unit testbench. The isolation checkers of the burst build are bound through ``dv/formal/pcr_checks_burst.f``, which only the burst testbench lists, because their units exist only in that build. A checker reads the ports of its unit and, where a property is about internal state, the named registers of that state.
 
 The harnesses (``pcr_*_formal.sv``) exist only for the proofs. They drive every input freely and add the assumptions below, and some add induction lemmas, which are assertions on internal state that make the property inductive. A lemma is proved like any other assertion and has no concurrent form. The isolation miters are harnesses as well. Their property compares two copies of a unit, so it has no form that a testbench could bind to the one copy it holds, and it does not run in the simulator.
 
@@ -16,12 +16,12 @@ The harnesses (``pcr_*_formal.sv``) exist only for the proofs. They drive every 
    * - assumption
      - where
    * - reset is asserted in the first clock, every register without reset starts at any value
-     - every harness but the miter
+     - every harness but the miters
    * - the APB requester keeps the protocol while out of reset: ``penable_i`` only with ``psel_i``, an access phase after each setup phase, the request held until ``pready_o``, ``penable_i`` low after the completing edge
-     - ``regs``, ``latency_*``
+     - ``regs``, ``latency_*``, ``isolation_cut``
    * - ``valid_i`` is low in reset
      - ``cfo_*``
-   * - no reset, and the second copy takes the inputs of the first from a burst-start beat on
+   * - no reset, the second copy takes the inputs of the first from a burst-start beat on, and the cuts still on their way at that beat are the same in both copies
      - ``isolation_egress``
    * - no reset, both copies start from any state and share every input, and the first clock carries a burst-start beat
      - ``isolation_slice``
@@ -77,6 +77,31 @@ Proofs
      - none
      - PDR, unbounded
      - burst isolation of the output formatting and the reports
+   * - ``isolation_egress_clear.sby``
+     - ``pcr_egress``, burst build
+     - none
+     - PDR, unbounded
+     - egress state on a burst's first beat
+   * - ``isolation_cut.sby``
+     - ``pcr_top``, burst build
+     - cone of the valid bits and the run control only
+     - PDR, unbounded
+     - no cut in the slot of a beat at the egress
+   * - ``isolation_ingress.sby``
+     - ``pcr_ingress``, burst build
+     - none
+     - PDR, unbounded
+     - burst settings and saturation count on a burst's first beat
+   * - ``isolation_gate.sby``
+     - ``pcr_ingress_gate``
+     - none
+     - k-induction, depth 4, unbounded
+     - the gate's count at an opening
+   * - ``isolation_pream.sby``
+     - ``pcr_pream_detect`` and ``pcr_pream_sync``
+     - ``pcr_pream_seed`` left out, the inputs of both units free
+     - PDR, unbounded
+     - detection and sync search state on a burst's first beat
    * - ``isolation_slice.sby``
      - two copies of ``pcr_slice``
      - none
@@ -101,9 +126,77 @@ First beat after reset
   In the continuous build the first valid beat that enters the detectors after a reset must carry ``first``. The checker is bound to ``pcr_top`` and reads the beats between the tracker and the detectors. The ingress opens every run with a first beat, so the detector never reads its anchor or its history for a beat that has no predecessor since reset. The rule is an assertion of ``latency_cont.sby``, which proves it. The rule does not hold in the burst build, where beats reach the detectors before the first gate opening and none of them carries ``first``. The burst test ``burst_basic`` (seed 41) broke the rule on the simulator, so the checker asserts nothing in that build. Mutant row 16 (``dv/mutants/table.rst``) depends on the rule.
 
 Burst isolation
-  The egress miter holds two copies of ``pcr_egress`` in the burst build. Both start from any state without a reset and take different inputs until the solver chooses a burst-start beat. From that beat on the second copy is driven from the inputs of the first, so the logic after the join is shared. Every output of both copies must then be equal from the clock in which the burst-start beat leaves, the delivered beats, markers and pushed reports included, so no egress state from before the burst-start beat reaches the next burst. The end of a burst cut by a disable is excluded in one respect: the solver may not choose a burst-start beat while a cut is still on its way to the egress. A disable drains the block for ``LATENCY_BURST`` + 2 clocks before the next beat can be accepted, which is longer than the cut's delay to the egress, so this assumption holds at the top level, where it is argued and not proved. The cut input of both copies is held at zero, so the miter does not cover a cut that arrives after the join.
+  No state of one burst may reach the outputs of the next. Each unit that holds state across beats has a single-copy property for it: on the first beat of a burst, as the unit sees it, every state register that can reach an output holds its clear value. Where the RTL clears a register by a multiplexer on the first beat rather than in the register, the property is on the multiplexer's output, which is the value that the beat reads. A register that the first beat neither reads nor clears, and that a later beat of the same burst loads before any read, is followed by a bit in the checker that the first beat clears and the load sets, and every read must find that bit set. Because the properties look at one copy, each also runs as concurrent SVA in every burst test. The table below lists the registers of each unit that carry state across beats. Pipeline registers that every beat loads with its own data are left out.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - unit
+       - register
+       - on the first beat
+       - property
+     * - ``pcr_ingress``
+       - ``burst_sat_q``, ``burst_settings_q``
+       - loaded from the opening beat alone, so the sideband of the first beat carries that beat's saturation count and settings (the lane alignment comes from the run)
+       - ``start_clear`` of ``pcr_isolation_ingress_check``
+     * - ``pcr_ingress_gate``
+       - ``count_q``
+       - restarts from zero at the opening lane, so it counts the quiet lanes after that lane and none before it
+       - ``count_restarts`` of ``pcr_isolation_gate_check``
+     * - ``pcr_ingress_gate``
+       - ``history_q``
+       - kept, see below
+       -
+     * - ``pcr_pream_detect``
+       - ``last_dphi_q``, ``last_zero_q``, ``last_usable_q``
+       - masked, so lane 0 has no step before it and no agreement, as after reset
+       - ``detect_stage1_clear``
+     * - ``pcr_pream_detect``
+       - ``tail_q``
+       - masked, so the window ahead of the beat holds no agreement in the threshold base and the counts
+       - ``detect_stage2_clear``, ``detect_stage3_clear``
+     * - ``pcr_pream_detect``
+       - ``search_q``
+       - the search runs
+       - ``detect_stage3_clear``
+     * - ``pcr_pream_sync``
+       - ``one_history_q``, ``three_history_q``
+       - masked, so the correlator sees no quadrant step ahead of the beat
+       - ``sync_history_clear``
+     * - ``pcr_pream_sync``
+       - ``done_q``
+       - masked, so the search is open
+       - ``sync_search_open``
+     * - ``pcr_egress``
+       - ``mode_q``, ``base_q``
+       - masked to the sync search and burst symbol 0
+       - ``start_clear`` of ``pcr_isolation_egress_check``
+     * - ``pcr_egress``
+       - ``remaining_q``, ``lock_q``, ``marker_q``
+       - not read before the sync of the same burst loads them
+       - ``payload_fresh``
+     * - ``pcr_egress``
+       - ``cut_q``
+       - holds only cuts issued after the beat was accepted
+       - ``cut_behind_beats`` of ``pcr_isolation_cut_check``
+     * - ``pcr_egress``
+       - ``last_w_q``, ``last_sat_q``, ``last_out_of_range_q``, ``report_o``
+       - loaded by every beat and every report, the first beat included, and read only after such a load
+       -
+
+  The gate's energy history is kept on purpose. The energy of a lane sums the 32 symbols that end at it, so at an opening it reaches up to 31 symbols back. Those symbols lie in the guard, which is at least 192 symbols long, and not in the previous burst. A two-copy miter of the gate that joins the copies at the start of a minimum guard would prove this. It was not written, because it needs the guard as an assumption on the inputs of both copies over at least 48 beats at four lanes. The lane alignment history of the ingress is kept too, since it belongs to the run and not to the burst.
+
+  The gate property needs its own walk of the beat. The proof front end leaves the gate's own checking code undriven (``mask_opening``, ``loud_6_q`` and the other signals set inside ```ifndef SYNTHESIS``), so the checker keeps its own copies of the loud and quiet flags of stage 6 and walks the lanes of the beat from the gate state and the registered loud and quiet flags, finds the opening lane and counts the quiet lanes after it.
+
+  A cut is issued at the ingress in the slot after the last beat of its run and takes as many clocks to the egress as a beat does (``CUT_DELAY`` of ``pcr_egress`` against the latency that ``latency_burst.sby`` proves), so the order of cuts and beats is kept. That part is argued from the RTL and not proved. ``isolation_cut.sby`` proves on the whole burst build that no cut reaches the egress in the slot of a beat. A cut that is still on its way when a burst's first beat reaches the egress was therefore issued after that beat was accepted, by a disable that ends the burst which has just started. The egress miter states this as an assumption and no longer assumes that no cut is on its way at a burst start. The cut input of both copies is free before the join and shared after it.
+
+  The egress miter holds two copies of ``pcr_egress`` in the burst build. Both start from any state without a reset and take different inputs until the solver chooses a burst-start beat. From that beat on the second copy is driven from the inputs of the first, so the logic after the join is shared. Every output of both copies must then be equal from the clock in which the burst-start beat leaves, the delivered beats, markers and pushed reports included, so no egress state from before the burst-start beat reaches the next burst.
 
   The slicer miter holds two copies of ``pcr_slice`` that share every input. Neither copy is reset and each starts from its own free state, which stands for any two histories before the burst. The first clock carries a burst-start beat, which is a valid beat with ``first`` set, as the slicer sees it. Every output of both copies must be equal from the clock in which that beat leaves, ``LAT_SLICE`` clocks later, whether the output is valid or not. The burst-start beat loads each stage of the pipeline as it passes, so the induction lemmas state that from then on each stage holds the same contents in both copies. The only state carried from beat to beat is the zero flag of the last lane (``last_zero_q``), which the burst-start beat does not read and overwrites, and a lemma states that it is equal in both copies from the next clock. Two more lemmas tie the valid bits of each stage to the position of the burst-start beat. With these lemmas the property is inductive at depth 2, so the proof holds for a burst of any length. A copy of the slicer in which lane 0 reads ``last_zero_q`` on the burst-start beat too fails the proof, on the lemma of the first stage.
+
+  Copies of the RTL with one clear taken out fail these proofs, each on the property named: the egress without the burst-start multiplexer of its mode or of its symbol index (``start_clear``), the sync search reading its step history on a first beat (``sync_history_clear``), the detector reading its agreement tails on a first beat (``detect_stage3_clear``), the ingress adding the opening beat's saturation count to that of the burst before (``start_clear``, a counterexample of 18 clocks found by bounded checking) and the gate adding the carried count at an opening from the wait state (``count_restarts``, by bounded checking). Before the gate's checker kept its own copies of the loud and quiet flags, it read the gate's copies, which the proof front end leaves undriven, and bounded checking found a false counterexample.
+
+  A unit that gets its own isolation property follows the same pattern: a checker ``pcr_isolation_<unit>_check`` with both forms of each property, a bind in ``dv/formal/pcr_bind_isolation_<unit>.sv`` listed in ``pcr_checks_burst.f``, and a proof that drives the unit's inputs freely. The preamble seed (``pcr_pream_seed``) sits between the two preamble units of ``isolation_pream.sby`` and adds its registers there.
 
 Results
 -------
@@ -149,4 +242,4 @@ The run before it, on commit 4e17106, failed in ``latency_cont.sby`` and ``laten
 Limits
 ------
 
-The detector's own sums are not checked, because the tracker proofs leave it out. Burst isolation is proved for the egress and the slicer only. The tracker and ramp (``pcr_cfo``), the MSDD anchor and windows, the ingress envelope and substitute state and the preamble unit remain unproved. A miter of ``pcr_cfo`` without lemmas was not decided (bounded checking stalled after six clocks and PDR had not finished after nine minutes). The method of the slicer needs a lemma for every register of the unit, and in the tracker the measurements in flight at a clear are masked by their live bits rather than overwritten, so each of those registers needs a lemma conditioned on its live bit. That work was not done. Without stage lemmas, k-induction on the slicer miter did not finish its last step at depth 6 in several minutes, so lemmas are needed for any of these units. The whole burst build was not proved as one miter. The lemmas of the slicer miter name the slicer's stage registers, and the tracker checker binds to the names of the tracker's internal registers and the cfo harness to its reference stage, so a change of that structure needs the lemmas and the checker to follow. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
+The detector's own sums are not checked, because the tracker proofs leave it out. Burst isolation is proved for the burst registers of the ingress, the gate's count, the detection and sync search of the preamble unit, the egress and the slicer. The tracker and ramp (``pcr_cfo``), the delay line (``pcr_delay``), the MSDD anchor and windows, the ingress envelope and substitute state, the decided-ring envelope (``pcr_amp``) and the preamble seed (``pcr_pream_seed``) remain unproved, and the gate's energy history has no miter. The proof front end leaves the code of the gate's own checks undriven (``mask_opening``, ``loud_6_q`` and the other copies inside ```ifndef SYNTHESIS``), so a formal property may not read it. ``make formal`` fails a proof whose log reports a wire that is used but has no driver. A miter of ``pcr_cfo`` without lemmas was not decided (bounded checking stalled after six clocks and PDR had not finished after nine minutes). The method of the slicer needs a lemma for every register of the unit, and in the tracker the measurements in flight at a clear are masked by their live bits rather than overwritten, so each of those registers needs a lemma conditioned on its live bit. That work was not done. Without stage lemmas, k-induction on the slicer miter did not finish its last step at depth 6 in several minutes, so lemmas are needed for any of these units. The whole burst build was not proved as one miter. The lemmas of the slicer miter name the slicer's stage registers, and the tracker checker binds to the names of the tracker's internal registers and the cfo harness to its reference stage, so a change of that structure needs the lemmas and the checker to follow. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.

@@ -284,3 +284,12 @@ The figures below are those of ``make coverage`` after ``make test`` in a clean 
 ``pcr_msdd_refine`` (75.0 % of its branches) and ``pcr_msdd_norm`` (86.4 %) are below 90 % on their own. Their holes are the case items of the ring-weight functions of the detector, listed in ``$(BUILD)/coverage/holes.txt``. The detector calls these functions for every tap, and why the counters record no hit in them was not investigated. The target applies to the RTL as a whole.
 
 The coverage counters and the cover code make every Verilator run slower. On the top-level testbench the Verilator CPU time went from 2.9 s to 5.9 s for ``smoke``, from 4.3 s to 8.4 s for ``latency`` and from 10.3 s to 28.0 s for ``random`` (seed 21), measured against a build without coverage from the RTL of an hour earlier. The coverage build of the top-level testbench took 51 minutes of wall time with ``JOBS=2`` at a load average of 20 to 36, and a build without coverage was not timed on the same RTL.
+
+CI run time
+-----------
+
+``.ci/run`` runs the six CI steps in one make with ``-j`` set to the number of cores, so lint, the elaboration checks, the tests, the proofs and the mutants start together. They share the job slots of that make. Lint and the elaboration checks are one job per build and lane count, the proofs and the Verilator builds are jobs of sub-makes that join the same slots, and the test runner, the mutant runner and the performance targets take a slot of the make for every run beyond their own. ``coverage`` starts when ``test`` has finished, because it reads the coverage files of the test runs. A failing step fails the make, and ``-k`` lets the other steps finish first. Without ``-j`` the steps run one after another as before, each with ``JOBS`` runs side by side.
+
+Each Verilator binary is built once per suite, and every test of the suite runs on it. The simulator compiles the design in every run (``tools/README.rst``). A performance target runs its independent points side by side, the offsets of ``capture`` and ``burst_capture``, the seeds and sweeps of ``chirp``, ``acquisition`` and ``burst_chirp``, and the two modulations of ``penalty``, whose threshold searches depend on their own earlier points. The points are printed in the order of a sequential run, and since every point has a fixed seed the output must be the same.
+
+The C++ compile inside a Verilator build keeps its own ``--build-jobs`` and takes no slot, so up to ``JOBS`` compilers per build run beside the other steps, as they did before. Each takes up to about 3 GB at 48 lanes.
