@@ -201,7 +201,7 @@ $(BUILD)/test/plan.tsv: Makefile tools/tools.mk $(foreach suite,$(SUITES),$($(su
 	@mkdir -p $(@D)
 	@rm -f $@
 	@$(call plan_line,model.selftest,-,$(BUILD)/model/selftest)
-	@$(foreach target,$(PERF_TESTS),$(call plan_line,perf.$(target),$(target),python3 -B dv/perf/pcr_targets.py $(target) --driver $(BUILD)/perf/pcr_perf --jobs $(JOBS)))
+	@$(foreach target,$(PERF_TESTS),$(call plan_line,perf.$(target),$(target),python3 -B dv/perf/pcr_targets.py $(target) --driver $(BUILD)/perf/pcr_perf --jobs $${JOBS:-1}))
 	@$(foreach suite,$(SUITES),$(call $($(suite)_MODE)_runs,$(suite)))
 
 plan: $(BUILD)/test/plan.tsv
