@@ -293,3 +293,43 @@ CI run time
 Each Verilator binary is built once per suite, and every test of the suite runs on it. The simulator compiles the design in every run (``tools/README.rst``). A performance target runs its independent points side by side, the offsets of ``capture`` and ``burst_capture``, the seeds and sweeps of ``chirp``, ``acquisition`` and ``burst_chirp``, and the two modulations of ``penalty``, whose threshold searches depend on their own earlier points. The points are printed in the order of a sequential run, and since every point has a fixed seed the output must be the same.
 
 The C++ compile inside a Verilator build keeps its own ``--build-jobs`` and takes no slot, so up to ``JOBS`` compilers per build run beside the other steps, as they did before. Each takes up to about 3 GB at 48 lanes.
+
+The times below were taken on the development machine of 8 cores and 24 GB, shared with other jobs that held the load average between 9 and 35 and at times left less than 1 GB of memory free. They are wall times unless stated, and they grow with the load, so they compare a step with itself on the same machine rather than give the time on a free one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step or run
+     - one after another
+     - side by side, the performance targets on 2 job slots
+   * - ``make lint``, eight tool runs, load average 9 to 20
+     - 463 s
+     - not timed
+   * - ``capture``, 54 points
+     - 1,021 s
+     - 332 s, output the same
+   * - ``acquisition``, 4 points
+     - 64 s
+     - 43 s, output the same
+   * - ``burst_capture``, 24 points
+     - 96 s
+     - 79 s, output the same
+   * - ``chirp``, 48 points
+     - 853 s
+     - 955 s, output the same, at a higher load than the run one after another
+   * - ``burst_chirp``, 8 points
+     - 1,052 s
+     - 273 s, output the same
+   * - ``penalty``, two threshold chains
+     - stopped unfinished
+     - 1,040 s, the thresholds of ``doc/performance.rst``
+   * - the 26 burst runs on the simulator
+     - 2,224 s, 652 s of CPU time
+     - 1,432 s with 2 at a time, the longest run (``burst_fifo_corners``) 506 s
+   * - ``make formal``, 14 proof files, 2 job slots
+     -
+     - FORMAL_NEW
+
+The burst runs had the isolation checkers bound, those 2 at a time with an earlier form of the gate's checker that read the gate's own copies of its flags. In the run one at a time ``burst_ring_subsets`` reached the runner's limit of 600 s after its first line of output, and it passed in 96 s when repeated alone, so a load like this one can push a run past that limit. The performance outputs were compared line by line with those of the sequential code of the same model, all but the line that gives the elapsed time. The sequential ``penalty`` run was stopped before it finished, and the thresholds of the parallel one were compared with the table of ``doc/performance.rst`` only.
+
+The whole of ``.ci/run`` was not run to its end in the new schedule here, and neither was the old schedule, because at that load the Verilator builds of the test step alone take most of an hour. The 8-core total is therefore an estimate. The earlier clean runs on 8 cores took 1,434 s and 2,518 s with the steps one after another. In the new schedule the steps overlap, so the run takes about the longer of the chain of ``test`` and ``coverage`` and the CPU time of all steps divided by 8. Both are below the sum of the steps. The performance targets, which ran longest in ``test`` here (``capture`` took 1,021 s one point after another against 506 s for the longest simulation), now spread their points over the free slots. The specification's 30 minutes is expected to hold, but only the next clean run of ``.ci/run``, which prints the time of its steps, can confirm it.

@@ -123,4 +123,5 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | `GAIN` with `kr` not above `kw` | the recursion is unstable there. `doc/capture.rst` leaves the behaviour unspecified, and no test writes such a value |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation not proved for the tracker, the delay line, the MSDD, the envelopes and the preamble seed | the burst registers of the ingress, the gate's count, the preamble detection and sync search, the egress and the slicer are proved. The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation |
+| CI run time on 8 cores | the steps now run side by side, but `.ci/run` was not run to its end on a free 8-core machine, so its total against the specification's 30 minutes is an estimate (`doc/verification/plan.rst`) |
 | layout, equivalence and the gate-level test | not built yet |
