@@ -62,7 +62,7 @@ COV_SOURCES := dv/tb/pcr_tb_cov.sv
 # like side effects
 COV_FLAGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
 
-# A sub-make joins the job slots of a parallel make that runs several CI steps side by side, and
+# a sub-make joins the job slots of a parallel make that runs several CI steps side by side, and
 # takes JOBS slots of its own otherwise. The scripts of the steps take slots the same way.
 sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 

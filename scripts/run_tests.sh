@@ -12,7 +12,7 @@ limit=${TEST_TIMEOUT:-600}
 rm -rf "$log_dir"
 mkdir -p "$log_dir"
 
-# Under a parallel make that runs several steps side by side, every run but the one on this
+# under a parallel make that runs several steps side by side, every run but the one on this
 # job's own slot takes a slot of that make, so the steps together stay within its -j.
 slots=
 if [[ ${MAKEFLAGS:-} =~ --jobserver-auth=fifo:([^[:space:]]+) && -p ${BASH_REMATCH[1]} ]]; then

@@ -76,7 +76,7 @@ module pcr_egress_miter_formal
     );
   end
 
-  // A cut still on its way at the burst-start beat was issued after that beat was accepted,
+  // a cut still on its way at the burst-start beat was issued after that beat was accepted,
   // since a cut never shares a slot with a beat (isolation_cut), so it belongs to this burst
   // and both copies hold it.
   same_cuts_at_start :

@@ -5,7 +5,7 @@ module pcr_isolation_cut_check (
     input logic cut_i
 );
 
-  // A cut acts in an empty slot behind the last beat of its run. A cut in the same slot as a
+  // a cut acts in an empty slot behind the last beat of its run. A cut in the same slot as a
   // beat would be older than that beat, and could end a burst that started after it.
 
   // formal form, one expression per clock

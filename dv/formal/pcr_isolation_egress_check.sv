@@ -19,7 +19,7 @@ module pcr_isolation_egress_check #(
   localparam logic [1:0] SEARCH = 2'd1;
   localparam logic [1:0] PAYLOAD = 2'd2;
 
-  // The payload count, lock index and marker are left over from the last burst and are not
+  // the payload count, lock index and marker are left over from the last burst and are not
   // cleared at a start. The checker marks them fresh when a sync of this burst loads them, and
   // every read must find them fresh.
   logic loads_payload;

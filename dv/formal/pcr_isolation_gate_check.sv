@@ -20,7 +20,7 @@ module pcr_isolation_gate_check #(
   localparam logic [1:0] ARMED = 2'd1;
   localparam logic [1:0] OPEN = 2'd2;
 
-  // The flags of stage 6 follow their beat to stage 9 in copies of the checker's own, because
+  // the flags of stage 6 follow their beat to stage 9 in copies of the checker's own, because
   // the proof front end leaves the gate's own copies in its checking code undriven.
   logic [COUNT_W-1:0] need_7_q;
   logic [COUNT_W-1:0] need_8_q;
@@ -42,7 +42,7 @@ module pcr_isolation_gate_check #(
     end
   end
 
-  // A lane-by-lane walk of the beat finds the opening lane, and from there the count of quiet
+  // a lane-by-lane walk of the beat finds the opening lane, and from there the count of quiet
   // lanes starts from zero. The count carried into the beat only decides where the gate arms.
   logic [COUNT_W-1:0] expected;
 

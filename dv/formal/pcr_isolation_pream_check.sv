@@ -22,7 +22,7 @@ module pcr_isolation_pream_check
     input logic                                     search_i
 );
 
-  // On a first beat the detector reads its carried state as reset leaves it: no step before
+  // on a first beat the detector reads its carried state as reset leaves it: no step before
   // lane 0, no agreements in the window ahead of the beat, and the search running.
   logic [NUM_POL-1:0] lane0_usable;
   logic [NUM_POL-1:0] lane0_agree;
