@@ -201,7 +201,7 @@ Burst isolation
 Results
 -------
 
-The last run of ``make formal`` with ``JOBS=4`` took the tree of commit 4376860 with the requester assumption of commit 16c909e, on a machine shared with other jobs. Every proof passed and every cover point was reached. The times below are from that run.
+The last run of ``make -j2 formal`` took the tree of commit 6d4c793 on a machine shared with other jobs, at a load average of about 30 on its 8 cores, so the times are several times those of a free machine (``isolation_ingress.sby`` took 69 s in an earlier run at a lower load). Every proof passed, every cover point was reached and no proof read an undriven wire. The run took 3,592 s of wall time and 1,322 s of CPU time. The times below are from that run. Before it, ``isolation_egress.sby`` with the cuts excluded at a burst start took 26 s.
 
 .. list-table::
    :header-rows: 1
@@ -211,33 +211,48 @@ The last run of ``make formal`` with ``JOBS=4`` took the tree of commit 4376860 
      - seconds
    * - ``regs_fifo.sby``
      - pass, covers reached
-     - 11
+     - 29
    * - ``regs.sby``
      - pass, covers reached
-     - 11
+     - 31
    * - ``cfo_wrap.sby``
      - pass, covers reached
-     - 90
+     - 360
    * - ``cfo_derotation.sby``
      - pass, covers reached
-     - 104
+     - 452
    * - ``latency_cont.sby``
      - pass, covers reached
-     - 206
+     - 1063
    * - ``latency_burst.sby``
      - pass, covers reached
-     - 201
+     - 1308
    * - ``egress.sby``
      - pass, covers reached
-     - 4
+     - 14
    * - ``isolation_egress.sby``
      - pass, cover reached
-     - 26
+     - 196
+   * - ``isolation_egress_clear.sby``
+     - pass, covers reached
+     - 16
+   * - ``isolation_cut.sby``
+     - pass, cover reached
+     - 1198
+   * - ``isolation_ingress.sby``
+     - pass, cover reached
+     - 1059
+   * - ``isolation_gate.sby``
+     - pass, cover reached
+     - 136
+   * - ``isolation_pream.sby``
+     - pass, covers reached
+     - 353
    * - ``isolation_slice.sby``
      - pass, cover reached
-     - 51
+     - 351
 
-The run before it, on commit 4e17106, failed in ``latency_cont.sby`` and ``latency_burst.sby``. A beat was accepted by the latency checker after a write to ``CTRL.ENABLE`` whose access phase came in the first clock after reset without a setup phase. The register block now answers such an access with an error and does not write, as APB4 allows no access phase without its setup phase, while the checker counted the write. The requester assumption (``pcr_apb_assume.sv``) now keeps the requester idle in the first clock after reset, so every access phase follows its own setup phase.
+An earlier run, on commit 4e17106, failed in ``latency_cont.sby`` and ``latency_burst.sby``. A beat was accepted by the latency checker after a write to ``CTRL.ENABLE`` whose access phase came in the first clock after reset without a setup phase. The register block now answers such an access with an error and does not write, as APB4 allows no access phase without its setup phase, while the checker counted the write. The requester assumption (``pcr_apb_assume.sv``) now keeps the requester idle in the first clock after reset, so every access phase follows its own setup phase.
 
 Limits
 ------

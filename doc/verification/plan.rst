@@ -328,7 +328,7 @@ The times below were taken on the development machine of 8 cores and 24 GB, shar
      - 1,432 s with 2 at a time, the longest run (``burst_fifo_corners``) 506 s
    * - ``make formal``, 14 proof files, 2 job slots
      -
-     - FORMAL_NEW
+     - 3,592 s, 1,322 s of CPU time, every proof passed
 
 The burst runs had the isolation checkers bound, those 2 at a time with an earlier form of the gate's checker that read the gate's own copies of its flags. In the run one at a time ``burst_ring_subsets`` reached the runner's limit of 600 s after its first line of output, and it passed in 96 s when repeated alone, so a load like this one can push a run past that limit. The performance outputs were compared line by line with those of the sequential code of the same model, all but the line that gives the elapsed time. The sequential ``penalty`` run was stopped before it finished, and the thresholds of the parallel one were compared with the table of ``doc/performance.rst`` only.
 

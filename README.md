@@ -95,7 +95,7 @@ Every figure below was produced by the make target named beside it. The performa
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 2.49e-3 | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +48.5 ps / -46.5 ps in the netlist report (0 / 30 failing endpoints), met with 67 ps / 64 ps to spare by the layout estimate | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2 | `synth` |
-| formal proofs at 4 lanes | every proof decided and passed | every proof of the 9 proof files passed | `formal` |
+| formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed | `formal` |
 | mutants | 30 rows, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every point hit | 99.1 % lines, 97.2 % branches; three points short on that run, hit since by a new test and a fix of the cover code (`doc/verification/plan.rst`) | `coverage` |
 
