@@ -378,7 +378,7 @@ Counters
   ``BEAT_COUNT`` counts accepted input beats, ``SAT_COUNT`` saturated symbols and ``ZERO_COUNT`` zero-magnitude symbols of accepted beats, over both polarizations and before lane alignment, so the zeros that alignment inserts are not counted. Each counter saturates at 2^32 - 1. A beat accepted at edge *t* is added to the counters at edge *t* + 3, and a read that completes at edge *E* returns the counts of every beat accepted up to edge *E* - 5 and of none after it. A write of any value clears the counter whatever the byte strobes, and an increment in the clock of the write is discarded.
 
 Live status
-  A read of ``STATUS`` that completes at edge *E* shows the run state that decides whether a beat at edge *E* - 1 is accepted. A read of ``W_EST`` that completes at edge *E* returns ``w`` of the last beat accepted at or before edge *E* - 21, and keeps its value between runs.
+  A read of ``STATUS`` that completes at edge *E* shows the run state that decides whether a beat at edge *E* - 1 is accepted. A read of ``W_EST`` that completes at edge *E* returns ``w`` of the last beat accepted at or before edge *E* - 21, and keeps its value between runs. The burst chapter gives the delay of the burst build and the value before its first burst.
 
 Interrupt
   ``irq_o`` is low in the continuous build.
