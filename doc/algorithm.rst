@@ -114,7 +114,7 @@ Envelope
     fast, slow:  E(n) = E(n-1) + ((U - E(n-1)) >>> g)
     no sample:   E(n) = E(n-1), and E(n) = 0 for a load
 
-  Beat ``n`` carries ``ENV(n) = E(n) >> 7``, so the envelope applied to a beat includes that beat. The burst build loads on the burst-start beat and on the beat after it, so there the fast beats are ``2 <= n <= 6`` and the slow beats, with the samples of the table, start at ``n = 7``.
+  Beat ``n`` carries ``ENV(n) = E(n) >> 7``, so the envelope applied to a beat includes that beat. The burst build loads on the burst-start beat and on the beat after it, so there the fast beats are ``n = 2`` and ``n = 3`` and the slow beats, with the samples of the table, start at ``n = 4``. The burst chapter shows that these beats lie inside the preamble.
 
   ``K`` is the package constant ``ENV_LAG`` = 64 in both builds. It is a fixed number rather than a sum of unit latencies, so a retiming of the units leaves the envelope unchanged. The decision of beat ``m`` must have returned to the ingress before beat ``m + K`` reaches the envelope update, whatever the bubbles, and elaboration stops when the units outgrow it. It binds each decision-directed sample to a beat index, so bubbles never change which sample a beat uses. A sample of a beat before a clear never acts after it. In 16-QAM the refined sample therefore sets the amplitude for the first six beats, the envelope is held until beat ``K``, and from then on it follows the decisions.
 

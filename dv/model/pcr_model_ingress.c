@@ -251,7 +251,8 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
       have = st->sub[pol][0] >= 0;
       sample = blind;
     } else {
-      shift = n < st->loads + 5 ? 2 : 5;
+      /* a burst runs fast only on beats that lie inside its preamble */
+      shift = n < (st->loads == 2 ? 4 : st->loads + 5) ? 2 : 5;
       if (shift == 2 || mod == PCR_MOD_QPSK) {
         have = st->sub[pol][0] >= 0;
         sample = blind;
