@@ -48,6 +48,8 @@ Lane alignment
 Flags
   A symbol is saturated when I or Q equals -512 or 511. A symbol has zero magnitude when I = Q = 0. A symbol is *usable* when it is neither saturated nor zero magnitude. The flags of the aligned symbol travel with it to the slicer.
 
+  Only usable symbols enter an estimate. A saturated symbol, like a zero-magnitude one, is never diagonal (in QPSK neither), forms no tracker pair as predecessor or successor, is never the pass-1 base or anchor, is no tap of any pass and enters no envelope sample. Clipping shortens the magnitude and can turn the phase by up to 45°, which a short window would follow. A saturated symbol still gives the quadrant reference of its successor at the output of the detector, because the differential code ties the successor's step to it.
+
 Magnitude estimate
   With ``mx = max(|I|, |Q|)`` and ``mn = min(|I|, |Q|)`` (11 bit, so |-512| = 512)::
 
@@ -136,7 +138,7 @@ Each symbol is converted by a shift-add vectoring converter with a pre-rotation 
 ``A = 2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5, 3, 1`` is atan(2^-i) in units of 2π/16384. X and Y need 15 bit signed registers. A symbol with zero magnitude gives phase 0, ``rho`` 0 and the zero flag, whatever the iterations produce. Each iteration floors ``Y`` by up to one LSB of the scaled input, so the phase error is within 1 + 489/|v| LSB for an input of magnitude |v| (below 1.12 LSB above |v| = 256).
 
 Tentative ring class
-  For 16-QAM, with ``T1 = (ENV*49) >> 9`` and ``T2 = (ENV*83) >> 9``, the class is inner when ``rho < T1``, outer when ``rho >= T2`` and middle otherwise, so it takes only these three values. ``T1`` lies midway between the inner and middle rings. ``T2`` lies at 3.88 d, closer to the outer ring than midway, because a middle-ring symbol taken for a diagonal one enters the tracker's pairs and the pass-1 reference 26.6° off, while an outer symbol taken for a middle one is only left out. It keeps a margin of 8 % below the outer ring for the error of the envelope, which is estimated from the data. A saturated symbol has class middle whatever its magnitude, because clipping shortens the magnitude and moves the phase towards the diagonal, so a clipped symbol never enters the tracker's pairs or the pass-1 reference. A symbol is *diagonal* when it is not zero magnitude and its class is inner or outer. For QPSK every symbol that is not zero magnitude is diagonal.
+  For 16-QAM, with ``T1 = (ENV*49) >> 9`` and ``T2 = (ENV*83) >> 9``, the class is inner when ``rho < T1``, outer when ``rho >= T2`` and middle otherwise, so it takes only these three values. ``T1`` lies midway between the inner and middle rings. ``T2`` lies at 3.88 d, closer to the outer ring than midway, because a middle-ring symbol taken for a diagonal one enters the tracker's pairs and the pass-1 reference 26.6° off, while an outer symbol taken for a middle one is only left out. It keeps a margin of 8 % below the outer ring for the error of the envelope, which is estimated from the data. A saturated symbol has class middle whatever its magnitude, because clipping shortens the magnitude and moves the phase towards the diagonal, so a clipped symbol never enters the tracker's pairs or the pass-1 reference. A symbol is *diagonal* when it is usable and its class is inner or outer. For QPSK every usable symbol is diagonal.
 
 Phase step
   ``dphi(k) = wrap10(phase(k) - phase(k-1))``. Lane 0 takes ``k-1`` from lane LANES-1 of the previous valid beat. For ``k = 0`` the predecessor is treated as a zero-magnitude symbol.
@@ -231,7 +233,7 @@ Decision of a pass
   Pass ``p`` (1, 2 or 3) decides symbol ``k`` against its estimate ``Cp(k)``. With ``tp = fold8(psi(k) - Cp(k))``, the ring ``ring_p(k)`` of a 16-QAM symbol that is not zero magnitude is the ring of (``rho``, ``tp``) by the slicer's ring rule below. The sub-point offset ``op`` is +76 for a middle-ring symbol with ``tp >= 0``, -76 for one with ``tp < 0`` and 0 otherwise. For QPSK and for a zero-magnitude symbol ``op = 0`` and ``ring_p`` is inner. The decided phase is ``xp(k) = wrap10(psi(k) - op(k))``.
 
 Passes 2 and 3 (refinement)
-  Pass 2 looks back over ``N2 = 8`` symbols whatever L, and pass 3 over ``N3 = L`` symbols. ``Tp`` is the set of ``i`` in 1 .. ``Np`` for which symbol ``k-i`` is usable in pass ``p``. A symbol is usable when it is not zero magnitude and, for 16-QAM, its decided ring ``ring_(p-1)`` is middle exactly when its class is middle. A tap whose decision contradicts its magnitude is left out, because under a rotated estimate an outer symbol is taken for a middle one (or a middle one for an outer one) and its false sub-point would pull the estimate further the same way. With ``e(i) = fold8(x(p-1)(k-i) - C(p-1)(k))``, a usable 16-QAM tap with ``|e(i)| > 64`` (22.5°) is left out too. QPSK has no sub-point to get wrong and keeps every usable tap. When ``Tp`` is empty ``Cp = C(p-1)``, otherwise::
+  Pass 2 looks back over ``N2 = 8`` symbols whatever L, and pass 3 over ``N3 = L`` symbols. ``Tp`` is the set of ``i`` in 1 .. ``Np`` for which symbol ``k-i`` is usable in pass ``p``. A symbol is usable in pass ``p`` when it is usable (neither zero magnitude nor saturated) and, for 16-QAM, its decided ring ``ring_(p-1)`` is middle exactly when its class is middle. A tap whose decision contradicts its magnitude is left out, because under a rotated estimate an outer symbol is taken for a middle one (or a middle one for an outer one) and its false sub-point would pull the estimate further the same way. With ``e(i) = fold8(x(p-1)(k-i) - C(p-1)(k))``, a usable 16-QAM tap with ``|e(i)| > 64`` (22.5°) is left out too. QPSK has no sub-point to get wrong and keeps every usable tap. When ``Tp`` is empty ``Cp = C(p-1)``, otherwise::
 
     Sp  = sum over Tp of weight(ring_(p-1)(k-i)) * e(i)
     Wtp = sum over Tp of weight(ring_(p-1)(k-i))
