@@ -310,3 +310,5 @@ Transmitter convention
 ----------------------
 
 The differential precoder, which the channel model implements, keeps a quadrant ``Q(k) = (Q(k-1) + g(b1, b0)) mod 4`` with ``Q(-1) = 0`` and ``g`` the inverse of the Gray code above. The 16-QAM point in quadrant 0 is (1, 1) for inner, (1, 3) for middle+, (3, 1) for middle- and (3, 3) for outer, and the point of quadrant ``Q`` is that point rotated by ``Q`` times 90° counter-clockwise. QPSK sends (1, 1) rotated the same way. Symbol 0 of a run has no predecessor, so its bits are undefined. For QPSK the receiver reproduces the data bits from symbol 1 on. For 16-QAM pass 1 has no reference before the first diagonal symbol of the run, and its wrong decisions reach the output through the windows of passes 2 and 3, so the bits are reproduced from L + 9 symbols after that symbol on.
+
+With no noise, data drawn uniformly from the constellation, the reset value of ``GAIN`` and a static offset within ±0.12 Rs of ``INIT_OFFSET``, the continuous build reproduces every data bit from beat 64 after the clear on, for both modulations and every L, in addition to the rule above. In the burst build a static offset within ±0.25 Rs decodes exactly from payload symbol 0.

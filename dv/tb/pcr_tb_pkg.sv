@@ -9,6 +9,11 @@ package pcr_tb_pkg;
   localparam int NIBBLE_NONE = -1;
   localparam int PRINT_LIMIT = 20;
 
+  // decode start of the specification: 16-QAM from L + 9 symbols after the first diagonal
+  // symbol, and every bit from beat 64 for a static offset within 0.12 Rs of INIT_OFFSET
+  localparam int DIAGONAL_SETTLE = 9;
+  localparam int EXACT_FROM_BEAT = 64;
+
   localparam int FORCE_ZERO = 0;
   localparam int FORCE_CORNER = 1;
   localparam int FORCE_RAIL_I = 2;
@@ -239,7 +244,7 @@ package pcr_tb_pkg;
     int run_delay[2];
     int armed_delay[2];
 
-    // 16-QAM decodes from the first diagonal symbol plus L + 1 on
+    // 16-QAM decodes from the first diagonal symbol plus L + 9 on
     bit armed_qpsk;
     int armed_length = 8;
     bit run_qpsk;
@@ -462,6 +467,7 @@ package pcr_tb_pkg;
         for (int lane = 0; lane < TB_LANES; lane++) begin
           rx_sent[pol].push_back(in_beat.info != null ? in_beat.info.sent[pol][lane] : NIBBLE_NONE);
           if (first_diagonal[pol] < 0 && in_beat.info != null && !in_beat.zero[pol][lane] &&
+              !saturated(in_beat.sample[pol][lane]) &&
               in_beat.info.sent[pol][lane][3] == in_beat.info.sent[pol][lane][2]) begin
             first_diagonal[pol] = rx_sent[pol].size() - 1;
           end
@@ -485,7 +491,7 @@ package pcr_tb_pkg;
           if (source >= 1 && run_beat >= decode_from_beat &&
               !(skip_saturated && rx_sat[pol][source]) &&
               (run_qpsk || (first_diagonal[pol] >= 0 &&
-                            source > first_diagonal[pol] + run_length))) begin
+                            source >= first_diagonal[pol] + run_length + DIAGONAL_SETTLE))) begin
             beat.sent[pol][lane] = rx_sent[pol][source];
             beat.cartesian[pol][lane] = rx_cartesian[pol][source];
           end else begin
@@ -1339,7 +1345,7 @@ package pcr_tb_pkg;
 
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      settle = 96;
+      settle = EXACT_FROM_BEAT;
       min_beats = 8 * 160;
       min_nibbles = 8 * 60 * 96;
     endfunction
@@ -2063,7 +2069,7 @@ package pcr_tb_pkg;
       real offsets[4] = '{0.06, -0.09, 0.11, -0.03};
       for (int run = 0; run < 4; run++) begin
         env.scoreboard.note($sformatf("QPSK offset %f Rs, L=%0d", offsets[run], 1 << run));
-        exact_run(1, run, 0.0, offsets[run], 200, 96, seed + run, 15.0 * run, 60.0);
+        exact_run(1, run, 0.0, offsets[run], 200, EXACT_FROM_BEAT, seed + run, 15.0 * run, 60.0);
       end
     endtask
   endclass
@@ -2228,7 +2234,7 @@ package pcr_tb_pkg;
                             weights[ring][3]
                             ));
         mix_run(qpsk, lsel[run], init_rs[run], wrap_rs(init_rs[run] + delta_rs[run]),
-                settled ? 96 : 8, settled ? 300 : 250, settled ? 96 : 1, weights[ring][0],
+                settled ? 96 : 8, settled ? 300 : 250, settled ? EXACT_FROM_BEAT : 1, weights[ring][0],
                 weights[ring][1], weights[ring][2], weights[ring][3], seed + run, 15.0 * run - 40.0,
                 70.0 - 25.0 * run);
       end
@@ -2248,7 +2254,7 @@ package pcr_tb_pkg;
     virtual task body();
       mix_run(0, 3, 0.0, 0.0, 8, 250, 1, 0, 1, 1, 0, seed, 25.0, -60.0);
       mix_run(0, 1, 0.3, 0.3, 8, 250, 1, 0, 1, 1, 0, seed + 1, -5.0, 40.0);
-      mix_run(0, 2, -0.1, -0.02, 96, 300, 96, 0, 1, 1, 0, seed + 2, 80.0, 10.0);
+      mix_run(0, 2, -0.1, -0.02, 96, 300, EXACT_FROM_BEAT, 0, 1, 1, 0, seed + 2, 80.0, 10.0);
     endtask
   endclass
 
@@ -2362,7 +2368,8 @@ package pcr_tb_pkg;
                           weights[2],
                           weights[3]
                           ));
-      mix_run(qpsk, lsel, init_rs, offset_rs, moved ? 96 : 8, moved ? 300 : 250, moved ? 96 : 1,
+      mix_run(qpsk, lsel, init_rs, offset_rs, moved ? 96 : 8, moved ? 300 : 250,
+              moved ? EXACT_FROM_BEAT : 1,
               weights[0], weights[1], weights[2], weights[3], seed + run, 53.0 * run - 170.0,
               110.0 - 37.0 * run);
       if (env.scoreboard.errors != errors_before)
