@@ -98,7 +98,7 @@ The gear rule takes ``kw`` from ``ACQ_KW`` towards ``TRK_KW`` and ``kr`` from ``
 * ``ACQ_KR > ACQ_KW``
 * ``TRK_KR > TRK_KW``
 
-Any values of the 4 bit fields that meet these conditions are legal, and ``GEAR_LEN`` may take any value. A setting that breaks either condition makes the loop marginal or unstable in at least one gear, and its behaviour is not specified.
+Any values of the 4 bit fields that meet these conditions are legal, and ``GEAR_LEN`` may take any value. A setting that breaks either condition would make the loop marginal or unstable in at least one gear, so the register refuses it (interface chapter, APB4 access).
 
 The normalization ``recip`` approximates ``1/N`` within about 6 %, so the measurement is ``g f + (1 - g) REF`` with ``g`` between 0.94 and 1.07, and the stale reference leaks in with a weight of at most 0.07. The conditions above still hold with this leak. The spectral radius of the loop with the eight-beat reference included and a constant ``g`` of 0.94, 1 or 1.07 stays below 1 for every legal pair, and is 1 for every pair with ``kr = kw``. On a linear sweep the extrapolated reference equals the true frequency in the steady state, so the leak leaves no steady-state error.
 

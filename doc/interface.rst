@@ -133,6 +133,8 @@ APB4 access
 
 Every access takes exactly one wait state: ``pready_o`` is low in the first clock of the access phase and high in the second. ``prdata_o`` and ``pslverr_o`` are valid while ``pready_o`` is high and zero otherwise. Writes honour ``pstrb_i`` byte by byte. ``pslverr_o`` is set for an address that is not word aligned, outside the map, or a burst-build register in the continuous build; such a write changes nothing and such a read returns zero. Writes to read-only registers are ignored without error. ``pprot_i`` is ignored.
 
+A write to ``GAIN`` is refused when the value merged from ``pwdata_i`` and the byte strobes has ``ACQ_KR`` not above ``ACQ_KW`` or ``TRK_KR`` not above ``TRK_KW``. Such a write answers with ``pslverr_o`` and ``GAIN`` keeps its value. The capture chapter shows that these are the settings under which some gear of the tracker does not decay.
+
 Register map
 ------------
 
@@ -396,6 +398,8 @@ Requests that meet
      - outcome
    * - write to a data-path setting during a run
      - stored, takes effect at the next activation
+   * - write to ``GAIN`` with a rate shift not above its frequency shift
+     - refused with ``pslverr_o``, ``GAIN`` unchanged, at any time
    * - ``CTRL.ENABLE`` cleared and set again during the drain
      - activation waits for the end of the drain
    * - ``CTRL.ENABLE`` cleared in mid-burst (burst build)

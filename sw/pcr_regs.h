@@ -85,6 +85,13 @@
 #define PCR_GAIN_GEAR_LEN_SHIFT  16u
 #define PCR_GAIN_GEAR_LEN_MASK   0xFFFF0000u
 
+/* a write is refused with an error unless each rate shift exceeds its frequency shift */
+#define PCR_GAIN_LEGAL(v)                                                              \
+  ((((v) & PCR_GAIN_ACQ_KR_MASK) >> PCR_GAIN_ACQ_KR_SHIFT) >                           \
+       (((v) & PCR_GAIN_ACQ_KW_MASK) >> PCR_GAIN_ACQ_KW_SHIFT) &&                      \
+   (((v) & PCR_GAIN_TRK_KR_MASK) >> PCR_GAIN_TRK_KR_SHIFT) >                           \
+       (((v) & PCR_GAIN_TRK_KW_MASK) >> PCR_GAIN_TRK_KW_SHIFT))
+
 /* INIT_OFFSET, two's complement in Rs / 2^24 */
 #define PCR_INIT_OFFSET_W0_SHIFT 0u
 #define PCR_INIT_OFFSET_W0_MASK  0x00FFFFFFu

@@ -822,6 +822,11 @@ static uint32_t merge(uint32_t old, uint32_t data, int strb, uint32_t mask) {
   return ((old & ~bytes) | (data & bytes)) & mask;
 }
 
+/* each rate shift must exceed its frequency shift, or the recursion does not decay */
+static int gain_legal(uint32_t gain) {
+  return ((gain >> 4) & 15) > (gain & 15) && ((gain >> 12) & 15) > ((gain >> 8) & 15);
+}
+
 static void clear_counter(pcr_model_t* st, long long edge, int index) {
   commit_counts(st, edge - 1);
   discard_count_at(st, edge, index);
@@ -840,9 +845,12 @@ unsigned pcr_model_apb_write(void* h, long long edge, int addr, unsigned data, i
     case ADDR_ALIGN:
       st->regs.align = merge(st->regs.align, data, strb, ALIGN_MASK);
       break;
-    case ADDR_GAIN:
-      st->regs.gain = merge(st->regs.gain, data, strb, GAIN_MASK);
+    case ADDR_GAIN: {
+      uint32_t gain = merge(st->regs.gain, data, strb, GAIN_MASK);
+      if (!gain_legal(gain)) return 1;
+      st->regs.gain = gain;
       break;
+    }
     case ADDR_INIT_OFFSET:
       st->regs.init_offset = merge(st->regs.init_offset, data, strb, INIT_OFFSET_MASK);
       break;

@@ -706,9 +706,14 @@ static void test_registers(void) {
   bench_write(&bench, 0x014, 0xFFFFFFFFu, 0xF);
   bench_read(&bench, 0x014, &data);
   check(data == 0xFFFFFFu, "INIT_OFFSET keeps 24 bits");
-  bench_write(&bench, 0x010, 0xAABBCCDDu, 0x5);
+  bench_write(&bench, 0x010, 0xAABBCCD5u, 0x5);
   bench_read(&bench, 0x010, &data);
-  check(data == 0x00BBF7DDu, "GAIN honours byte strobes");
+  check(data == 0x00BBF7D5u, "GAIN honours byte strobes");
+  check(bench_write(&bench, 0x010, 0x00008833u, 0xF) == 1, "GAIN with kr equal to kw is refused");
+  check(bench_write(&bench, 0x010, 0x00003862u, 0xF) == 1, "GAIN with TRK_KR below TRK_KW is refused");
+  check(bench_write(&bench, 0x010, 0x00000055u, 0x1) == 1, "GAIN merged from strobes is checked");
+  bench_read(&bench, 0x010, &data);
+  check(data == 0x00BBF7D5u, "a refused GAIN write keeps the register");
   bench_write(&bench, 0x008, 0xFFFFFFC0u, 0xF);
   bench_read(&bench, 0x008, &data);
   check(data == 0, "CTRL unlisted bits read zero");
