@@ -214,14 +214,17 @@ package pcr_tb_burst_cov_pkg;
     endtask
   endclass
 
-  // eight noise-free bursts of 24 payload symbols, decoded from payload symbol 0
+  // eight noise-free bursts of 24 payload symbols, then payloads of 1, 2, 47, 48 and 49 symbols
+  // whose last symbol falls on lanes 0, 1, 23, 46 and 47, all decoded from payload symbol 0
   class test_burst_short_payload extends pcr_burst_test;
     function new(pcr_burst_env env, int seed);
       super.new(env, seed);
-      min_nibbles = 8 * 24 * 2;
+      min_nibbles = (8 * 24 + 5 * (1 + 2 + 47 + 48 + 49)) * 2;
     endfunction
 
     virtual task body();
+      int lengths[5] = '{1, 2, 47, 48, 49};
+      int last_lanes[5] = '{0, 1, 23, 46, 47};
       env.new_burst_channel(seed, 0);
       env.setup(0, 1, 0, 24);
       for (int burst = 0; burst < 8; burst++) begin
@@ -236,6 +239,93 @@ package pcr_tb_burst_cov_pkg;
         env.expect_report(burst);
       end
       env.expect_empty();
+
+      // preamble symbol 0 on lane p puts the last payload symbol on lane p + 255 + length
+      foreach (lengths[group]) begin
+        int length = lengths[group];
+        env.new_burst_channel(seed + 1 + group, 0);
+        env.forget_bursts();
+        env.setup(0, group % 4, 0, length);
+        foreach (last_lanes[index]) begin
+          int lane = (last_lanes[index] - 255 - length) % TB_LANES;
+          if (lane < 0) lane += TB_LANES;
+          env.guard_to_lane(lane);
+          void'(env.add_burst(env.random.uniform(-0.2, 0.2), 1.0, length));
+        end
+        env.guard_to_lane(0);
+        env.send_queued();
+        env.wait_burst_quiet();
+        foreach (last_lanes[burst]) begin
+          env.require_delivered(burst, length);
+          env.expect_report(burst);
+        end
+        env.expect_empty();
+      end
+    endtask
+  endclass
+
+  // gate openings on lanes 0, 1, 23, 46 and 47, where the lanes ahead of the opening carry guard
+  // into the burst-start beat, in both modulations and at every L, decoded from payload symbol 0
+  class test_burst_start_lanes extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 2 * 5 * 96 * 2;
+    endfunction
+
+    virtual task body();
+      int start_lanes[5] = '{0, 1, 23, 46, 47};
+      for (int mode = 0; mode < 2; mode++) begin
+        env.new_burst_channel(seed + mode, mode[0]);
+        env.forget_bursts();
+        env.setup(mode[0], 3 - 2 * mode, mode[0], 96);
+        foreach (start_lanes[index]) begin
+          env.guard_to_lane(start_lanes[index]);
+          void'(env.add_burst(env.random.uniform(-0.24, 0.24), 1.0, 96));
+        end
+        env.guard_to_lane(0);
+        env.send_queued();
+        env.wait_burst_quiet();
+        foreach (start_lanes[burst]) begin
+          env.require_delivered(burst, 96);
+          env.expect_report(burst);
+        end
+        env.expect_empty();
+      end
+    endtask
+  endclass
+
+  // one overdriven polarization, so that clipped symbols with a turned phase fall in every role
+  // of a later symbol's estimate, at L = 1 and 8: every other symbol decodes exactly and every
+  // saturated one has reliability 0
+  class test_burst_saturated_roles extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 4 * 2 * 600;
+    endfunction
+
+    virtual task body();
+      env.burst_scoreboard.skip_saturated = 1;
+      for (int run = 0; run < 4; run++) begin
+        bit qpsk = run[0];
+        env.new_burst_channel(seed + run, qpsk);
+        env.forget_bursts();
+        pcr_burst_channel_set_pol_gain(env.burst_channel, qpsk ? 4.5 : 2.0, 1.0);
+        env.setup(qpsk, run < 2 ? 0 : 3, 0, 600);
+        for (int burst = 0; burst < 2; burst++) begin
+          env.guard_to_lane(env.random.range(0, TB_LANES - 1));
+          void'(env.add_burst(env.random.uniform(-0.2, 0.2), 1.0, 600));
+        end
+        env.guard_to_lane(0);
+        env.send_queued();
+        env.wait_burst_quiet();
+        for (int burst = 0; burst < 2; burst++) begin
+          env.require_delivered(burst, 600);
+          env.expect_report(burst);
+        end
+        env.expect_empty();
+      end
+      env.require(env.burst_scoreboard.rel_sat_checked > 1000, $sformatf(
+                  "only %0d saturated payload symbols", env.burst_scoreboard.rel_sat_checked));
     endtask
   endclass
 
@@ -282,6 +372,8 @@ package pcr_tb_burst_cov_pkg;
     test_burst_open_lanes open_lanes;
     test_burst_out_of_range out_of_range;
     test_burst_short_payload short_payload;
+    test_burst_start_lanes start_lanes;
+    test_burst_saturated_roles saturated_roles;
     case (name)
       "burst_reports": begin
         reports = new(env, seed);
@@ -298,6 +390,14 @@ package pcr_tb_burst_cov_pkg;
       "burst_short_payload": begin
         short_payload = new(env, seed);
         return short_payload;
+      end
+      "burst_start_lanes": begin
+        start_lanes = new(env, seed);
+        return start_lanes;
+      end
+      "burst_saturated_roles": begin
+        saturated_roles = new(env, seed);
+        return saturated_roles;
       end
       "burst_out_of_range": begin
         out_of_range = new(env, seed);

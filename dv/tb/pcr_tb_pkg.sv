@@ -2494,8 +2494,121 @@ package pcr_tb_pkg;
     endtask
   endclass
 
+  // GAIN writes whose rate shift is not above the frequency shift are refused with pslverr and
+  // leave the register alone, whole or merged through the strobes, idle, in the first clock
+  // after a reset and during a run
+  class test_gain_legal extends pcr_test;
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats = 120;
+      min_nibbles = 100 * 96;
+    endfunction
+
+    task refused(bit [31:0] data, bit [3:0] strb, bit [31:0] kept, bit no_gap = 0);
+      bit [31:0] value;
+      bit err;
+      env.apb.access(1, ADDR_GAIN, data, strb, value, err, no_gap);
+      env.require(err, $sformatf("GAIN write 0x%08h with strobes %b accepted", data, strb));
+      env.read_ok(ADDR_GAIN, value);
+      env.require(value == kept, $sformatf(
+                  "GAIN 0x%08h after a refused write, expected 0x%08h", value, kept));
+    endtask
+
+    task accepted(bit [31:0] data, bit [3:0] strb, bit [31:0] expected);
+      bit [31:0] value;
+      bit err;
+      env.write(ADDR_GAIN, data, strb, err);
+      env.require(!err, $sformatf("GAIN write 0x%08h with strobes %b refused", data, strb));
+      env.read_ok(ADDR_GAIN, value);
+      env.require(value == expected, $sformatf("GAIN 0x%08h, expected 0x%08h", value, expected));
+    endtask
+
+    virtual task body();
+      env.reset(3);
+      refused(32'h0040_F766, 4'hF, GAIN_RESET, 1);
+      refused(32'h0040_F723, 4'hF, GAIN_RESET);
+      refused(32'h0040_7962, 4'hF, GAIN_RESET);
+      refused(32'h0040_8862, 4'hF, GAIN_RESET);
+      refused(32'h0000_FF00, 4'h2, GAIN_RESET);
+      refused(32'h0000_0011, 4'h1, GAIN_RESET);
+      accepted(32'h0011_0000, 4'h4, 32'h0011_F762);
+      accepted(32'h0020_8732, 4'hF, 32'h0020_8732);
+
+      // a run on other legal gains, with refused writes while it runs
+      env.new_channel(seed, 0);
+      pcr_channel_set_phase(env.channel, 25.0, -40.0, 0.0);
+      pcr_channel_set_frequency(env.channel, 0.04, 0.0);
+      env.configure(0, 1, 0, 0, 0, 32'h0010_E752, 0.0);
+      env.scoreboard.decode_mode = 1;
+      env.scoreboard.decode_from_beat = EXACT_FROM_BEAT;
+      env.start_run();
+      fork
+        env.stream.send(env.channel, 120);
+        begin
+          env.clocks(30);
+          refused(32'h0010_7752, 4'hF, 32'h0010_E752);
+          refused(32'h0000_0022, 4'h1, 32'h0010_E752);
+        end
+      join
+      env.wait_quiet();
+      env.stop_run();
+    endtask
+  endclass
+
+  // clipped corners with a turned phase on lanes 0, 1, 23, 46 and 47 and in runs of three, so
+  // that they fall at both ends of tracker pairs inside the beat and across its edge, among the
+  // taps of every pass and in the envelope sample: every other symbol decodes exactly
+  class test_saturated_roles extends pcr_test;
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats = 4 * 120;
+      min_nibbles = 4 * 100 * 90;
+    endfunction
+
+    task one_run(bit qpsk, int lsel, real phase_deg, int channel_seed);
+      int lanes[5] = '{0, 1, 23, 46, 47};
+      env.scoreboard.note($sformatf(
+                          "%s L=%0d carrier phase %f", qpsk ? "QPSK" : "16-QAM", 1 << lsel, phase_deg
+                          ));
+      env.new_channel(channel_seed, qpsk);
+      pcr_channel_set_spoil(env.channel, 0);
+      pcr_channel_set_phase(env.channel, phase_deg, -phase_deg, 0.0);
+      env.configure(qpsk, lsel, 0, 0, 0, GAIN_RESET, 0.0);
+      env.scoreboard.decode_mode = 1;
+      env.scoreboard.decode_from_beat = 1;
+      env.scoreboard.skip_saturated = 1;
+      env.start_run();
+      env.start_snoop();
+      for (int beat = 0; beat < 120; beat++) begin
+        if (beat >= 2) begin
+          foreach (lanes[index])
+          pcr_channel_force(env.channel, (beat + index) % 2, lanes[index], FORCE_CORNER);
+          if (beat % 3 == 0)
+            for (int lane = 10; lane < 13; lane++)
+            pcr_channel_force(env.channel, beat % 2, lane, FORCE_CORNER);
+        end
+        env.stream.drive(env.channel);
+        @(negedge env.vif.clk);
+      end
+      env.stream.idle();
+      env.wait_quiet();
+      env.stop_snoop();
+      env.stop_run();
+    endtask
+
+    virtual task body();
+      one_run(1, 0, 30.0, seed);
+      one_run(1, 3, -25.0, seed + 1);
+      one_run(0, 0, 20.0, seed + 2);
+      one_run(0, 3, -15.0, seed + 3);
+      env.require(env.scoreboard.rel_sat_checked > 3000, "too few saturated symbols checked");
+    endtask
+  endclass
+
   function automatic pcr_test make_test(string name, pcr_env env, int seed);
     test_align_limits align_limits;
+    test_gain_legal gain_legal;
+    test_saturated_roles saturated_roles;
     test_reg_reset reg_reset;
     test_static_offset static_offset;
     test_wrap wrap;
@@ -2630,6 +2743,14 @@ package pcr_tb_pkg;
       "align_limits": begin
         align_limits = new(env, seed);
         return align_limits;
+      end
+      "gain_legal": begin
+        gain_legal = new(env, seed);
+        return gain_legal;
+      end
+      "saturated_roles": begin
+        saturated_roles = new(env, seed);
+        return saturated_roles;
       end
       default: return null;
     endcase
