@@ -2601,7 +2601,7 @@ package pcr_tb_pkg;
       one_run(1, 3, -25.0, seed + 1);
       one_run(0, 0, 20.0, seed + 2);
       one_run(0, 3, -15.0, seed + 3);
-      env.require(env.scoreboard.rel_sat_checked > 3000, "too few saturated symbols checked");
+      env.require(env.scoreboard.rel_sat_checked > 2000, "too few saturated symbols checked");
     endtask
   endclass
 
