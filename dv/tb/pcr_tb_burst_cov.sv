@@ -309,7 +309,7 @@ package pcr_tb_burst_cov_pkg;
         bit qpsk = run[0];
         env.new_burst_channel(seed + run, qpsk);
         env.forget_bursts();
-        pcr_burst_channel_set_pol_gain(env.burst_channel, qpsk ? 4.5 : 2.0, 1.0);
+        pcr_burst_channel_set_pol_gain(env.burst_channel, qpsk ? 4.5 : 1.5, 1.0);
         env.setup(qpsk, run < 2 ? 0 : 3, 0, 600);
         for (int burst = 0; burst < 2; burst++) begin
           env.guard_to_lane(env.random.range(0, TB_LANES - 1));
