@@ -693,7 +693,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   pcr_gate_events_t events;
   int env[PCR_NUM_POL];
   long long sat_count, zero_count;
-  int opened = 0, open_lane = 0, close_before = -1, close_after = -1;
+  int opened = 0, close_before = -1, close_after = -1;
   int seed = 0, w_seed = 0, r_seed = 0, sync = 0, sync_lane = 0, nosync = 0;
   int index, pol, lane, w, out_of_range, previous_sat;
   pending_t* counts;
@@ -717,7 +717,6 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   for (index = 0; index < events.count; index++) {
     if (events.kind[index] == PCR_GATE_EVENT_OPEN) {
       opened++;
-      open_lane = events.lane[index];
       close_after = -1;
     } else if (opened) {
       close_after = events.lane[index];
@@ -747,14 +746,6 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
                           (int)((st->burst_settings.ctrl >> CTRL_RATE_SEED_BIT) & 1));
     st->seed_reference = (int)pcr_wrap(st->burst_settings.init_offset, 24);
     st->tracker_started = 1;
-
-    /* guard ahead of the gate-opening symbol enters as zero magnitude */
-    for (pol = 0; pol < PCR_NUM_POL; pol++) {
-      for (lane = 0; lane < open_lane; lane++) {
-        symbols[pol][lane].i = 0;
-        symbols[pol][lane].q = 0;
-      }
-    }
   }
 
   pcr_ingress_convert(&st->ingress, symbols, (int)((st->burst_settings.ctrl >> 1) & 1), env);
