@@ -48,7 +48,7 @@ Lane alignment
 Flags
   A symbol is saturated when I or Q equals -512 or 511. A symbol has zero magnitude when I = Q = 0. A symbol is *usable* when it is neither saturated nor zero magnitude. The flags of the aligned symbol travel with it to the slicer.
 
-  Only usable symbols enter an estimate. A saturated symbol, like a zero-magnitude one, is never diagonal (in QPSK neither), forms no tracker pair as predecessor or successor, is never the pass-1 base or anchor, is no tap of any pass and enters no envelope sample. Clipping shortens the magnitude and can turn the phase by up to 45°, which a short window would follow. A saturated symbol still gives the quadrant reference of its successor at the output of the detector, because the differential code ties the successor's step to it.
+  Only usable symbols enter an estimate of the tracker, the detector or the envelope. A saturated symbol, like a zero-magnitude one, is never diagonal (in QPSK neither), forms no tracker pair as predecessor or successor, is never the pass-1 base or anchor, is no tap of any pass and enters no envelope sample. Clipping shortens the magnitude and can turn the phase by up to 45°, which a short window would follow. A saturated symbol still gives the quadrant reference of its successor at the output of the detector, because the differential code ties the successor's step to it.
 
 Magnitude estimate
   With ``mx = max(|I|, |Q|)`` and ``mn = min(|I|, |Q|)`` (11 bit, so |-512| = 512)::

@@ -51,7 +51,7 @@ Every setting that a burst depends on is copied into the active copy on the burs
 Preamble unit
 -------------
 
-The preamble unit takes the converter output of both polarizations. For symbol ``k`` of polarization ``p`` the step deviation is ``z(k) = wrap10(dphi(k) - 512)``. A pair is usable when neither symbol has zero magnitude.
+The preamble unit takes the converter output of both polarizations. For symbol ``k`` of polarization ``p`` the step deviation is ``z(k) = wrap10(dphi(k) - 512)``. A pair is usable when neither symbol has zero magnitude. Saturated symbols count here, unlike in the estimates of the algorithm chapter, because clipping keeps the quadrant of a diagonal point and a burst with one polarization overdriven would otherwise not reach ``SYNC_TH``.
 
 Part A detection
   ``agree(k)`` is 1 when the pairs ending at ``k`` and ``k-1`` are usable and ``|wrap10(z(k) - z(k-1))| < 128``. ``C(k)`` is the sum of ``agree`` over both polarizations and the 64 symbols ``k-63 .. k``, so it ranges from 0 to 128, and symbols before the burst-start beat count as 0. Part A is detected at the first symbol ``kd`` of the burst with ``C(kd) >= PREAMBLE_TH``. On random data and on noise ``agree`` is 1 with a probability of about 1/4, and on part A it is 1 with a probability close to 1.
