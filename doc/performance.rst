@@ -88,10 +88,10 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - missed by a factor of 1.25
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
      - 2e-3
-     - 2.275e-3 and 2.363e-3 (seeds 7 and 8)
+     - 2.276e-3 and 2.322e-3 (seeds 7 and 8)
      - ``acquisition``
      - 4.2 M per seed
-     - missed by 14 % and 18 %
+     - missed by 14 % and 16 %
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, QPSK
      - 2e-3
      - 1.581e-3 and 1.578e-3 (seeds 7 and 8)
@@ -100,7 +100,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - burst static offsets across ±0.25 Rs, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.03 times
+     - worst 1.10 times
      - ``burst_capture``
      - 1.0 M per offset
      - met
@@ -135,7 +135,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-Four targets are missed. ``chirp`` makes 16-QAM runs of up to 20 symbols against the limit of 16, in the tracker's acquisition. ``review`` gives 2.505e-3 against 2e-3, and ``acquisition`` gives 2.275e-3 and 2.363e-3 against 2e-3 for the 16-QAM burst payload. In ``burst_chirp`` the tracker loses the carrier in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK, and the 16-QAM bursts that hold it make runs of up to 28 symbols against the limit of 16. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+Four targets are missed. ``chirp`` makes 16-QAM runs of up to 20 symbols against the limit of 16, in the tracker's acquisition. ``review`` gives 2.505e-3 against 2e-3, and ``acquisition`` gives 2.276e-3 and 2.322e-3 against 2e-3 for the 16-QAM burst payload. In ``burst_chirp`` the tracker loses the carrier in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK, and the 16-QAM bursts that hold it make runs of up to 28 symbols against the limit of 16. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -275,7 +275,7 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
    * - burst payload after the preamble
      - seed error of each burst and frequency noise of the tracking pair, which applies from the seed
      - not measured
-     - 2.275e-3, 2.363e-3
+     - 2.276e-3, 2.322e-3
      - not measured
      - 1.581e-3, 1.578e-3
      - ``acquisition``
@@ -481,13 +481,13 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - bits
    * - 16-QAM
      - 7
-     - 2.275e-3
-     - 2.294e-3
+     - 2.276e-3
+     - 2.257e-3
      - 4,194,304
    * - 16-QAM
      - 8
-     - 2.363e-3
-     - 2.375e-3
+     - 2.322e-3
+     - 2.295e-3
      - 4,194,304
    * - QPSK
      - 7
@@ -502,7 +502,7 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
 
 The BER of the first 1024 payload symbols is close to that of the whole payload, so the tracker adds little acquisition loss after the seed. The 16-QAM miss lies in the data path, which at the same Es/N0 misses the limit in the continuous build too (see the design review case below).
 
-``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (7.36e-4 for 16-QAM and 3.74e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.03 for 16-QAM (-0.20 Rs) and 1.16 for QPSK (+0.05 Rs).
+``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (7.11e-4 for 16-QAM and 3.74e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.10 for 16-QAM (-0.20 Rs) and 1.16 for QPSK (+0.05 Rs).
 
 ``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The tracker starts from ``w_seed`` and ``r_seed``. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
 
