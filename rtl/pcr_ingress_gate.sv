@@ -28,6 +28,8 @@ module pcr_ingress_gate
   localparam int unsigned LANE_W = 6;
   localparam int unsigned POSITION_W = LANE_W + 1;
   localparam int unsigned REACH_W = COUNT_W + 2;
+  localparam int unsigned GAP_W = COUNT_W + 2;
+  localparam int unsigned HIGH_W = GAP_W - LANE_W;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [LANES-1:0] ALL_LANES = '1;
   localparam logic [POSITION_W-1:0] NONE = POSITION_W'(LANES);
@@ -177,7 +179,7 @@ module pcr_ingress_gate
   logic [LANES-1:0] loud_q;
   logic [LANES-1:0] quiet_q;
   logic [COUNT_W-1:0] need_d;
-  logic [COUNT_W-1:0] need_q;
+  logic [COUNT_W-1:0] hold_q;
   logic [LANES:0] short_d;
   logic [LANES:0] short_q;
 
@@ -222,7 +224,7 @@ module pcr_ingress_gate
     if (valid_q[5]) begin
       loud_q  <= loud_d;
       quiet_q <= quiet_d;
-      need_q  <= need_d;
+      hold_q  <= COUNT_W'(gate_5_q.hold);
       short_q <= short_d;
     end
   end
@@ -241,22 +243,25 @@ module pcr_ingress_gate
   logic [POSITION_W-1:0] window_q;
   logic [POSITION_W-1:0] first_loud_q;
   logic [COUNT_W-1:0] reach_base_q;
+  logic [HIGH_W-1:0] high_less_q;
 
-  // left < right for unsigned operands, from the carry of left + ~right + 1 as a parallel
-  // prefix, since this compare of the count closes the gate loop
-  function automatic logic below(input logic [COUNT_W-1:0] left, input logic [COUNT_W-1:0] right);
-    logic [COUNT_W-1:0] carry_generate;
-    logic [COUNT_W-1:0] carry_propagate;
-    carry_generate  = left & ~right;
-    carry_propagate = left | ~right;
-    for (int span = 1; span < COUNT_W; span *= 2) begin
-      for (int position = COUNT_W - 1; position >= span; position--) begin
+  // left + right + carry with a parallel-prefix carry, since synthesis builds ripple chains
+  // from a plain sum and the gap of the count is formed with these sums in one clock
+  function automatic logic [GAP_W-1:0] add_fast(input logic [GAP_W-1:0] left,
+                                                input logic [GAP_W-1:0] right, input logic carry);
+    logic [GAP_W-1:0] carry_generate;
+    logic [GAP_W-1:0] carry_propagate;
+    carry_generate  = left & right;
+    carry_propagate = left ^ right;
+    carry_generate[0] = carry_generate[0] || (carry_propagate[0] && carry);
+    for (int span = 1; span < GAP_W; span *= 2) begin
+      for (int position = GAP_W - 1; position >= span; position--) begin
         carry_generate[position] = carry_generate[position] ||
             (carry_propagate[position] && carry_generate[position-span]);
         carry_propagate[position] = carry_propagate[position] && carry_propagate[position-span];
       end
     end
-    return !(carry_generate[COUNT_W-1] || carry_propagate[COUNT_W-1]);
+    return left ^ right ^ {carry_generate[GAP_W-2:0], carry};
   endfunction
 
   // quiet lanes above an event lane, which the count restarts from
@@ -294,42 +299,34 @@ module pcr_ingress_gate
       trailing_q <= trailing_d;
       window_q <= window_d;
       first_loud_q <= first_loud_d;
-      reach_base_q <= need_q - 1'b1;
+      reach_base_q <= hold_q;
+      high_less_q <= HIGH_W'(hold_q[COUNT_W-1:LANE_W]) - 1'b1;
     end
   end
 
-  // stage 8: per lane, the count value that reaches the hold there, whether the lane may be
-  // reached by the count, whether a loud lane lies above it, and the count after an event
-  logic [LANES-1:0][LANE_W-1:0] hit_low_d;
-  logic [LANES-1:0] hit_borrow_d;
-  logic [LANES-1:0] count_lanes_d;
+  // stage 8: per lane, whether a loud lane lies above it and the count after an event there,
+  // the first lane that the count cannot reach, and the upper bits of the hold less one
   logic [LANES-1:0] window_lane_d;
   logic [LANES-1:0] opens_after_d;
   logic [LANES-1:0][POSITION_W-1:0] wait_count_d;
   logic [LANES-1:0][POSITION_W-1:0] close_count_d;
   logic [POSITION_W-1:0] armed_count_d;
-  logic [LANES-1:0][LANE_W-1:0] hit_low_q;
-  logic [LANES-1:0] hit_borrow_q;
-  logic [COUNT_W-1:LANE_W] reach_high_less_q;
-  logic [LANES-1:0] count_lanes_q;
   logic [LANES-1:0] window_lane_q;
   logic [LANES-1:0] opens_after_q;
   logic [LANES-1:0][POSITION_W-1:0] wait_count_q;
   logic [LANES-1:0][POSITION_W-1:0] close_count_q;
   logic [POSITION_W-1:0] armed_count_q;
-  logic window_opens_q;
-  logic [POSITION_W-1:0] window_wait_count_q;
   logic [POSITION_W-1:0] window_close_count_q;
+  logic [POSITION_W-1:0] limit_q;
   logic [POSITION_W-1:0] leading_8_q;
   logic [POSITION_W-1:0] window_8_q;
   logic [POSITION_W-1:0] trailing_8_q;
   logic armed_opens_q;
   logic [COUNT_W-1:0] reach_base_8_q;
+  logic [HIGH_W-1:0] high_less_8_q;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      {hit_borrow_d[lane], hit_low_d[lane]} = {1'b0, reach_base_q[LANE_W-1:0]} - (LANE_W + 1)'(lane);
-      count_lanes_d[lane] = POSITION_W'(lane) < leading_q && POSITION_W'(lane) < window_q;
       window_lane_d[lane] = POSITION_W'(lane) == window_q;
       opens_after_d[lane] = next_loud_q[lane] != NONE;
       wait_count_d[lane] = opens_after_d[lane] ? quiet_after(next_loud_q[lane], trailing_q) : '0;
@@ -341,148 +338,193 @@ module pcr_ingress_gate
 
   always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
-      hit_low_q <= hit_low_d;
-      hit_borrow_q <= hit_borrow_d;
-      reach_high_less_q <= reach_base_q[COUNT_W-1:LANE_W] - 1'b1;
-      count_lanes_q <= count_lanes_d;
       window_lane_q <= window_lane_d;
       opens_after_q <= opens_after_d;
       wait_count_q <= wait_count_d;
       close_count_q <= close_count_d;
       armed_count_q <= armed_count_d;
       armed_opens_q <= first_loud_q != NONE;
-      window_opens_q <= |(window_lane_d & opens_after_d);
-      window_wait_count_q <= '0;
-      window_close_count_q <= '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (window_lane_d[lane]) begin
-          window_wait_count_q  <= wait_count_d[lane];
-          window_close_count_q <= close_count_d[lane];
-        end
-      end
+      window_close_count_q <= quiet_after(window_q, trailing_q);
+      limit_q <= leading_q < window_q ? leading_q : window_q;
       leading_8_q <= leading_q;
       window_8_q <= window_q;
       trailing_8_q <= trailing_q;
       reach_base_8_q <= reach_base_q;
+      high_less_8_q <= high_less_q;
     end
   end
 
-  // stage 9: gate state across the lanes of the beat, with the reached lane as a one-hot mask
+  // The count is held as the gap GATE_HOLD - count to the hold of the beat in stage 8, so the
+  // lane where the count reaches the hold is the gap itself, or lane 0 once the gap is not
+  // positive. Every sum that the next gap needs is formed beside the loop from registers,
+  // and the loop only decodes the gap and selects a sum.
+  logic [GAP_W-1:0] reach_next;
+  logic [GAP_W-1:0] base_next;
+  logic [GAP_W-1:0] less_sum;
+  logic [GAP_W-1:0] less_carry;
+  logic [GAP_W-1:0] step_next;
+  logic [GAP_W-1:0] step_less_next;
+  logic [COUNT_W-1:0] reach_after_q;
+  logic [HIGH_W-1:0] high_less_after_q;
+  logic [GAP_W-1:0] gap_step_q;
+  logic rebase_q;
+
+  // the reach of stage 7 less that of stage 8, and that less one beat, for the registers as
+  // they will be after the clock
+  assign reach_next = GAP_W'(valid_q[6] ? hold_q : reach_base_q);
+  assign base_next  = ~GAP_W'(valid_q[7] ? reach_base_q : reach_base_8_q);
+  assign less_sum   = reach_next ^ base_next ^ GAP_W'(-LANES);
+  assign less_carry = ((reach_next & base_next) | ((reach_next | base_next) & GAP_W'(-LANES))) << 1;
+
+  assign step_next = add_fast(reach_next, base_next, 1'b1);
+  assign step_less_next = add_fast(less_sum, less_carry, 1'b1);
+
+  // The loop takes the register of stage 8 as it will be after the clock, the step to add
+  // to the gap and whether the gap only follows a new beat of stage 8 from registers of their
+  // own, formed a clock ahead, so that the valid bits, which load every register of the
+  // stage, stay out of the loop.
+  always_ff @(posedge clk_i) begin
+    reach_after_q <= valid_q[6] ? hold_q : valid_q[7] ? reach_base_q : reach_base_8_q;
+    high_less_after_q <= valid_q[6] ? HIGH_W'(hold_q[COUNT_W-1:LANE_W]) - 1'b1 :
+        valid_q[7] ? high_less_q : high_less_8_q;
+    gap_step_q <= valid_q[7] ? (valid_q[6] ? step_less_next : GAP_W'(-LANES)) : step_next;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebase_q <= 1'b0;
+    end else begin
+      rebase_q <= valid_q[6] && !valid_q[7] && !restart_q[6];
+    end
+  end
+
+  // stage 9: gate state across the lanes of the beat
   gate_e mode_q;
   gate_e mode_d;
   gate_e mode;
-  logic [COUNT_W-1:0] count_q;
-  logic [COUNT_W-1:0] count_d;
-  logic [COUNT_W-1:0] count;
-  logic [LANES-1:0] count_hit;
-  logic [LANES-1:0] reached_mask;
+  logic [GAP_W-1:0] gap_q;
+  logic [GAP_W-1:0] gap_d;
+  logic [GAP_W-1:0] gap_sum;
+  logic [HIGH_W-1:0] high_after;
+  logic [POSITION_W-1:0] window_wait_count;
+  logic window_opens;
+  logic at_start;
+  logic in_beat;
+  logic [LANE_W-1:0] gap_lane;
+  logic [LANES-1:0] gap_onehot;
+  logic count_any;
+  logic [LANES-1:0][LANE_W:0] lane_gap;
+  logic [LANES-1:0] lane_opens;
+  logic [LANE_W:0] hit_gap;
+  logic hit_opens;
+  logic [POSITION_W-1:0] quiet_count;
+  logic carried;
+  logic [LANE_W:0] quiet_gap;
+  logic [LANE_W:0] armed_gap;
+  logic [LANE_W:0] armed_open_gap;
+  logic [LANE_W:0] event_gap;
   logic [POSITION_W-1:0] reached;
   logic reached_any;
   logic opening;
-  logic count_any;
-  logic [POSITION_W-1:0] count_lane;
-  logic [POSITION_W-1:0] count_wait;
-  logic [POSITION_W-1:0] count_close;
-  logic [POSITION_W-1:0] wait_count;
-  logic [POSITION_W-1:0] close_count;
-  logic [COUNT_W-1:0] count_carried;
-  logic [COUNT_W-1:0] count_held;
   logic open_now;
   logic close_now;
 
-  assign mode  = mode_q;
-  assign count = count_q;
+  assign mode = mode_q;
 
-  // The compare with reach_base - lane is split at the lane bits. The upper bits take one of
-  // two values, which are compared once for the beat, so the count feeds few gates per lane.
-  logic same_high;
-  logic same_high_less;
+  // the low bits of reach - count, with the borrow into the upper bits, for a count below 64
+  function automatic logic [LANE_W:0] low_gap(input logic [LANE_W-1:0] reach,
+                                              input logic [POSITION_W-1:0] count);
+    return {1'b0, reach} - count;
+  endfunction
 
-  assign same_high = count[COUNT_W-1:LANE_W] == reach_base_8_q[COUNT_W-1:LANE_W];
-  assign same_high_less = count[COUNT_W-1:LANE_W] == reach_high_less_q;
+  // lane of the count, decoded, and whether it lies before the first lane that is loud or ends
+  // a quiet window of the beat
+  assign at_start = gap_q[GAP_W-1] || gap_q == '0;
+  assign in_beat = gap_q[GAP_W-1:LANE_W] == '0;
+  assign gap_lane = gap_q[LANE_W-1:0];
+  assign count_any = at_start ? limit_q != '0 : in_beat && POSITION_W'(gap_lane) < limit_q;
 
-  // the count carried into the beat reaches the need at lane need - 1 - count, or at lane 0
-  // once it has passed, and that lane counts when every lane up to it is quiet and it comes
-  // before the first lane that ends a quiet window of the beat
   always_comb begin
-    count_hit[0] = count_lanes_q[0] && !below(count, reach_base_8_q);
+    gap_onehot[0] = at_start;
     for (int lane = 1; lane < LANES; lane++) begin
-      count_hit[lane] = count_lanes_q[lane] && count[LANE_W-1:0] == hit_low_q[lane]
-          && (hit_borrow_q[lane] ? same_high_less : same_high);
+      gap_onehot[lane] = !at_start && in_beat && gap_lane == LANE_W'(lane);
     end
   end
 
-  assign count_any = |count_hit;
-  assign reached_mask = count_any ? count_hit : window_lane_q;
-  assign reached_any = count_any || |window_lane_q;
+  assign high_after = HIGH_W'(reach_after_q[COUNT_W-1:LANE_W]);
 
-  // the tables of stage 8 at the lane the count reaches, selected beside the test whether
-  // the count reaches one, and the entries at the window lane, which stage 8 selected already
+  // the gap after a restart at each lane, and whether the gate opens there; a count that
+  // restarts is at most LANES, so the borrow picks one of two upper parts
   always_comb begin
-    count_wait  = '0;
-    count_close = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      count_wait |= count_hit[lane] ? wait_count_q[lane] : '0;
-      count_close |= count_hit[lane] ? close_count_q[lane] : '0;
+      lane_opens[lane] = mode == GATE_WAIT && opens_after_q[lane];
+      lane_gap[lane] = low_gap(reach_after_q[LANE_W-1:0],
+                               mode == GATE_OPEN ? close_count_q[lane] :
+                               lane_opens[lane] ? wait_count_q[lane] : '0);
     end
   end
 
-  assign wait_count = count_any ? count_wait : window_wait_count_q;
-  assign close_count = count_any ? count_close : window_close_count_q;
-  assign opening = mode == GATE_ARMED ? armed_opens_q : mode == GATE_WAIT &&
-      (count_any ? |(count_hit & opens_after_q) : window_opens_q);
-
-  // the lane number of a one-hot mask is an OR of lane numbers, with no priority
   always_comb begin
-    count_lane = '0;
+    hit_gap   = '0;
+    hit_opens = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (count_hit[lane]) count_lane |= POSITION_W'(lane);
+      hit_gap |= gap_onehot[lane] ? lane_gap[lane] : '0;
+      hit_opens |= gap_onehot[lane] && lane_opens[lane];
     end
   end
 
-  assign reached = count_any ? count_lane : window_8_q;
+  // the same where the count reaches no lane of the beat, from the lane that ends a quiet
+  // window of the beat
+  always_comb begin
+    window_wait_count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      window_wait_count |= window_lane_q[lane] ? wait_count_q[lane] : '0;
+    end
+  end
+
+  assign window_opens = |(window_lane_q & opens_after_q);
+  assign carried = leading_8_q == NONE;
+  assign quiet_count = window_lane_q == '0 ? trailing_8_q :
+      mode == GATE_OPEN ? window_close_count_q : window_opens ? window_wait_count : '0;
+  assign quiet_gap = low_gap(reach_after_q[LANE_W-1:0], quiet_count);
+  assign armed_gap = low_gap(reach_after_q[LANE_W-1:0], '0);
+  assign armed_open_gap = low_gap(reach_after_q[LANE_W-1:0], armed_count_q);
+
+  assign reached_any = count_any || window_lane_q != '0;
+  assign opening = mode == GATE_ARMED ? armed_opens_q : count_any ? hit_opens :
+      mode == GATE_WAIT && window_opens;
+  assign reached = count_any ? POSITION_W'(gap_lane & {LANE_W{!at_start}}) : window_8_q;
   assign open_now = valid_q[8] && opening;
   assign close_now = valid_q[8] && mode == GATE_OPEN && reached_any;
 
-  assign count_carried = count > COUNT_MAX - COUNT_W'(LANES) ? COUNT_MAX : count + COUNT_W'(LANES);
-  assign count_held = leading_8_q == NONE ? count_carried : COUNT_W'(trailing_8_q);
+  // the gap after a beat that carries the count, or after the beat of stage 8 moves on while
+  // stage 9 is empty
+  assign gap_sum = add_fast(gap_q, gap_step_q, 1'b0);
 
   // a second transition in the same beat waits for the next beat, which only a
   // GATE_HOLD below LANES - 1 can need
   always_comb begin
-    mode_d  = mode;
-    count_d = count_held;
+    mode_d = mode;
     unique case (mode)
-      GATE_OPEN: begin
-        if (reached_any) begin
-          mode_d  = GATE_WAIT;
-          count_d = COUNT_W'(close_count);
-        end
-      end
-      GATE_ARMED: begin
-        count_d = '0;
-        if (opening) begin
-          mode_d  = GATE_OPEN;
-          count_d = COUNT_W'(armed_count_q);
-        end
-      end
+      GATE_OPEN: if (reached_any) mode_d = GATE_WAIT;
+      GATE_ARMED: if (opening) mode_d = GATE_OPEN;
       default: begin
-        if (opening) begin
-          mode_d  = GATE_OPEN;
-          count_d = COUNT_W'(wait_count);
-        end else if (reached_any) begin
-          mode_d  = GATE_ARMED;
-          count_d = '0;
-        end
+        if (opening) mode_d = GATE_OPEN;
+        else if (reached_any) mode_d = GATE_ARMED;
       end
     endcase
   end
+
+  assign event_gap = mode == GATE_ARMED ? (armed_opens_q ? armed_open_gap : armed_gap) :
+      count_any ? hit_gap : quiet_gap;
+  assign gap_d = mode != GATE_ARMED && !reached_any && carried ? gap_sum :
+      {event_gap[LANE_W] ? high_less_after_q : high_after, event_gap[LANE_W-1:0]};
 
   // events are registered with the beat, for the stage after
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q       <= GATE_WAIT;
-      count_q      <= '0;
+      gap_q        <= '0;
       open_o       <= 1'b0;
       close_o      <= 1'b0;
       close_lane_o <= '0;
@@ -493,11 +535,13 @@ module pcr_ingress_gate
       // a run restarts the wait with an empty count, set while its first beat is in stage 8,
       // which keeps the restart out of the loop; the drain before a run leaves no beat in stage 9
       if (restart_q[7]) begin
-        mode_q  <= GATE_WAIT;
-        count_q <= '0;
+        mode_q <= GATE_WAIT;
+        gap_q  <= GAP_W'(reach_base_q);
       end else if (valid_q[8]) begin
-        mode_q  <= mode_d;
-        count_q <= count_d;
+        mode_q <= mode_d;
+        gap_q  <= gap_d;
+      end else if (rebase_q) begin
+        gap_q <= gap_sum;
       end
     end
   end
@@ -506,9 +550,14 @@ module pcr_ingress_gate
 
   // assertions
 `ifndef SYNTHESIS
-  // plain energy sums, the lane masks of the rules, and a lane-by-lane walk of the rules
+  // the count that the gap stands for, plain energy sums, the lane masks of the rules, and a
+  // lane-by-lane walk of the rules
+  logic [COUNT_W-1:0] count;
+  logic [COUNT_W-1:0] count_d;
   logic signed [REACH_W-1:0] reach_lane;
 
+  assign count = COUNT_W'(GAP_W'(reach_base_8_q) - gap_q);
+  assign count_d = COUNT_W'(GAP_W'(reach_after_q) - gap_d);
   assign reach_lane = $signed({2'b00, reach_base_8_q}) - $signed({2'b00, count});
 
   logic [LANES-1:0] loud_plain;
@@ -548,7 +597,7 @@ module pcr_ingress_gate
       loud_7_q  <= loud_q;
       quiet_7_q <= quiet_q;
       short_7_q <= short_q;
-      need_7_q  <= need_q;
+      need_7_q  <= hold_q + 1'b1;
     end
     if (valid_q[7]) begin
       loud_6_q  <= loud_7_q;
@@ -614,14 +663,22 @@ module pcr_ingress_gate
   end
 `endif
 
-  `PCR_ASSERT_KNOWN(GateKnown, {mode_q, count_q, open_o, close_o, gate_open_o})
+  `PCR_ASSERT_KNOWN(GateKnown, {mode_q, gap_q, open_o, close_o, gate_open_o})
   `PCR_ASSERT(GateModeLegal, mode_q inside {GATE_WAIT, GATE_ARMED, GATE_OPEN})
   `PCR_ASSERT(EnergyLoud, valid_q[5] |-> loud_d == $past(loud_plain))
   `PCR_ASSERT(EnergyQuiet, valid_q[5] |-> quiet_d == $past(quiet_plain))
   `PCR_ASSERT(OneEventPerBeat, !(open_now && close_now))
-  `PCR_ASSERT(OneCountLane, valid_q[8] |-> $onehot0(count_hit) && $onehot0(reached_mask))
+  `PCR_ASSERT(OneCountLane, valid_q[8] |-> $onehot0(gap_onehot))
+  `PCR_ASSERT(AfterTracksStage,
+              valid_q[8] |-> reach_after_q == (valid_q[7] ? reach_base_q : reach_base_8_q))
+  `PCR_ASSERT(RebaseOnlyLoad, rebase_q == (valid_q[7] && !valid_q[8] && !restart_q[7]))
+  `PCR_ASSERT(
+      StepTracksReach,
+      valid_q[8] || rebase_q |-> gap_step_q == GAP_W'(reach_after_q) - GAP_W'(reach_base_8_q) - (valid_q[8] ? GAP_W'(LANES) : '0))
+  `PCR_ASSERT(CountNotNegative, valid_q[8] |-> $signed(gap_q) <= $signed(GAP_W'(reach_base_8_q)))
+  `PCR_ASSERT(CountBelowLimit, valid_q[8] |-> count <= COUNT_MAX - COUNT_W'(LANES))
   `PCR_ASSERT(CloseLaneInRange, close_o |-> close_lane_o < LANE_W'(LANES))
-  `PCR_ASSERT(GateOnValid, !valid_q[8] && !restart_q[7] |=> $stable(mode_q) && $stable(count_q))
+  `PCR_ASSERT(GateOnValid, !valid_q[8] && !restart_q[7] |=> $stable(mode_q))
   `PCR_ASSERT(RestartAlone, restart_q[7] |-> !valid_q[8])
   `PCR_ASSERT(HistoryOnValid, !valid_q[4] && !clear_i |=> $stable(history_q))
   `PCR_ASSERT(RunStartsEmpty, valid_q[4] && restart_q[4] |-> history_q == '0)
