@@ -153,6 +153,12 @@ module pcr_regs
     return delay > DELAY_W'(MAX_ALIGN) ? DELAY_W'(MAX_ALIGN) : delay;
   endfunction
 
+  // each rate shift must exceed its frequency shift, or a gear of the tracker does not decay
+  function automatic logic gain_legal(input logic [GAIN_GEAR_LEN_LSB-1:0] gain);
+    return gain[GAIN_ACQ_KR_LSB+:4] > gain[GAIN_ACQ_KW_LSB+:4]
+        && gain[GAIN_TRK_KR_LSB+:4] > gain[GAIN_TRK_KW_LSB+:4];
+  endfunction
+
   function automatic logic [COUNT_W-1:0] saturating_add(input logic [COUNT_W-1:0] count,
                                                         input logic [7:0] increment);
     logic [COUNT_W:0] sum;
@@ -197,6 +203,10 @@ module pcr_regs
   logic                              burst_select;
   logic                              address_error;
   logic                              access_error;
+  logic                              write_error;
+  logic             [APB_DATA_W-1:0] gain_merged;
+  logic                              gain_refused;
+  logic                              gain_refused_q;
   logic                              access_wait;
   logic                              access_done;
   logic                              write_done;
@@ -266,7 +276,7 @@ module pcr_regs
   // access phase, first clock then completion
   assign access_wait = psel_i && penable_i && !pready_q;
   assign access_done = psel_i && penable_i && pready_q;
-  assign write_done = access_done && pwrite_i && !access_error;
+  assign write_done = access_done && pwrite_i && !access_error && !gain_refused_q;
   assign read_wait = access_wait && !pwrite_i && !access_error;
 
   // The access phase uses the address decoded in the setup phase, which keeps the address port
@@ -280,6 +290,13 @@ module pcr_regs
   end
 
   assign access_error = access_select_q == SEL_NONE || (!BURST && access_select_q > SEL_ZERO_COUNT);
+
+  // A GAIN write is checked on the value merged under the strobes in the first access clock,
+  // and the refusal is held for the completion, which keeps pwdata_i off the write enables.
+  assign gain_merged = merge(config_q.gain, pwdata_i, strobe_mask);
+  assign gain_refused = pwrite_i && access_select_q == SEL_GAIN
+      && !gain_legal(gain_merged[GAIN_GEAR_LEN_LSB-1:0]);
+  assign write_error = access_error || gain_refused;
 
   // read mux
   always_comb begin
@@ -349,7 +366,7 @@ module pcr_regs
           if (pstrb_i[0]) config_d.delay0 = pwdata_i[ALIGN_DELAY0_LSB+:DELAY_W];
           if (pstrb_i[1]) config_d.delay1 = pwdata_i[ALIGN_DELAY1_LSB+:DELAY_W];
         end
-        SEL_GAIN: config_d.gain = (config_q.gain & ~strobe_mask) | (pwdata_i & strobe_mask);
+        SEL_GAIN: config_d.gain = gain_merged;
         SEL_INIT_OFFSET: begin
           config_d.init_offset = (config_q.init_offset & ~strobe_mask[W_W-1:0])
               | (pwdata_i[W_W-1:0] & strobe_mask[W_W-1:0]);
@@ -513,12 +530,14 @@ module pcr_regs
       pready_q <= 1'b0;
       prdata_q <= '0;
       pslverr_q <= 1'b0;
+      gain_refused_q <= 1'b0;
       report_read_q <= 1'b0;
       report_field_q <= FIELD_OFFSET;
     end else begin
       pready_q <= access_wait;
       prdata_q <= read_wait ? read_data : '0;
-      pslverr_q <= access_wait && access_error;
+      pslverr_q <= access_wait && write_error;
+      gain_refused_q <= access_wait && gain_refused;
       report_read_q <= report_read;
       report_field_q <= report_field;
     end
@@ -583,6 +602,7 @@ module pcr_regs
   `PCR_ASSERT(
       SetupDecodeHolds,
       access_wait && (pop_setup_q || lost_clear_setup_q || nosync_clear_setup_q || report_read_setup_q) |-> !address_error)
+  `PCR_ASSERT(GainLegal, gain_legal(config_q.gain[GAIN_GEAR_LEN_LSB-1:0]))
   `PCR_ASSERT(IrqFollowsFifo, irq_o |-> burst_q.irq_en && $past(fifo_filled))
 
 endmodule

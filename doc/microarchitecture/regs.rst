@@ -99,6 +99,8 @@ The full 12 bit address is compared with the 28 registers of the map. Every othe
 
 Writes honour ``pstrb_i``. ``CTRL`` and the two delays of ``ALIGN`` each lie within one byte, ``GAIN`` is written byte by byte and ``INIT_OFFSET`` takes its three low bytes. The burst registers are written byte by byte within their widths (16 bits for the gate registers and ``SYNC_TIMEOUT``, 20 for ``PAYLOAD_LEN``, 8 for the two thresholds and 1 for ``IRQ_EN``). Unlisted bits read as zero. ``CTRL.RATE_SEED`` is stored and read back in both builds, although only the burst build acts on it.
 
+A write to ``GAIN`` is checked on the value merged from ``pwdata_i`` under the strobes with the stored value. When a rate shift is not above its frequency shift (``ACQ_KR`` <= ``ACQ_KW`` or ``TRK_KR`` <= ``TRK_KW``), the first access clock registers the refusal with the error flag, and the completing edge writes nothing. The refusal is held in a register of its own, so ``pwdata_i`` does not reach the write enables of the other registers. A concurrent assertion checks that the stored ``GAIN`` is always legal, which holds for the reset values of both builds.
+
 Settings
 --------
 
