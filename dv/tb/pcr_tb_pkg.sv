@@ -1261,8 +1261,8 @@ package pcr_tb_pkg;
       // writable masks, without the enable bit
       env.write(ADDR_ALIGN, 32'hFFFF_FFFF, 4'hF, err);
       expect_read(ADDR_ALIGN, 32'h0000_3F3F, "mask");
-      env.write(ADDR_GAIN, 32'hFFFF_FFFF, 4'hF, err);
-      expect_read(ADDR_GAIN, 32'hFFFF_FFFF, "mask");
+      env.write(ADDR_GAIN, 32'hFFFF_FEFE, 4'hF, err);
+      expect_read(ADDR_GAIN, 32'hFFFF_FEFE, "mask");
       env.write(ADDR_INIT_OFFSET, 32'hFFFF_FFFF, 4'hF, err);
       expect_read(ADDR_INIT_OFFSET, 32'h00FF_FFFF, "mask");
       env.write(ADDR_CTRL, 32'hFFFF_FFDE, 4'hF, err);
@@ -1271,11 +1271,11 @@ package pcr_tb_pkg;
                   "mask: CTRL read 0x%08h", data));
 
       // byte strobes
-      env.write(ADDR_GAIN, 32'h0000_0000, 4'hF, err);
+      env.write(ADDR_GAIN, 32'h0000_1010, 4'hF, err);
       env.write(ADDR_GAIN, 32'hA1B2_C3D4, 4'b0101, err);
-      expect_read(ADDR_GAIN, 32'h00B2_00D4, "strobe");
+      expect_read(ADDR_GAIN, 32'h00B2_10D4, "strobe");
       env.write(ADDR_GAIN, 32'h5566_7788, 4'b1000, err);
-      expect_read(ADDR_GAIN, 32'h55B2_00D4, "strobe");
+      expect_read(ADDR_GAIN, 32'h55B2_10D4, "strobe");
       env.write(ADDR_ALIGN, 32'h0000_2A15, 4'b0010, err);
       expect_read(ADDR_ALIGN, 32'h0000_2A3F, "strobe");
       env.write(ADDR_INIT_OFFSET, 32'h0012_3456, 4'b0000, err);
@@ -1302,7 +1302,7 @@ package pcr_tb_pkg;
         if (addr == 'h5C || addr == 'h6C || addr == 'h78 || addr == 'h7C) continue;
         expect_error(12'(addr));
       end
-      expect_read(ADDR_GAIN, 32'h55B2_00D4, "after errors");
+      expect_read(ADDR_GAIN, 32'h55B2_10D4, "after errors");
 
       // read-only registers ignore writes
       env.write(ADDR_ID, 32'h0, 4'hF, err);
@@ -1832,6 +1832,13 @@ package pcr_tb_pkg;
               bit [11:0] target = writable[env.random.below(writable.size())];
               data = env.random.next();
               if (target == ADDR_CTRL) data[0] = 1'b1;
+              // only legal gain pairs, since the others answer with pslverr
+              if (target == ADDR_GAIN) begin
+                data[3:0]   = 4'(env.random.range(0, 7));
+                data[7:4]   = 4'(env.random.range(8, 15));
+                data[11:8]  = 4'(env.random.range(0, 7));
+                data[15:12] = 4'(env.random.range(8, 15));
+              end
               env.write_ok(target, data);
             end
           end
