@@ -311,3 +311,53 @@ A read of the landed RTL, testbench and documents found the faults below. Each w
      - minor
      - The stand-in and its file list are removed.
      - ``make test``
+
+Second review of the landed design
+----------------------------------
+
+A second read of the landed RTL, tests and documents found the cases below. Rows whose fix is specified but not yet built in a unit name the known issue that lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R-1
+     - A ``W_EST`` read during 100 guard beats ahead of the first burst after reset returned 0xffa06742 where the model gave 0. The burst chapter defined ``w`` only from a burst-start beat on, and the RTL let the tracker run on guard from reset and show its ``w``.
+     - minor
+     - The burst chapter now states that ``W_EST`` keeps its reset value until the first burst-start beat after reset has passed the tracker, as the model did, and that every accepted beat updates it from then on.
+     - ``burst_long_lead`` (listed as failing until the RTL holds ``W_EST``)
+   * - R-2
+     - The last two symbols of a noise-free 24-symbol 16-QAM payload decoded wrongly. The burst envelope ran with the fast gain on burst beats 2 to 6, each beat taking its own sample. A payload that ended early in beat 5 or 6 put the guard after its last symbol into that sample, 38 guard lanes of 48 pulled the envelope about 20 % low, the middle-ring symbols of the beat took the outer class, and as diagonal taps 26.6° off they turned the pass-1 estimate of the symbols after them.
+     - serious
+     - The burst build runs the fast gain on beats 2 and 3 only, which lie inside the preamble whenever the gate opens within the first 64 preamble symbols, so no load or fast sample holds payload or guard. The lanes after the last payload symbol are kept out of every estimate that acts on the payload or the report (burst chapter).
+     - ``burst_short_payload`` (payloads of 1, 2, 24, 47, 48 and 49 symbols ending on lanes 0, 1, 23, 46 and 47), listed as failing until the RTL envelope follows
+   * - R-5
+     - In a burst starting on lane 47, lanes 0 to 46 of the burst-start beat brought guard into the first beat's taps, tracker pairs, preamble agreements and envelope sample. The seed and the second envelope load hid it at the ports, so the noise-free tests passed.
+     - minor
+     - The lanes ahead of the gate-opening symbol enter no estimate, exactly as if they had zero magnitude (burst chapter). The sideband carries the opening lane to the tracker, the preamble unit, the detector and the envelope, which do not use it yet, as the known issues list.
+     - ``burst_start_lanes``, ``burst_open_lanes``, ``burst_lane47``
+   * - R-6
+     - Clipped QPSK symbols and clipped middle-ring taps of passes 2 and 3 still entered the tracker's pairs and the detector's taps, although the envelope left them out.
+     - minor
+     - Only usable symbols enter an estimate (algorithm chapter, flags). A saturated symbol keeps only its place as the quadrant reference of its successor. The tracker and the detector do not follow the rule yet, which the known issues list.
+     - ``saturated_roles``, ``burst_saturated_roles`` (listed as failing on a seed a quarter of Rs away under clipping), ``saturation_exact``, ``burst_clipped_pol``
+   * - R-7
+     - The specification gave no start symbol for exact decoding at an offset from ``INIT_OFFSET``, and the tests started their check at beat 96 by choice.
+     - minor
+     - The algorithm chapter states beat 64 for a static offset within ±0.12 Rs of ``INIT_OFFSET`` with the reset ``GAIN``, and payload symbol 0 in the burst build for a static offset within ±0.25 Rs. The tests start their check there.
+     - ``static_offset``, ``dr13``, ``ring_subsets``, ``ring_mix_lead``, ``gain_legal``, every burst test with exact decoding
+   * - R-8
+     - The scoreboard checked 16-QAM from L + 1 symbols after the first diagonal symbol, while the specification promises L + 9, so a check could fail on behaviour that the specification allows.
+     - minor
+     - The scoreboard starts at L + 9 and leaves saturated symbols out when it looks for the first diagonal symbol.
+     - every continuous test with exact decoding
+   * - R-9
+     - A ``GAIN`` value with a rate shift not above its frequency shift makes the tracker ring or diverge, and its outcome was unspecified.
+     - minor
+     - Such a write, whole or merged through the byte strobes, is refused with ``pslverr_o`` and ``GAIN`` keeps its value (interface chapter). The register header has ``PCR_GAIN_LEGAL``.
+     - ``gain_legal`` (listed as failing until the RTL refuses such writes), model self-test

@@ -42,13 +42,13 @@ The tests below reach cases that the other tests leave out. They run in the top-
      - 48 noise-free 16-QAM bursts of 96 payload symbols, with preamble symbol 0 on each lane once, in an order drawn from the seed, and offsets drawn from -0.2 Rs to 0.2 Rs. Every payload symbol is delivered once and decoded exactly, and every report is complete, with the offset within the testbench tolerance.
    * - ``burst_short_payload``
      - 60
-     - eight noise-free 16-QAM bursts of 24 payload symbols at offsets -0.2 Rs to 0.15 Rs in steps of 0.05 Rs. Decoding must be exact from payload symbol 0.
+     - eight noise-free 16-QAM bursts of 24 payload symbols at offsets -0.2 Rs to 0.15 Rs in steps of 0.05 Rs, then payloads of 1, 2, 47, 48 and 49 symbols whose last symbol falls on lanes 0, 1, 23, 46 and 47. Decoding must be exact from payload symbol 0.
    * - ``burst_fifo_corners``
      - 63
      - a pop of the empty report FIFO, after which ``LOST_COUNT`` is 0 and the FIFO is empty, then two noise-free QPSK bursts of 96 payload symbols with a pop write timed so that it meets the push of the second report while the first is stored. ``LOST_COUNT`` stays 0 and the one report left is that of the second burst.
    * - ``burst_long_lead``
      - 63
-     - the same as ``burst_fifo_corners`` with 100 guard beats ahead of the first burst after reset. It fails and is listed in ``dv/known_failures.txt``: a ``W_EST`` read in that guard differs from the model.
+     - the same as ``burst_fifo_corners`` with 100 guard beats ahead of the first burst after reset. It fails and is listed in ``dv/known_failures.txt``: a ``W_EST`` read in that guard returns the RTL tracker's ``w``, where the burst chapter keeps the reset value until the first burst-start beat.
    * - ``burst_out_of_range``
      - 62
      - a burst of 4800 payload symbols under a chirp of 30 GHz/us, which moves the carrier by about 0.18 Rs between the seed and the end of the burst, then the same burst without chirp. The first report has the out-of-range flag and the second does not. Decoding is not checked, since the tracking gains are not designed for this chirp.

@@ -48,8 +48,8 @@ Checks
      - algorithm chapter, from the sampled input and the run's delays
    * - reliability 0 for a saturated symbol
      - algorithm chapter, from the sampled input and the run's delays
-   * - decoded nibble equals sent nibble, where the test asks for exact decoding
-     - channel model
+   * - decoded nibble equals sent nibble, where the test asks for exact decoding, for QPSK from symbol 1 and for 16-QAM from L + 9 symbols after the first diagonal symbol that is neither zero magnitude nor saturated
+     - channel model, start from the algorithm chapter
    * - ``pready`` low in the first clock of the access phase and high in the second
      - interface chapter
    * - ``prdata`` and ``pslverr`` zero while ``pready`` is low
@@ -133,7 +133,7 @@ Tests
    * - ``static_offset``
      - 3
      - no noise, both modulations, every L, ``INIT_OFFSET`` of 0, 0.12, -0.3 and 0.45 Rs with offsets of 0, +0.05, -0.08 and +0.1 Rs from it, 160 beats each
-     - exact decoding from beat 1 at zero offset and from beat 96 otherwise
+     - exact decoding from beat 1 at zero offset and from beat 64 otherwise
    * - ``wrap``
      - 4
      - 16-QAM, L = 2, no noise, chirp from 0.45 Rs through the wrap to -0.45 Rs over 1200 beats, ``INIT_OFFSET`` 0.45 Rs
@@ -185,7 +185,7 @@ Tests
    * - ``dr13``
      - 36
      - QPSK, no noise, offsets of 0.06, -0.09, 0.11 and -0.03 Rs from ``INIT_OFFSET`` 0, one per L
-     - exact decoding from beat 96
+     - exact decoding from beat 64
    * - ``dr14``
      - 37
      - 16-QAM, L = 1 and 4, no noise, a forced zero every 3 to 12 lanes
@@ -201,7 +201,7 @@ Tests
    * - ``ring_subsets``
      - 61
      - no noise, a lead-in of equally likely rings (8 beats, or 96 beats where the offset differs from ``INIT_OFFSET``), then 16-QAM of inner and middle, outer only and inner only, each at zero offset from ``INIT_OFFSET`` of 0.3, -0.4 and 0.45 Rs and at +0.08, -0.09 and -0.1 Rs from 0.1, -0.2 and 0 Rs, and QPSK at +0.1 Rs from 0.2 Rs and at -0.35 Rs
-     - exact decoding from beat 1, or from beat 96 after a 96-beat lead-in, register reads during traffic
+     - exact decoding from beat 1, or from beat 64 inside a 96-beat lead-in, register reads during traffic
    * - ``middle_only``
      - 62
      - as ``ring_subsets`` with middle-ring symbols only after the lead-in, at 0 Rs, at 0.3 Rs and at +0.08 Rs from -0.1 Rs
@@ -217,7 +217,7 @@ Tests
    * - ``ring_mix_lead``
      - 67
      - no noise, 24 runs with a lead-in of equally likely rings as in ``ring_subsets``. At each L there are five 16-QAM runs (inner and middle, middle only, outer only, inner only, inner and outer) at ``INIT_OFFSET`` of 0, 0.3, -0.45 and 0.44 Rs for L = 1, 2, 4 and 8, with offsets of -0.12, -0.06, 0, +0.07 and +0.12 Rs from it in rotation, and one QPSK run, at +0.12 Rs from 0.45 Rs, -0.12 Rs from -0.3 Rs, 0 Rs and +0.09 Rs from 0.2 Rs for L = 1, 2, 4 and 8
-     - exact decoding from beat 1, or from beat 96 after a 96-beat lead-in, register reads during traffic
+     - exact decoding from beat 1, or from beat 64 inside a 96-beat lead-in, register reads during traffic
    * - ``ring_mix_start``
      - 68
      - no noise, 18 runs of 16-QAM with two rings from the first beat (inner and middle, inner and outer, middle and outer), rings equally likely at L = 1 and 2 and points equally likely at L = 4 and 8. Each mix runs 200 beats at every L at zero offset from ``INIT_OFFSET`` of 0, 0.3, -0.45 and 0.2 Rs, and 250 beats at L = 2 with +0.1 Rs from -0.2 Rs and at L = 8 with -0.11 Rs from 0.45 Rs
@@ -226,6 +226,14 @@ Tests
      - 71
      - no noise, zero offset, carrier phases of 25 and -40 degrees, 120 beats per run: 16-QAM at L = 2 with the tracker bypassed and ``ALIGN`` 47 on polarization 0 against a skew of 47 symbols on polarization 1, then QPSK at L = 4 with ``ALIGN`` 47 on polarization 1 against the same skew on polarization 0
      - exact decoding from beat 30
+   * - ``gain_legal``
+     - 72
+     - ``GAIN`` writes with ``ACQ_KR`` equal to and below ``ACQ_KW``, ``TRK_KR`` below and equal to ``TRK_KW``, and such values merged through one byte strobe, the first of them in the clock after a reset, then legal writes through a strobe and whole, then a noise-free 16-QAM run at L = 2 and +0.04 Rs on the legal value 0x0010_E752 with two refused writes during it
+     - ``pslverr`` on each refused write and ``GAIN`` unchanged after it, the legal values read back, exact decoding from beat 64
+   * - ``saturated_roles``
+     - 73
+     - no noise, zero offset, spoiling off, corners forced on lanes 0, 1, 23, 46 and 47 of alternating polarizations from beat 2 on and on lanes 10 to 12 of every third beat, so that clipped symbols with a turned phase (20 to 30 degrees) are both ends of tracker pairs inside a beat and across its edge, taps of every pass and part of the envelope sample: QPSK at L = 1 and 8, 16-QAM at L = 1 and 8
+     - exact decoding of every symbol that is not saturated, reliability 0 on every saturated symbol, register reads during traffic. Without noise a turned tap of up to 30 degrees does not change a decision, so the rule that keeps saturated symbols out of every estimate is checked only through the comparison with the model once the model carries it
 
 Both ring-mix tests log each run with its number (from 0, in the order above), settings and error count.
 
@@ -451,8 +459,16 @@ Tests
      - exact decoding from payload symbol 0, 2000 symbols delivered per burst, reports with lock and offset
    * - ``burst_short_payload``
      - 60
-     - eight noise-free 16-QAM bursts, L = 2, no rate seed, ``PAYLOAD_LEN`` 24, at offsets from -0.2 to 0.15 Rs in steps of 0.05 Rs, preamble symbol 0 on lanes 3, 8 and so on to 38
-     - exact decoding from payload symbol 0, 24 symbols delivered per burst, reports with lock and offset
+     - eight noise-free 16-QAM bursts, L = 2, no rate seed, ``PAYLOAD_LEN`` 24, at offsets from -0.2 to 0.15 Rs in steps of 0.05 Rs, preamble symbol 0 on lanes 3, 8 and so on to 38, then for each ``PAYLOAD_LEN`` of 1, 2, 47, 48 and 49 five 16-QAM bursts whose last payload symbol falls on lanes 0, 1, 23, 46 and 47, at L = 1, 2, 4, 8 and 1 and random offsets within ±0.2 Rs
+     - exact decoding from payload symbol 0, every payload symbol delivered, reports with lock and offset
+   * - ``burst_start_lanes``
+     - 64
+     - noise-free bursts whose gate opens on preamble symbol 0 on lanes 0, 1, 23, 46 and 47, five 16-QAM bursts at L = 8 and five QPSK bursts at L = 2 with the rate seed, ``PAYLOAD_LEN`` 96, random offsets within ±0.24 Rs
+     - exact decoding from payload symbol 0, 96 symbols delivered per burst, reports with lock and offset
+   * - ``burst_saturated_roles``
+     - 65
+     - noise-free bursts with polarization 0 at 1.5 times the amplitude (16-QAM, outer points clip) or 4.5 times (QPSK), two bursts of 600 payload symbols per run at L = 1 and 8, random start lanes and offsets within ±0.2 Rs
+     - exact decoding of every symbol that is not saturated, reliability 0 on every saturated symbol, more than 1000 saturated payload symbols, reports with lock and offset
    * - ``burst_open_lanes``
      - 61
      - one noise-free 16-QAM burst with preamble symbol 0 on each of the 48 lanes, in an order drawn from the seed, L = 2 with the rate seed, ``PAYLOAD_LEN`` 96, random offsets within ±0.2 Rs, sent in groups of eight so that the reports fit in the FIFO
@@ -476,7 +492,7 @@ The file lists ``dv/tb/burst_sim.f`` and ``dv/tb/burst_verilator.f`` hold the so
 Results
 -------
 
-The only burst test in ``dv/known_failures.txt`` is ``burst_short_payload`` (seed 60). Its decode check fails in the last two symbols of the 24-symbol payload of burst 3 (counted from 0, 16-QAM at L = 2 and -0.05 Rs), and the list states that the output matches the reference model. ``burst_clipped_pol`` was taken off the list with the refined envelope sample of the algorithm chapter (commit 0fa549e), which the burst build uses for 16-QAM on a polarization whose beat holds a saturated symbol. No result of the current commit is recorded in this chapter.
+The burst tests in ``dv/known_failures.txt`` are ``burst_short_payload`` (seed 60) and ``burst_long_lead`` (seed 63). The first decodes the last two symbols of the 24-symbol payload of burst 3 (counted from 0, 16-QAM at L = 2 and -0.05 Rs) wrongly, because the RTL envelope still runs the fast gain on burst beats 2 to 6, and its data and reliabilities differ from the model there. The second reads a ``W_EST`` value before the first burst after reset where the specification keeps 0. Of the top-level tests, ``gain_legal`` (seed 72) is listed, because the RTL stores a ``GAIN`` value that the specification refuses. ``burst_clipped_pol`` was taken off the list with the refined envelope sample of the algorithm chapter (commit 0fa549e), which the burst build uses for 16-QAM on a polarization whose beat holds a saturated symbol. No result of the current commit is recorded in this chapter.
 
 The following paragraphs record earlier runs and do not describe the present design. They name only the tests that were run, and ``burst_ring_mix``, ``burst_qpsk_offsets``, ``burst_short_payload``, ``burst_open_lanes`` and ``burst_out_of_range`` did not exist then.
 
