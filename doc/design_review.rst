@@ -360,4 +360,4 @@ A second read of the landed RTL, tests and documents found the cases below. Rows
      - A ``GAIN`` value with a rate shift not above its frequency shift makes the tracker ring or diverge, and its outcome was unspecified.
      - minor
      - Such a write, whole or merged through the byte strobes, is refused with ``pslverr_o`` and ``GAIN`` keeps its value (interface chapter). The register header has ``PCR_GAIN_LEGAL``.
-     - ``gain_legal`` (listed as failing until the RTL refuses such writes), model self-test
+     - ``gain_legal``, model self-test

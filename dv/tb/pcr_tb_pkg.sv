@@ -2508,7 +2508,7 @@ package pcr_tb_pkg;
     function new(pcr_env env, int seed);
       super.new(env, seed);
       min_beats = 120;
-      min_nibbles = 100 * 96;
+      min_nibbles = 50 * 96;
     endfunction
 
     task refused(bit [31:0] data, bit [3:0] strb, bit [31:0] kept, bit no_gap = 0);

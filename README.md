@@ -118,7 +118,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | saturated symbols in the tracker and the detector | the specification keeps every saturated symbol out of every pair, tap and sample, but the model and the RTL of the tracker and the detector still take clipped QPSK symbols into pairs and taps and clipped middle-ring symbols into the taps of passes 2 and 3. Without noise a clipped tap changes no decision, so `saturated_roles` and `burst_saturated_roles` pass and will check the rule only through the model comparison once the model carries it |
 | lanes ahead of the gate opening | the specification keeps the lanes of the burst-start beat ahead of the gate-opening symbol out of every estimate, as if they had zero magnitude, but neither the model nor the RTL of the tracker, the preamble unit, the detector and the envelope leave them out yet. Without noise the seed and the second envelope load hide them at the ports, so `burst_start_lanes` passes |
 | test `burst_saturated_roles` | a noise-free 16-QAM burst at +0.14 Rs with one polarization overdriven 1.5 times finds no sync, because its seed lands a quarter of Rs away (-0.099 Rs). The model agrees with the RTL, so both seed wrongly under clipping. The cause is not found |
-| test `gain_legal` | the specification and the model refuse a `GAIN` write with a rate shift not above its frequency shift with `pslverr_o` and keep the register. The RTL register block still stores such a value without an error |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation proved for the egress and the slicer only | the tracker, detector, ingress envelope and preamble unit have no isolation proof. The slicer's two-copy property has no single-copy form, so it does not run in simulation, and the egress proof assumes no cut in flight at a burst start |
 | layout, equivalence and the gate-level test | not built yet |
