@@ -159,11 +159,17 @@ module pcr_regs
         && gain[GAIN_TRK_KR_LSB+:4] > gain[GAIN_TRK_KW_LSB+:4];
   endfunction
 
+  // The sum is split at the width of the increment, and the upper part is incremented from the
+  // register beside the low sum and picked by its carry. Synthesis built the plain 32 bit sum
+  // as one carry chain, the longest path of the burst build at +20.6 ps in make synth.
   function automatic logic [COUNT_W-1:0] saturating_add(input logic [COUNT_W-1:0] count,
                                                         input logic [7:0] increment);
-    logic [COUNT_W:0] sum;
-    sum = {1'b0, count} + (COUNT_W + 1)'(increment);
-    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+    logic [8:0] low;
+    logic [COUNT_W-9:0] high;
+    low  = {1'b0, count[7:0]} + {1'b0, increment};
+    high = count[COUNT_W-1:8] + 1'b1;
+    if (!low[8]) return {count[COUNT_W-1:8], low[7:0]};
+    return &count[COUNT_W-1:8] ? '1 : {high, low[7:0]};
   endfunction
 
   // bytes of a register narrower than the bus, under the strobes
