@@ -114,7 +114,7 @@ Status
 Counters
 --------
 
-``BEAT_COUNT``, ``SAT_COUNT`` and ``ZERO_COUNT`` are 32 bit and saturate at 2^32 - 1. At every edge at which ``count_valid_i`` is high they add 1, ``sat_count_i`` and ``zero_count_i``. A write to a counter completing at edge *E* clears it at *E*, whatever the data and strobes, and the increment of that edge is lost.
+``BEAT_COUNT``, ``SAT_COUNT`` and ``ZERO_COUNT`` are 32 bit and saturate at 2^32 - 1. At every edge at which ``count_valid_i`` is high they add 1, ``sat_count_i`` and ``zero_count_i``. Every counter of the block adds its increment to its low eight bits and takes the upper 24 bits either as they are or incremented beside that sum, chosen by its carry, and all ones when the upper bits are all ones as well. A single 32 bit sum was built as one carry chain, which was the longest path of the burst build in ``make synth``. A write to a counter completing at edge *E* clears it at *E*, whatever the data and strobes, and the increment of that edge is lost.
 
 The ingress raises ``count_valid_i`` in the clock before edge *t* + 3 for a beat accepted at edge *t*, so the beat is in the counters from edge *t* + 3 on. A read completing at edge *E* takes the counter value of the clock that ends at *E* - 1, which includes every increment up to edge *E* - 2. That is every beat accepted up to edge *E* - 5, as the interface chapter requires.
 
