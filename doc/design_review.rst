@@ -336,6 +336,11 @@ A second read of the landed RTL, tests and documents found the cases below. Rows
      - serious
      - The burst build runs the fast gain on beats 2 and 3 only, which lie inside the preamble whenever the gate opens within the first 64 preamble symbols, so no load or fast sample holds payload or guard. The lanes after the last payload symbol are kept out of every estimate that acts on the payload or the report (burst chapter).
      - ``burst_short_payload`` (payloads of 1, 2, 24, 47, 48 and 49 symbols ending on lanes 0, 1, 23, 46 and 47), listed as failing until the RTL envelope follows
+   * - R-3
+     - The burst build missed 600 MHz by 46.5 ps over 30 endpoints after two rounds of retiming. The worst path was the gate's count loop, which compared the count register with a table entry per lane, and the report counters were among the rest.
+     - serious
+     - The gate holds the gap between ``GATE_HOLD`` and the count, decodes it to the reached lane and selects the next gap among sums formed a clock ahead from registers. The counters of the register block add at their low eight bits and increment the upper bits beside that sum. The tracker's rate seed, the preamble seed and the envelope refinement are not changed here.
+     - ``make synth`` (``syn/README.rst``), every burst test through the gate's assertions against a plain walk of the rules
    * - R-5
      - In a burst starting on lane 47, lanes 0 to 46 of the burst-start beat brought guard into the first beat's taps, tracker pairs, preamble agreements and envelope sample. The seed and the second envelope load hid it at the ports, so the noise-free tests passed.
      - minor
