@@ -48,6 +48,8 @@ Lane alignment
 Flags
   A symbol is saturated when I or Q equals -512 or 511. A symbol has zero magnitude when I = Q = 0. A symbol is *usable* when it is neither saturated nor zero magnitude. The flags of the aligned symbol travel with it to the slicer.
 
+  Only usable symbols enter an estimate of the tracker, the detector or the envelope. A saturated symbol, like a zero-magnitude one, is never diagonal (in QPSK neither), forms no tracker pair as predecessor or successor, is never the pass-1 base or anchor, is no tap of any pass and enters no envelope sample. Clipping shortens the magnitude and can turn the phase by up to 45°, which a short window would follow. A saturated symbol still gives the quadrant reference of its successor at the output of the detector, because the differential code ties the successor's step to it.
+
 Magnitude estimate
   With ``mx = max(|I|, |Q|)`` and ``mn = min(|I|, |Q|)`` (11 bit, so |-512| = 512)::
 
@@ -114,7 +116,7 @@ Envelope
     fast, slow:  E(n) = E(n-1) + ((U - E(n-1)) >>> g)
     no sample:   E(n) = E(n-1), and E(n) = 0 for a load
 
-  Beat ``n`` carries ``ENV(n) = E(n) >> 7``, so the envelope applied to a beat includes that beat. The burst build loads on the burst-start beat and on the beat after it, so there the fast beats are ``2 <= n <= 6`` and the slow beats, with the samples of the table, start at ``n = 7``.
+  Beat ``n`` carries ``ENV(n) = E(n) >> 7``, so the envelope applied to a beat includes that beat. The burst build loads on the burst-start beat and on the beat after it, so there the fast beats are ``n = 2`` and ``n = 3`` and the slow beats, with the samples of the table, start at ``n = 4``. The burst chapter shows that these beats lie inside the preamble.
 
   ``K`` is the package constant ``ENV_LAG`` = 64 in both builds. It is a fixed number rather than a sum of unit latencies, so a retiming of the units leaves the envelope unchanged. The decision of beat ``m`` must have returned to the ingress before beat ``m + K`` reaches the envelope update, whatever the bubbles, and elaboration stops when the units outgrow it. It binds each decision-directed sample to a beat index, so bubbles never change which sample a beat uses. A sample of a beat before a clear never acts after it. In 16-QAM the refined sample therefore sets the amplitude for the first six beats, the envelope is held until beat ``K``, and from then on it follows the decisions.
 
@@ -136,7 +138,7 @@ Each symbol is converted by a shift-add vectoring converter with a pre-rotation 
 ``A = 2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5, 3, 1`` is atan(2^-i) in units of 2π/16384. X and Y need 15 bit signed registers. A symbol with zero magnitude gives phase 0, ``rho`` 0 and the zero flag, whatever the iterations produce. Each iteration floors ``Y`` by up to one LSB of the scaled input, so the phase error is within 1 + 489/|v| LSB for an input of magnitude |v| (below 1.12 LSB above |v| = 256).
 
 Tentative ring class
-  For 16-QAM, with ``T1 = (ENV*49) >> 9`` and ``T2 = (ENV*83) >> 9``, the class is inner when ``rho < T1``, outer when ``rho >= T2`` and middle otherwise, so it takes only these three values. ``T1`` lies midway between the inner and middle rings. ``T2`` lies at 3.88 d, closer to the outer ring than midway, because a middle-ring symbol taken for a diagonal one enters the tracker's pairs and the pass-1 reference 26.6° off, while an outer symbol taken for a middle one is only left out. It keeps a margin of 8 % below the outer ring for the error of the envelope, which is estimated from the data. A saturated symbol has class middle whatever its magnitude, because clipping shortens the magnitude and moves the phase towards the diagonal, so a clipped symbol never enters the tracker's pairs or the pass-1 reference. A symbol is *diagonal* when it is not zero magnitude and its class is inner or outer. For QPSK every symbol that is not zero magnitude is diagonal.
+  For 16-QAM, with ``T1 = (ENV*49) >> 9`` and ``T2 = (ENV*83) >> 9``, the class is inner when ``rho < T1``, outer when ``rho >= T2`` and middle otherwise, so it takes only these three values. ``T1`` lies midway between the inner and middle rings. ``T2`` lies at 3.88 d, closer to the outer ring than midway, because a middle-ring symbol taken for a diagonal one enters the tracker's pairs and the pass-1 reference 26.6° off, while an outer symbol taken for a middle one is only left out. It keeps a margin of 8 % below the outer ring for the error of the envelope, which is estimated from the data. A saturated symbol has class middle whatever its magnitude, because clipping shortens the magnitude and moves the phase towards the diagonal, so a clipped symbol never enters the tracker's pairs or the pass-1 reference. A symbol is *diagonal* when it is usable and its class is inner or outer. For QPSK every usable symbol is diagonal.
 
 Phase step
   ``dphi(k) = wrap10(phase(k) - phase(k-1))``. Lane 0 takes ``k-1`` from lane LANES-1 of the previous valid beat. For ``k = 0`` the predecessor is treated as a zero-magnitude symbol.
@@ -231,7 +233,7 @@ Decision of a pass
   Pass ``p`` (1, 2 or 3) decides symbol ``k`` against its estimate ``Cp(k)``. With ``tp = fold8(psi(k) - Cp(k))``, the ring ``ring_p(k)`` of a 16-QAM symbol that is not zero magnitude is the ring of (``rho``, ``tp``) by the slicer's ring rule below. The sub-point offset ``op`` is +76 for a middle-ring symbol with ``tp >= 0``, -76 for one with ``tp < 0`` and 0 otherwise. For QPSK and for a zero-magnitude symbol ``op = 0`` and ``ring_p`` is inner. The decided phase is ``xp(k) = wrap10(psi(k) - op(k))``.
 
 Passes 2 and 3 (refinement)
-  Pass 2 looks back over ``N2 = 8`` symbols whatever L, and pass 3 over ``N3 = L`` symbols. ``Tp`` is the set of ``i`` in 1 .. ``Np`` for which symbol ``k-i`` is usable in pass ``p``. A symbol is usable when it is not zero magnitude and, for 16-QAM, its decided ring ``ring_(p-1)`` is middle exactly when its class is middle. A tap whose decision contradicts its magnitude is left out, because under a rotated estimate an outer symbol is taken for a middle one (or a middle one for an outer one) and its false sub-point would pull the estimate further the same way. With ``e(i) = fold8(x(p-1)(k-i) - C(p-1)(k))``, a usable 16-QAM tap with ``|e(i)| > 64`` (22.5°) is left out too. QPSK has no sub-point to get wrong and keeps every usable tap. When ``Tp`` is empty ``Cp = C(p-1)``, otherwise::
+  Pass 2 looks back over ``N2 = 8`` symbols whatever L, and pass 3 over ``N3 = L`` symbols. ``Tp`` is the set of ``i`` in 1 .. ``Np`` for which symbol ``k-i`` is usable in pass ``p``. A symbol is usable in pass ``p`` when it is usable (neither zero magnitude nor saturated) and, for 16-QAM, its decided ring ``ring_(p-1)`` is middle exactly when its class is middle. A tap whose decision contradicts its magnitude is left out, because under a rotated estimate an outer symbol is taken for a middle one (or a middle one for an outer one) and its false sub-point would pull the estimate further the same way. With ``e(i) = fold8(x(p-1)(k-i) - C(p-1)(k))``, a usable 16-QAM tap with ``|e(i)| > 64`` (22.5°) is left out too. QPSK has no sub-point to get wrong and keeps every usable tap. When ``Tp`` is empty ``Cp = C(p-1)``, otherwise::
 
     Sp  = sum over Tp of weight(ring_(p-1)(k-i)) * e(i)
     Wtp = sum over Tp of weight(ring_(p-1)(k-i))
@@ -308,3 +310,5 @@ Transmitter convention
 ----------------------
 
 The differential precoder, which the channel model implements, keeps a quadrant ``Q(k) = (Q(k-1) + g(b1, b0)) mod 4`` with ``Q(-1) = 0`` and ``g`` the inverse of the Gray code above. The 16-QAM point in quadrant 0 is (1, 1) for inner, (1, 3) for middle+, (3, 1) for middle- and (3, 3) for outer, and the point of quadrant ``Q`` is that point rotated by ``Q`` times 90° counter-clockwise. QPSK sends (1, 1) rotated the same way. Symbol 0 of a run has no predecessor, so its bits are undefined. For QPSK the receiver reproduces the data bits from symbol 1 on. For 16-QAM pass 1 has no reference before the first diagonal symbol of the run, and its wrong decisions reach the output through the windows of passes 2 and 3, so the bits are reproduced from L + 9 symbols after that symbol on.
+
+With no noise, data drawn uniformly from the constellation, the reset value of ``GAIN`` and a static offset within ±0.12 Rs of ``INIT_OFFSET``, the continuous build reproduces every data bit from beat 64 after the clear on, for both modulations and every L, in addition to the rule above. In the burst build a static offset within ±0.25 Rs decodes exactly from payload symbol 0.

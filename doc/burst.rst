@@ -35,7 +35,11 @@ Burst gate
 
 The gate is part of the ingress and works on the aligned symbols. With ``a`` the magnitude estimate of the algorithm chapter, the energy of symbol ``k`` is the sum of ``a`` over both polarizations and the 32 symbols ``k-31 .. k``. A closed gate opens at the first symbol whose energy is at least ``GATE_OPEN``. An open gate closes at the symbol where the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols. After reset, after enable and after every close, the gate first waits until the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, so a burst whose start was not seen is ignored and produces no report.
 
-A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters. Symbols of the burst-start beat that precede the gate-opening symbol belong to the burst. Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = b << 4`` on both, with the beat sample ``b`` of the algorithm chapter), runs with the fast gain (shift 2) on the next five beats and with the slow gain (shift 5) from then on, with the samples that the algorithm chapter gives for the slow beats. The preamble therefore sets the amplitude with the plain mean ``u``, which the ring pattern of part A makes right. A beat with a saturated symbol on a polarization takes the refined sample instead, so the inner symbols of part A set the amplitude when its outer points clip. Zero-magnitude guard symbols in the burst-start beat are replaced by usable symbols of the same beat, as every zero-magnitude symbol is.
+A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters.
+
+The symbols of the burst-start beat that precede the gate-opening symbol count in the symbol index ``b`` but carry guard. They enter no estimate, exactly as if they had zero magnitude: they form no tracker pair, no preamble agreement, no MSDD tap and no anchor, and the envelope sample replaces them. The sideband of the burst-start beat carries the lane of the gate-opening symbol to every unit that estimates, and the symbols themselves pass unchanged. ``BEAT_COUNT``, ``SAT_COUNT``, ``ZERO_COUNT`` and ``REPORT_SAT`` count the input as it arrived.
+
+Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = b << 4`` on both, with the beat sample ``b`` of the algorithm chapter), runs with the fast gain (shift 2) on beats 2 and 3 and with the slow gain (shift 5) from beat 4 on, with the samples that the algorithm chapter gives for the slow beats. Beats 1 to 3 hold the burst symbols 48 to 191, which lie inside the preamble whenever the gate opens within the first 64 preamble symbols. Without noise the gate opens within the first 32 preamble symbols or hardly ever, because from then on the energy window holds part A alone, whose ring pattern repeats every 16 symbols. The preamble therefore sets the amplitude with the plain mean ``u``, which the ring pattern of part A makes right, and no load or fast sample of a burst contains payload or guard. A beat with a saturated symbol on a polarization takes the refined sample instead, so the inner symbols of part A set the amplitude when its outer points clip. Zero-magnitude guard symbols in the burst-start beat are replaced by usable symbols of the same beat, as every zero-magnitude symbol is.
 
 ``GATE_HOLD`` must be at least LANES - 1. A smaller hold can put a close and an open into one beat, and the gate then defers the second event to the next beat. A new run (enable after a drain) restarts the lane alignment and the gate.
 
@@ -47,7 +51,7 @@ Every setting that a burst depends on is copied into the active copy on the burs
 Preamble unit
 -------------
 
-The preamble unit takes the converter output of both polarizations. For symbol ``k`` of polarization ``p`` the step deviation is ``z(k) = wrap10(dphi(k) - 512)``. A pair is usable when neither symbol has zero magnitude.
+The preamble unit takes the converter output of both polarizations. For symbol ``k`` of polarization ``p`` the step deviation is ``z(k) = wrap10(dphi(k) - 512)``. A pair is usable when neither symbol has zero magnitude. Saturated symbols count here, unlike in the estimates of the algorithm chapter, because clipping keeps the quadrant of a diagonal point and a burst with one polarization overdriven would otherwise not reach ``SYNC_TH``.
 
 Part A detection
   ``agree(k)`` is 1 when the pairs ending at ``k`` and ``k-1`` are usable and ``|wrap10(z(k) - z(k-1))| < 128``. ``C(k)`` is the sum of ``agree`` over both polarizations and the 64 symbols ``k-63 .. k``, so it ranges from 0 to 128, and symbols before the burst-start beat count as 0. Part A is detected at the first symbol ``kd`` of the burst with ``C(kd) >= PREAMBLE_TH``. On random data and on noise ``agree`` is 1 with a probability of about 1/4, and on part A it is 1 with a probability close to 1.
@@ -77,6 +81,8 @@ Payload and end of burst
 ------------------------
 
 The payload is the symbols ``ks + 1`` to ``ks + PAYLOAD_LEN``. When the gate closes first, the burst is truncated: the payload ends before lane 0 of the beat that holds the gate-closing symbol, and that beat is the closing beat. The end-of-burst beat is the beat that holds the last payload symbol, the closing beat of a truncated burst, or the beat that holds the symbol where the sync search stopped.
+
+The lanes that follow the last payload symbol in the end-of-burst beat carry guard, and no estimate that acts on a payload symbol or on the report may use them. The detector's taps and the tracker's pairs reach back only, and the frequency applied to a beat uses no measurement of that beat. The envelope of a 16-QAM burst takes a sample of its own beat only on beats 0 to 3, which hold no payload, and the envelope of a QPSK burst acts on no output. A tracker or envelope that applies the measurement of a beat to that same beat must leave those lanes out.
 
 In the burst build the output carries only payload lanes. A beat without a payload lane is not delivered (``m_tvalid_o`` stays low), except the closing beat of a truncated burst. ``m_tkeep_o`` marks the payload lanes, the start marker is set on the beat that holds payload symbol 0, and ``m_tlast_o`` is set on the beat that holds the last payload symbol when the payload reaches ``PAYLOAD_LEN``. The closing beat of a truncated burst is delivered with ``m_tkeep_o`` all zero, ``m_tlast_o`` set and a zero start marker. Lanes outside ``m_tkeep_o`` carry zero data and reliability. A burst without sync delivers nothing.
 
@@ -139,7 +145,7 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
      - 4
      - reports were lost between the previous stored report and this one
 
-The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 10, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 12, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 11. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 29.
+The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 10, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 12, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 11. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 29. The tracker has no defined state before the first burst-start beat after reset, so ``W_EST`` keeps its reset value of 0 until that beat has passed the tracker. From then on every accepted beat updates it, guard beats included, with ``w`` of the tracker that the latest burst start cleared and the latest seed set.
 
 The FIFO holds 16 reports. ``REPORT_*`` read the oldest report, and read as zero when the FIFO is empty. A write of any value to ``REPORT_POP`` removes the oldest report, and does nothing when the FIFO is empty. A report that arrives while the FIFO is full is dropped, ``LOST_COUNT`` counts it, and the next stored report carries the lost flag. A pop and a push in the same clock are both carried out, the pop first, so a push into a full FIFO that meets a pop is stored.
 

@@ -133,6 +133,8 @@ APB4 access
 
 Every access takes exactly one wait state: ``pready_o`` is low in the first clock of the access phase and high in the second. ``prdata_o`` and ``pslverr_o`` are valid while ``pready_o`` is high and zero otherwise. Writes honour ``pstrb_i`` byte by byte. ``pslverr_o`` is set for an address that is not word aligned, outside the map, or a burst-build register in the continuous build; such a write changes nothing and such a read returns zero. Writes to read-only registers are ignored without error. ``pprot_i`` is ignored.
 
+A write to ``GAIN`` is refused when the value merged from ``pwdata_i`` and the byte strobes has ``ACQ_KR`` not above ``ACQ_KW`` or ``TRK_KR`` not above ``TRK_KW``. Such a write answers with ``pslverr_o`` and ``GAIN`` keeps its value. The capture chapter shows that these are the settings under which some gear of the tracker does not decay.
+
 Register map
 ------------
 
@@ -378,7 +380,7 @@ Counters
   ``BEAT_COUNT`` counts accepted input beats, ``SAT_COUNT`` saturated symbols and ``ZERO_COUNT`` zero-magnitude symbols of accepted beats, over both polarizations and before lane alignment, so the zeros that alignment inserts are not counted. Each counter saturates at 2^32 - 1. A beat accepted at edge *t* is added to the counters at edge *t* + 3, and a read that completes at edge *E* returns the counts of every beat accepted up to edge *E* - 5 and of none after it. A write of any value clears the counter whatever the byte strobes, and an increment in the clock of the write is discarded.
 
 Live status
-  A read of ``STATUS`` that completes at edge *E* shows the run state that decides whether a beat at edge *E* - 1 is accepted. A read of ``W_EST`` that completes at edge *E* returns ``w`` of the last beat accepted at or before edge *E* - 21, and keeps its value between runs.
+  A read of ``STATUS`` that completes at edge *E* shows the run state that decides whether a beat at edge *E* - 1 is accepted. A read of ``W_EST`` that completes at edge *E* returns ``w`` of the last beat accepted at or before edge *E* - 21, and keeps its value between runs. The burst chapter gives the delay of the burst build and the value before its first burst.
 
 Interrupt
   ``irq_o`` is low in the continuous build.
@@ -396,6 +398,8 @@ Requests that meet
      - outcome
    * - write to a data-path setting during a run
      - stored, takes effect at the next activation
+   * - write to ``GAIN`` with a rate shift not above its frequency shift
+     - refused with ``pslverr_o``, ``GAIN`` unchanged, at any time
    * - ``CTRL.ENABLE`` cleared and set again during the drain
      - activation waits for the end of the drain
    * - ``CTRL.ENABLE`` cleared in mid-burst (burst build)

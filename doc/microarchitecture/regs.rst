@@ -99,6 +99,8 @@ The full 12 bit address is compared with the 28 registers of the map. Every othe
 
 Writes honour ``pstrb_i``. ``CTRL`` and the two delays of ``ALIGN`` each lie within one byte, ``GAIN`` is written byte by byte and ``INIT_OFFSET`` takes its three low bytes. The burst registers are written byte by byte within their widths (16 bits for the gate registers and ``SYNC_TIMEOUT``, 20 for ``PAYLOAD_LEN``, 8 for the two thresholds and 1 for ``IRQ_EN``). Unlisted bits read as zero. ``CTRL.RATE_SEED`` is stored and read back in both builds, although only the burst build acts on it.
 
+A write to ``GAIN`` is checked on the value merged from ``pwdata_i`` under the strobes with the stored value. When a rate shift is not above its frequency shift (``ACQ_KR`` <= ``ACQ_KW`` or ``TRK_KR`` <= ``TRK_KW``), the first access clock registers the refusal with the error flag, and the completing edge writes nothing. The refusal is held in a register of its own, so ``pwdata_i`` does not reach the write enables of the other registers. A concurrent assertion checks that the stored ``GAIN`` is always legal, which holds for the reset values of both builds.
+
 Settings
 --------
 
@@ -112,7 +114,7 @@ Status
 Counters
 --------
 
-``BEAT_COUNT``, ``SAT_COUNT`` and ``ZERO_COUNT`` are 32 bit and saturate at 2^32 - 1. At every edge at which ``count_valid_i`` is high they add 1, ``sat_count_i`` and ``zero_count_i``. A write to a counter completing at edge *E* clears it at *E*, whatever the data and strobes, and the increment of that edge is lost.
+``BEAT_COUNT``, ``SAT_COUNT`` and ``ZERO_COUNT`` are 32 bit and saturate at 2^32 - 1. At every edge at which ``count_valid_i`` is high they add 1, ``sat_count_i`` and ``zero_count_i``. Every counter of the block adds its increment to its low eight bits and takes the upper 24 bits either as they are or incremented beside that sum, chosen by its carry, and all ones when the upper bits are all ones as well. A single 32 bit sum was built as one carry chain, which was the longest path of the burst build in ``make synth``. A write to a counter completing at edge *E* clears it at *E*, whatever the data and strobes, and the increment of that edge is lost.
 
 The ingress raises ``count_valid_i`` in the clock before edge *t* + 3 for a beat accepted at edge *t*, so the beat is in the counters from edge *t* + 3 on. A read completing at edge *E* takes the counter value of the clock that ends at *E* - 1, which includes every increment up to edge *E* - 2. That is every beat accepted up to edge *E* - 5, as the interface chapter requires.
 

@@ -13,6 +13,11 @@ package pcr_tb_pkg;
   localparam int NIBBLE_NONE = -1;
   localparam int PRINT_LIMIT = 20;
 
+  // decode start of the specification: 16-QAM from L + 9 symbols after the first diagonal
+  // symbol, and every bit from beat 64 for a static offset within 0.12 Rs of INIT_OFFSET
+  localparam int DIAGONAL_SETTLE = 9;
+  localparam int EXACT_FROM_BEAT = 64;
+
   localparam int FORCE_ZERO = 0;
   localparam int FORCE_CORNER = 1;
   localparam int FORCE_RAIL_I = 2;
@@ -243,7 +248,7 @@ package pcr_tb_pkg;
     int run_delay[2];
     int armed_delay[2];
 
-    // 16-QAM decodes from the first diagonal symbol plus L + 1 on
+    // 16-QAM decodes from the first diagonal symbol plus L + 9 on
     bit armed_qpsk;
     int armed_length = 8;
     bit run_qpsk;
@@ -466,6 +471,7 @@ package pcr_tb_pkg;
         for (int lane = 0; lane < TB_LANES; lane++) begin
           rx_sent[pol].push_back(in_beat.info != null ? in_beat.info.sent[pol][lane] : NIBBLE_NONE);
           if (first_diagonal[pol] < 0 && in_beat.info != null && !in_beat.zero[pol][lane] &&
+              !saturated(in_beat.sample[pol][lane]) &&
               in_beat.info.sent[pol][lane][3] == in_beat.info.sent[pol][lane][2]) begin
             first_diagonal[pol] = rx_sent[pol].size() - 1;
           end
@@ -489,7 +495,7 @@ package pcr_tb_pkg;
           if (source >= 1 && run_beat >= decode_from_beat &&
               !(skip_saturated && rx_sat[pol][source]) &&
               (run_qpsk || (first_diagonal[pol] >= 0 &&
-                            source > first_diagonal[pol] + run_length))) begin
+                            source >= first_diagonal[pol] + run_length + DIAGONAL_SETTLE))) begin
             beat.sent[pol][lane] = rx_sent[pol][source];
             beat.cartesian[pol][lane] = rx_cartesian[pol][source];
           end else begin
@@ -1260,8 +1266,8 @@ package pcr_tb_pkg;
       // writable masks, without the enable bit
       env.write(ADDR_ALIGN, 32'hFFFF_FFFF, 4'hF, err);
       expect_read(ADDR_ALIGN, 32'h0000_3F3F, "mask");
-      env.write(ADDR_GAIN, 32'hFFFF_FFFF, 4'hF, err);
-      expect_read(ADDR_GAIN, 32'hFFFF_FFFF, "mask");
+      env.write(ADDR_GAIN, 32'hFFFF_FEFE, 4'hF, err);
+      expect_read(ADDR_GAIN, 32'hFFFF_FEFE, "mask");
       env.write(ADDR_INIT_OFFSET, 32'hFFFF_FFFF, 4'hF, err);
       expect_read(ADDR_INIT_OFFSET, 32'h00FF_FFFF, "mask");
       env.write(ADDR_CTRL, 32'hFFFF_FFDE, 4'hF, err);
@@ -1270,11 +1276,11 @@ package pcr_tb_pkg;
                   "mask: CTRL read 0x%08h", data));
 
       // byte strobes
-      env.write(ADDR_GAIN, 32'h0000_0000, 4'hF, err);
+      env.write(ADDR_GAIN, 32'h0000_1010, 4'hF, err);
       env.write(ADDR_GAIN, 32'hA1B2_C3D4, 4'b0101, err);
-      expect_read(ADDR_GAIN, 32'h00B2_00D4, "strobe");
+      expect_read(ADDR_GAIN, 32'h00B2_10D4, "strobe");
       env.write(ADDR_GAIN, 32'h5566_7788, 4'b1000, err);
-      expect_read(ADDR_GAIN, 32'h55B2_00D4, "strobe");
+      expect_read(ADDR_GAIN, 32'h55B2_10D4, "strobe");
       env.write(ADDR_ALIGN, 32'h0000_2A15, 4'b0010, err);
       expect_read(ADDR_ALIGN, 32'h0000_2A3F, "strobe");
       env.write(ADDR_INIT_OFFSET, 32'h0012_3456, 4'b0000, err);
@@ -1301,7 +1307,7 @@ package pcr_tb_pkg;
         if (addr == 'h5C || addr == 'h6C || addr == 'h78 || addr == 'h7C) continue;
         expect_error(12'(addr));
       end
-      expect_read(ADDR_GAIN, 32'h55B2_00D4, "after errors");
+      expect_read(ADDR_GAIN, 32'h55B2_10D4, "after errors");
 
       // read-only registers ignore writes
       env.write(ADDR_ID, 32'h0, 4'hF, err);
@@ -1344,7 +1350,7 @@ package pcr_tb_pkg;
 
     function new(pcr_env env, int seed);
       super.new(env, seed);
-      settle = 96;
+      settle = EXACT_FROM_BEAT;
       min_beats = 8 * 160;
       min_nibbles = 8 * 60 * 96;
     endfunction
@@ -1831,6 +1837,13 @@ package pcr_tb_pkg;
               bit [11:0] target = writable[env.random.below(writable.size())];
               data = env.random.next();
               if (target == ADDR_CTRL) data[0] = 1'b1;
+              // only legal gain pairs, since the others answer with pslverr
+              if (target == ADDR_GAIN) begin
+                data[3:0]   = 4'(env.random.range(0, 7));
+                data[7:4]   = 4'(env.random.range(8, 15));
+                data[11:8]  = 4'(env.random.range(0, 7));
+                data[15:12] = 4'(env.random.range(8, 15));
+              end
               env.write_ok(target, data);
             end
           end
@@ -2068,7 +2081,7 @@ package pcr_tb_pkg;
       real offsets[4] = '{0.06, -0.09, 0.11, -0.03};
       for (int run = 0; run < 4; run++) begin
         env.scoreboard.note($sformatf("QPSK offset %f Rs, L=%0d", offsets[run], 1 << run));
-        exact_run(1, run, 0.0, offsets[run], 200, 96, seed + run, 15.0 * run, 60.0);
+        exact_run(1, run, 0.0, offsets[run], 200, EXACT_FROM_BEAT, seed + run, 15.0 * run, 60.0);
       end
     endtask
   endclass
@@ -2233,7 +2246,7 @@ package pcr_tb_pkg;
                             weights[ring][3]
                             ));
         mix_run(qpsk, lsel[run], init_rs[run], wrap_rs(init_rs[run] + delta_rs[run]),
-                settled ? 96 : 8, settled ? 300 : 250, settled ? 96 : 1, weights[ring][0],
+                settled ? 96 : 8, settled ? 300 : 250, settled ? EXACT_FROM_BEAT : 1, weights[ring][0],
                 weights[ring][1], weights[ring][2], weights[ring][3], seed + run, 15.0 * run - 40.0,
                 70.0 - 25.0 * run);
       end
@@ -2253,7 +2266,7 @@ package pcr_tb_pkg;
     virtual task body();
       mix_run(0, 3, 0.0, 0.0, 8, 250, 1, 0, 1, 1, 0, seed, 25.0, -60.0);
       mix_run(0, 1, 0.3, 0.3, 8, 250, 1, 0, 1, 1, 0, seed + 1, -5.0, 40.0);
-      mix_run(0, 2, -0.1, -0.02, 96, 300, 96, 0, 1, 1, 0, seed + 2, 80.0, 10.0);
+      mix_run(0, 2, -0.1, -0.02, 96, 300, EXACT_FROM_BEAT, 0, 1, 1, 0, seed + 2, 80.0, 10.0);
     endtask
   endclass
 
@@ -2367,7 +2380,8 @@ package pcr_tb_pkg;
                           weights[2],
                           weights[3]
                           ));
-      mix_run(qpsk, lsel, init_rs, offset_rs, moved ? 96 : 8, moved ? 300 : 250, moved ? 96 : 1,
+      mix_run(qpsk, lsel, init_rs, offset_rs, moved ? 96 : 8, moved ? 300 : 250,
+              moved ? EXACT_FROM_BEAT : 1,
               weights[0], weights[1], weights[2], weights[3], seed + run, 53.0 * run - 170.0,
               110.0 - 37.0 * run);
       if (env.scoreboard.errors != errors_before)
@@ -2492,8 +2506,121 @@ package pcr_tb_pkg;
     endtask
   endclass
 
+  // GAIN writes whose rate shift is not above the frequency shift are refused with pslverr and
+  // leave the register alone, whole or merged through the strobes, idle, in the first clock
+  // after a reset and during a run
+  class test_gain_legal extends pcr_test;
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats = 120;
+      min_nibbles = 50 * 96;
+    endfunction
+
+    task refused(bit [31:0] data, bit [3:0] strb, bit [31:0] kept, bit no_gap = 0);
+      bit [31:0] value;
+      bit err;
+      env.apb.access(1, ADDR_GAIN, data, strb, value, err, no_gap);
+      env.require(err, $sformatf("GAIN write 0x%08h with strobes %b accepted", data, strb));
+      env.read_ok(ADDR_GAIN, value);
+      env.require(value == kept, $sformatf(
+                  "GAIN 0x%08h after a refused write, expected 0x%08h", value, kept));
+    endtask
+
+    task accepted(bit [31:0] data, bit [3:0] strb, bit [31:0] expected);
+      bit [31:0] value;
+      bit err;
+      env.write(ADDR_GAIN, data, strb, err);
+      env.require(!err, $sformatf("GAIN write 0x%08h with strobes %b refused", data, strb));
+      env.read_ok(ADDR_GAIN, value);
+      env.require(value == expected, $sformatf("GAIN 0x%08h, expected 0x%08h", value, expected));
+    endtask
+
+    virtual task body();
+      env.reset(3);
+      refused(32'h0040_F766, 4'hF, GAIN_RESET, 1);
+      refused(32'h0040_F723, 4'hF, GAIN_RESET);
+      refused(32'h0040_7962, 4'hF, GAIN_RESET);
+      refused(32'h0040_8862, 4'hF, GAIN_RESET);
+      refused(32'h0000_FF00, 4'h2, GAIN_RESET);
+      refused(32'h0000_0011, 4'h1, GAIN_RESET);
+      accepted(32'h0011_0000, 4'h4, 32'h0011_F762);
+      accepted(32'h0020_8732, 4'hF, 32'h0020_8732);
+
+      // a run on other legal gains, with refused writes while it runs
+      env.new_channel(seed, 0);
+      pcr_channel_set_phase(env.channel, 25.0, -40.0, 0.0);
+      pcr_channel_set_frequency(env.channel, 0.04, 0.0);
+      env.configure(0, 1, 0, 0, 0, 32'h0010_E752, 0.0);
+      env.scoreboard.decode_mode = 1;
+      env.scoreboard.decode_from_beat = EXACT_FROM_BEAT;
+      env.start_run();
+      fork
+        env.stream.send(env.channel, 120);
+        begin
+          env.clocks(30);
+          refused(32'h0010_7752, 4'hF, 32'h0010_E752);
+          refused(32'h0000_0022, 4'h1, 32'h0010_E752);
+        end
+      join
+      env.wait_quiet();
+      env.stop_run();
+    endtask
+  endclass
+
+  // clipped corners with a turned phase on lanes 0, 1, 23, 46 and 47 and in runs of three, so
+  // that they fall at both ends of tracker pairs inside the beat and across its edge, among the
+  // taps of every pass and in the envelope sample: every other symbol decodes exactly
+  class test_saturated_roles extends pcr_test;
+    function new(pcr_env env, int seed);
+      super.new(env, seed);
+      min_beats = 4 * 120;
+      min_nibbles = 4 * 100 * 90;
+    endfunction
+
+    task one_run(bit qpsk, int lsel, real phase_deg, int channel_seed);
+      int lanes[5] = '{0, 1, 23, 46, 47};
+      env.scoreboard.note($sformatf(
+                          "%s L=%0d carrier phase %f", qpsk ? "QPSK" : "16-QAM", 1 << lsel, phase_deg
+                          ));
+      env.new_channel(channel_seed, qpsk);
+      pcr_channel_set_spoil(env.channel, 0);
+      pcr_channel_set_phase(env.channel, phase_deg, -phase_deg, 0.0);
+      env.configure(qpsk, lsel, 0, 0, 0, GAIN_RESET, 0.0);
+      env.scoreboard.decode_mode = 1;
+      env.scoreboard.decode_from_beat = 1;
+      env.scoreboard.skip_saturated = 1;
+      env.start_run();
+      env.start_snoop();
+      for (int beat = 0; beat < 120; beat++) begin
+        if (beat >= 2) begin
+          foreach (lanes[index])
+          pcr_channel_force(env.channel, (beat + index) % 2, lanes[index], FORCE_CORNER);
+          if (beat % 3 == 0)
+            for (int lane = 10; lane < 13; lane++)
+            pcr_channel_force(env.channel, beat % 2, lane, FORCE_CORNER);
+        end
+        env.stream.drive(env.channel);
+        @(negedge env.vif.clk);
+      end
+      env.stream.idle();
+      env.wait_quiet();
+      env.stop_snoop();
+      env.stop_run();
+    endtask
+
+    virtual task body();
+      one_run(1, 0, 30.0, seed);
+      one_run(1, 3, -25.0, seed + 1);
+      one_run(0, 0, 20.0, seed + 2);
+      one_run(0, 3, -15.0, seed + 3);
+      env.require(env.scoreboard.rel_sat_checked > 2000, "too few saturated symbols checked");
+    endtask
+  endclass
+
   function automatic pcr_test make_test(string name, pcr_env env, int seed);
     test_align_limits align_limits;
+    test_gain_legal gain_legal;
+    test_saturated_roles saturated_roles;
     test_reg_reset reg_reset;
     test_static_offset static_offset;
     test_wrap wrap;
@@ -2628,6 +2755,14 @@ package pcr_tb_pkg;
       "align_limits": begin
         align_limits = new(env, seed);
         return align_limits;
+      end
+      "gain_legal": begin
+        gain_legal = new(env, seed);
+        return gain_legal;
+      end
+      "saturated_roles": begin
+        saturated_roles = new(env, seed);
+        return saturated_roles;
       end
       default: return null;
     endcase
