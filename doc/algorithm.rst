@@ -46,7 +46,7 @@ Lane alignment
   Polarization ``p`` is delayed by ``D_p`` symbols (0 .. min(47, LANES - 1), register ``ALIGN``, larger values act as the limit): the aligned stream is ``a_p(k) = x_p(k - D_p)``, and symbols with a negative index are I = Q = 0. The aligned beat is formed from the current input beat and the previous valid input beat of the same run.
 
 Flags
-  A symbol is saturated when I or Q equals -512 or 511. A symbol has zero magnitude when I = Q = 0. A symbol is *usable* when it is neither saturated nor zero magnitude. The flags of the aligned symbol travel with it to the slicer.
+  A symbol is saturated when I or Q equals -512 or 511. A symbol has zero magnitude when I = Q = 0. On the burst-start beat of the burst build, the symbols on lanes below the gate-opening symbol are *ahead of the start*. A symbol is *usable* when it is neither saturated, nor zero magnitude, nor ahead of the start. The flags of the aligned symbol travel with it to the slicer.
 
 Magnitude estimate
   With ``mx = max(|I|, |Q|)`` and ``mn = min(|I|, |Q|)`` (11 bit, so |-512| = 512)::
@@ -66,13 +66,17 @@ Refined sample
 
     step(t1, t2) = min(32767, ((107*S(n) + 136*A_in - 26*A_out) * 48/LANES) >> 7)
 
-  which is ``(243*A_in + 107*A_mid + 81*A_out) >> 7`` with ``A_mid`` the rest of ``S(n)``. The factors are 114 times the ratio of the mean estimate of equiprobable 16-QAM (2.9995 d) to the mean estimate of each ring (1.4057 d, 3.1876 d, 4.2171 d), within 0.3 %, so a beat whose classes are right gives the blind sample of the same amplitude with equiprobable rings. The first step takes its thresholds from the threshold sum ``R(n)``, the sum over lanes of ``a`` of lane ``j`` when lane ``j`` is saturated and of lane ``sub(j)`` otherwise::
+  which is ``(243*A_in + 107*A_mid + 81*A_out) >> 7`` with ``A_mid`` the rest of ``S(n)``. The factors are 114 times the ratio of the mean estimate of equiprobable 16-QAM (2.9995 d) to the mean estimate of each ring (1.4057 d, 3.1876 d, 4.2171 d), within 0.3 %, so a beat whose classes are right gives the blind sample of the same amplitude with equiprobable rings. The first step takes its thresholds from the threshold sum ``R(n)``, the sum over lanes of ``a`` of lane ``j`` when lane ``j`` is saturated and not ahead of the start, and of lane ``sub(j)`` otherwise::
 
     Rs   = R(n) * 48/LANES
     v1   = step((65*Rs) >> 12, (119*Rs) >> 12)
-    v(n) = step((294*v1) >> 14, (473*v1) >> 14)
+    v2   = step((294*v1) >> 14, (473*v1) >> 14)
+    v(n) = v2                                     when a of lane sub(j) >= (473*v1) >> 14 on some lane j
+    v(n) = step((294*v1) >> 14, (426*v1) >> 14)   otherwise
 
   At the nominal amplitude with equiprobable rings the first thresholds lie at 2.29 d and 4.18 d. The upper one is placed high, so that a beat of inner and middle symbols still classifies its middle symbols as middle although its mean magnitude is 24 % low. The second step places its thresholds midway between the rings (2.30 d and 3.70 d) at the amplitude of ``v1``. A saturated symbol stays far above the inner ring after clipping, so its own estimate in ``R(n)`` keeps the first thresholds right when most outer points clip, while the sample itself is formed from usable symbols only.
+
+  A beat of middle and outer symbols in equal numbers has a mean magnitude 24 % above that of equiprobable rings, and a beat of one inner symbol to two outer ones 9 % above. There both steps place the upper threshold above the outer ring, every outer symbol is taken for a middle one, and ``v2`` comes out 16 % and 21 % high. No lane then reaches the upper threshold of the second step, and the last line forms the sample again with the upper threshold at 3.33 d at the amplitude of ``v1``. That threshold lies about 3 % above the largest middle-ring estimate when ``v1`` is right, and at least 3 % below the smallest outer-ring estimate when ``v1`` is high for either mix. Without noise, a beat of inner and middle symbols, or of one ring, has no symbol above the lowered threshold either, so its sample is ``v2``.
 
   Two rings of different radii fix the amplitude, because each ratio of radii fits only one pair of rings, but a single ring does not. A beat of one ring is classified as middle, so it gives the amplitude at which that ring would be the middle ring.
 
@@ -106,7 +110,7 @@ Envelope
        - slow, ``g = 5``
        - ``u(n) << 4`` for QPSK, ``ud(n - K) << 4`` for 16-QAM
 
-  The beat sample ``b(n)`` is ``v(n)`` for 16-QAM and ``u(n)`` for QPSK. In the burst build ``b(n)`` of 16-QAM is ``u(n)`` on a polarization with no saturated symbol in the beat, because the known ring mix of part A makes the plain mean right there and the plain mean gains less from noise than the refined sample. When a symbol of the beat clipped, the refined sample lets the inner symbols of part A set the amplitude.
+  The beat sample ``b(n)`` is ``v(n)`` for 16-QAM and ``u(n)`` for QPSK. In the burst build ``b(n)`` of 16-QAM is ``u(n)`` on a polarization with no saturated symbol in the beat other than those ahead of the start, because the known ring mix of part A makes the plain mean right there and the plain mean gains less from noise than the refined sample. When a symbol of the beat clipped, the refined sample lets the inner symbols of part A set the amplitude.
 
   The update is::
 
@@ -210,7 +214,7 @@ Ramp and derotation
 MSDD
 ----
 
-The detector estimates, for every symbol ``k``, the carrier phase modulo a quadrant from the decided sub-points of earlier symbols, and takes the quadrant from its nearest predecessor. The serial form of this algorithm chains the final decision of one symbol into the reference of the next. The block form below breaks that chain with three passes. Pass 1 makes tentative decisions without any earlier decision. Passes 2 and 3 each refine the estimate of a symbol about its own estimate of the pass before, with the decisions of that pass for its taps. The result of a pass therefore never feeds another symbol of the same pass, in the same beat or across beats.
+The detector estimates, for every symbol ``k``, the carrier phase modulo a quadrant from the decided sub-points of nearby symbols, and takes the quadrant from its nearest predecessor. The serial form of this algorithm chains the final decision of one symbol into the reference of the next. The block form below breaks that chain with four passes. Pass 1 makes tentative decisions without any earlier decision. Passes 2 and 3 each refine the estimate of a symbol about its own estimate of the pass before, from the decisions of that pass on a window of 16 symbols around it, which reaches ahead into the same beat. Pass 4 refines it once more from the pass-3 decisions of the L symbols before it, and its result is the final reference. The result of a pass never feeds another symbol of the same pass, in the same beat or across beats.
 
 ``fold8(v)`` reduces ``v`` modulo 256 into -128 .. 127, so it strips the quadrant. ``L`` is 1, 2, 4 or 8. The normalized correction of a weighted sum ``S`` over total weight ``Wt`` is::
 
@@ -218,37 +222,58 @@ The detector estimates, for every symbol ``k``, the carrier phase modulo a quadr
 
 Two weight tables are used. ``weight1`` gives 1, 4 and 8 for the inner, middle and outer class of 16-QAM. ``weight`` gives 1, 5 and 9 for the inner, middle and outer decided ring, close to the ratio 2 : 10 : 18 of the ring powers. Both give 1 for every QPSK symbol.
 
-History before a clear consists of zero-magnitude symbols, and the anchor register starts at phase 0.
+Symbols that enter nothing
+  On the burst-start beat of the burst build, the symbols on lanes below the gate-opening symbol are *ahead of the start*. Throughout this section a symbol ahead of the start is handled exactly as a zero-magnitude symbol, so the guard never enters a tap, base or anchor of the burst. A *tap symbol* is a symbol that is neither zero magnitude nor saturated. Only tap symbols enter a window, a base or the anchor, because clipping moves the phase of a saturated symbol towards the diagonal. A saturated symbol is still decided, and it still serves as the quadrant predecessor of the symbol after it (see Output), since the differential code needs the direct predecessor. History before a clear consists of zero-magnitude symbols, and the anchor register starts at phase 0.
 
 Pass 1 (tentative decisions)
-  For symbol ``k`` of 16-QAM, ``base1`` is ``psi`` of the most recent outer-class symbol among ``k-1 .. k-16``. When there is none, and always for QPSK, ``base1`` is the anchor, ``psi`` of the most recent diagonal symbol before ``k`` at any distance (0 when none has been seen since the clear). An outer symbol is the preferred base because its phase is three times less noisy than that of an inner one. ``D1`` is the set of ``i`` in 1 .. 16 for which symbol ``k-i`` is diagonal. The pass-1 window is 16 symbols whatever L, because a window of L diagonal taps is too noisy for the decisions that every later tap depends on. When ``D1`` is empty ``C1 = base1``, otherwise::
+  The anchor ``A(k)`` of symbol ``k`` is ``psi`` of the most recent diagonal tap symbol on an earlier lane of the same beat, and when there is none, the anchor register ``AR(n)`` of the beat. For symbol ``k`` of 16-QAM, ``base1`` is ``psi`` of the most recent outer-class tap symbol among ``k-1 .. k-16``. When there is none, and always for QPSK, ``base1 = A(k)``. An outer symbol is the preferred base because its phase is three times less noisy than that of an inner one. ``D1`` is the set of ``i`` in 1 .. 16 for which symbol ``k-i`` is a diagonal tap symbol. The pass-1 window is 16 symbols whatever L, because a window of L diagonal taps is too noisy for the decisions that every later tap depends on. When ``D1`` is not empty::
 
     S1  = sum over D1 of weight1(class(k-i)) * fold8(psi(k-i) - base1)
     Wt1 = sum over D1 of weight1(class(k-i))
     C1  = wrap10(base1 + corr(S1, Wt1))
 
-Decision of a pass
-  Pass ``p`` (1, 2 or 3) decides symbol ``k`` against its estimate ``Cp(k)``. With ``tp = fold8(psi(k) - Cp(k))``, the ring ``ring_p(k)`` of a 16-QAM symbol that is not zero magnitude is the ring of (``rho``, ``tp``) by the slicer's ring rule below. The sub-point offset ``op`` is +76 for a middle-ring symbol with ``tp >= 0``, -76 for one with ``tp < 0`` and 0 otherwise. For QPSK and for a zero-magnitude symbol ``op = 0`` and ``ring_p`` is inner. The decided phase is ``xp(k) = wrap10(psi(k) - op(k))``.
+  When ``D1`` is empty in 16-QAM, the middle-class tap symbols among ``k-1 .. k-16`` (the set ``M1``) take the estimate instead, each at its sub-point nearest to ``base1``::
 
-Passes 2 and 3 (refinement)
-  Pass 2 looks back over ``N2 = 8`` symbols whatever L, and pass 3 over ``N3 = L`` symbols. ``Tp`` is the set of ``i`` in 1 .. ``Np`` for which symbol ``k-i`` is usable in pass ``p``. A symbol is usable when it is not zero magnitude and, for 16-QAM, its decided ring ``ring_(p-1)`` is middle exactly when its class is middle. A tap whose decision contradicts its magnitude is left out, because under a rotated estimate an outer symbol is taken for a middle one (or a middle one for an outer one) and its false sub-point would pull the estimate further the same way. With ``e(i) = fold8(x(p-1)(k-i) - C(p-1)(k))``, a usable 16-QAM tap with ``|e(i)| > 64`` (22.5°) is left out too. QPSK has no sub-point to get wrong and keeps every usable tap. When ``Tp`` is empty ``Cp = C(p-1)``, otherwise::
+    h(i) = fold8(psi(k-i) - base1) - 76     when fold8(psi(k-i) - base1) >= 0
+    h(i) = fold8(psi(k-i) - base1) + 76     otherwise
+    C1   = wrap10(base1 + corr(sum over M1 of h(i), |M1|))
+
+  When ``D1`` is empty in QPSK, or both sets are empty, ``C1 = base1``.
+
+Anchor register
+  ``AR(0) = 0`` after a clear. When beat ``n`` holds a diagonal tap symbol, ``AR(n+1)`` is ``psi`` of its last diagonal tap symbol. Otherwise, in 16-QAM, when the beat holds a middle-class tap symbol with ``p`` the ``psi`` of the last one, ``AR(n+1) = wrap10(p - 76)`` when ``fold8(p - AR(n)) >= 0`` and ``wrap10(p + 76)`` otherwise. In every other case ``AR(n+1) = AR(n)``. The middle-ring rule lets pass 1 follow the carrier phase through a run of middle-ring symbols, in which the last diagonal anchor would stay behind until the phase has drifted past the 26.6° that separate the sub-points from the diagonal. A beat of mixed rings holds a diagonal symbol, so the rule changes nothing there.
+
+Decision of a pass
+  Pass ``p`` (1 to 4) decides symbol ``k`` against its estimate ``Cp(k)``. With ``tp = fold8(psi(k) - Cp(k))``, the ring ``ring_p(k)`` of a 16-QAM symbol that is not zero magnitude is the ring of (``rho``, ``tp``) by the slicer's ring rule below. The sub-point offset ``op`` is +76 for a middle-ring symbol with ``tp >= 0``, -76 for one with ``tp < 0`` and 0 otherwise. For QPSK and for a zero-magnitude symbol ``op = 0`` and ``ring_p`` is inner. The decided phase is ``xp(k) = wrap10(psi(k) - op(k))``.
+
+Passes 2 and 3 (refinement over 16 symbols)
+  For symbol ``k`` on lane ``j``, the window reaches ``F(j) = min(8, LANES - 1 - j)`` symbols ahead, which all lie in the same beat, and ``16 - F(j)`` symbols back, which can reach into earlier beats. ``Tp`` is the set of offsets ``i`` in ``-F(j) .. -1`` and ``1 .. 16 - F(j)`` for which symbol ``k-i`` is a tap symbol and, for 16-QAM, its decided ring ``ring_(p-1)`` is middle exactly when its class is middle. A tap whose decision contradicts its magnitude is left out, because under a rotated estimate an outer symbol is taken for a middle one (or a middle one for an outer one) and its false sub-point would pull the estimate further the same way. QPSK has no sub-point to get wrong and keeps every tap symbol. With ``e(i) = fold8(x(p-1)(k-i) - C(p-1)(k))``, and ``Cp = C(p-1)`` when ``Tp`` is empty::
 
     Sp  = sum over Tp of weight(ring_(p-1)(k-i)) * e(i)
     Wtp = sum over Tp of weight(ring_(p-1)(k-i))
     Cp  = wrap10(C(p-1)(k) + corr(Sp, Wtp))
 
-  ``Wtp`` is at most 72. Each tap is folded about the estimate of symbol ``k`` itself, not about another tap, and the limit of 64 LSB bounds what one wrong sub-point (a 53° error) can do to it. The limit also keeps the decision-directed passes from following their own errors while the residual frequency is large, as in the tracker's acquisition, where they would otherwise make error runs longer than those of pass 1 alone.
+  ``Wtp`` is at most 144. Each tap is folded about the estimate of symbol ``k`` itself, not about another tap. The taps ahead of ``k`` centre the window on the symbol, so a residual frequency biases the estimate of most lanes less than a window of past symbols alone would.
+
+Pass 4 (final reference)
+  ``T4`` is the set of ``i`` in 1 .. L for which symbol ``k-i`` is a tap symbol and, for 16-QAM, is not decided middle by pass 3 while its class is inner or outer. With ``e(i) = fold8(x3(k-i) - C3(k))``, and ``C4 = C3`` when ``T4`` is empty::
+
+    S4  = sum over T4 of weight(ring_3(k-i)) * e(i)
+    Wt4 = sum over T4 of weight(ring_3(k-i))
+    C4  = wrap10(C3(k) + corr(S4, Wt4))
+
+  Pass 4 keeps the taps of middle-class symbols that pass 3 decided inner or outer, because at zero residual frequency they are mostly right and leaving them out costs more than their errors. It leaves out the other contradiction, an inner or outer symbol decided middle, whose false sub-point is the one that pulls the estimate under a rotated reference.
 
 Output
-  ``T`` is the set of ``i`` in 1 .. L for which symbol ``k-i`` is not zero magnitude. When ``T`` is empty ``ref = C3(k)``. Otherwise, with ``i0 = min T`` and ``a = x2(k - i0)``::
+  ``T`` is the set of ``i`` in 1 .. L for which symbol ``k-i`` is not zero magnitude, saturated or not. When ``T`` is empty ``ref = C4(k)``. Otherwise, with ``i0 = min T`` and ``a = x3(k - i0)``::
 
-    ref  = wrap10(a + fold8(C3(k) - a))
+    ref  = wrap10(a + fold8(C4(k) - a))
     d(k) = wrap10(psi(k) - ref)
 
-  ``d(k)`` is the differential phase passed to the slicer: a multiple of 256 (the quadrant step) plus the within-quadrant offset of symbol ``k``. Since ``fold8(d(k)) = t3(k)``, the slicer's ring of symbol ``k`` equals ``ring_3(k)``, and the detector passes ``ring_3`` on in the ring field. The quadrant is taken from the pass-2 decision of the predecessor, which rests on an estimate over eight symbols and is more reliable than its pass-3 decision when L is below 8.
+  ``d(k)`` is the differential phase passed to the slicer: a multiple of 256 (the quadrant step) plus the within-quadrant offset of symbol ``k``. Since ``fold8(d(k)) = t4(k)``, the slicer's ring of symbol ``k`` equals ``ring_4(k)``, and the detector passes ``ring_4`` on in the ring field. The quadrant is taken from the pass-3 decision of the predecessor, which rests on an estimate over 16 symbols and is more reliable than its pass-4 decision.
 
 Pipeline
-  The unit has ``LAT_MSDD`` = 19 register stages. Pass 1 with its decision takes stages 1 to 6, pass 2 with its decision stages 7 to 12, pass 3 with its decision stages 13 to 18, and stage 19 forms ``d``. Taps that reach into the previous valid beat use that beat's results of the pass before (pass 2 its pass-1 results, pass 3 and the output its pass-2 results), which it finished at least one stage before they are needed. No result of a pass feeds another symbol of the same pass. Every value is bound to the beat it belongs to, so bubbles never change the output.
+  The unit has ``LAT_MSDD`` = 25 register stages. Pass 1 with its decision takes stages 1 to 6, pass 2 with its decision stages 7 to 12, pass 3 with its decision stages 13 to 18, pass 4 with its decision stages 19 to 24, and stage 25 forms ``d``. A pass takes its taps ahead of ``k`` from the results of the pass before in the same beat, and its taps in the previous valid beat from that beat's results of the pass before, which it finished at least one stage before they are needed. The anchor register is the only value that passes from one beat to the next within a pass, and its update is one subtraction and a select. Every value is bound to the beat it belongs to, so bubbles never change the output.
 
 Slicer
 ------
@@ -307,4 +332,4 @@ Reliability
 Transmitter convention
 ----------------------
 
-The differential precoder, which the channel model implements, keeps a quadrant ``Q(k) = (Q(k-1) + g(b1, b0)) mod 4`` with ``Q(-1) = 0`` and ``g`` the inverse of the Gray code above. The 16-QAM point in quadrant 0 is (1, 1) for inner, (1, 3) for middle+, (3, 1) for middle- and (3, 3) for outer, and the point of quadrant ``Q`` is that point rotated by ``Q`` times 90° counter-clockwise. QPSK sends (1, 1) rotated the same way. Symbol 0 of a run has no predecessor, so its bits are undefined. For QPSK the receiver reproduces the data bits from symbol 1 on. For 16-QAM pass 1 has no reference before the first diagonal symbol of the run, and its wrong decisions reach the output through the windows of passes 2 and 3, so the bits are reproduced from L + 9 symbols after that symbol on.
+The differential precoder, which the channel model implements, keeps a quadrant ``Q(k) = (Q(k-1) + g(b1, b0)) mod 4`` with ``Q(-1) = 0`` and ``g`` the inverse of the Gray code above. The 16-QAM point in quadrant 0 is (1, 1) for inner, (1, 3) for middle+, (3, 1) for middle- and (3, 3) for outer, and the point of quadrant ``Q`` is that point rotated by ``Q`` times 90° counter-clockwise. QPSK sends (1, 1) rotated the same way. Symbol 0 of a run has no predecessor, so its bits are undefined. For QPSK the receiver reproduces the data bits from symbol 1 on. For 16-QAM pass 1 has no reference before the first diagonal symbol of the run, and its wrong decisions reach the output through the windows of passes 2, 3 and 4. Pass 2 is right from 16 symbols after that symbol on and pass 3 from 32, so the bits are reproduced from L + 32 symbols after it on.
