@@ -507,7 +507,7 @@ static void data_path(pcr_model_t* st, const settings_t* settings,
   int lsel = (settings->ctrl >> 2) & 3;
   int phase[PCR_NUM_POL * PCR_MAX_LANES], dphi[PCR_NUM_POL * PCR_MAX_LANES];
   int zero[PCR_NUM_POL * PCR_MAX_LANES], ring[PCR_NUM_POL * PCR_MAX_LANES];
-  int sat[PCR_NUM_POL * PCR_MAX_LANES];
+  int sat[PCR_NUM_POL * PCR_MAX_LANES], absent[PCR_NUM_POL * PCR_MAX_LANES];
   int mag[PCR_NUM_POL * PCR_MAX_LANES], psi[PCR_NUM_POL * PCR_MAX_LANES];
   int d[PCR_NUM_POL * PCR_MAX_LANES], ring1[PCR_NUM_POL * PCR_MAX_LANES];
   int pol, lane;
@@ -520,6 +520,7 @@ static void data_path(pcr_model_t* st, const settings_t* settings,
       dphi[index] = symbol->dphi;
       zero[index] = symbol->zero;
       sat[index] = symbol->sat;
+      absent[index] = symbol->zero || symbol->ahead;
       ring[index] = symbol->ring;
       mag[index] = symbol->rho;
     }
@@ -529,8 +530,8 @@ static void data_path(pcr_model_t* st, const settings_t* settings,
 
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     int base = pol * lanes;
-    pcr_msdd_model_beat(st->msdd[pol], mod, lsel, env[pol], psi + base, mag + base, zero + base,
-                        ring + base, d + base, ring1 + base);
+    pcr_msdd_model_beat(st->msdd[pol], mod, lsel, env[pol], psi + base, mag + base,
+                        absent + base, sat + base, ring + base, d + base, ring1 + base);
   }
 
   for (lane = 0; lane < lanes; lane++) {
@@ -693,7 +694,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   pcr_gate_events_t events;
   int env[PCR_NUM_POL];
   long long sat_count, zero_count;
-  int opened = 0, close_before = -1, close_after = -1;
+  int opened = 0, open_lane = 0, close_before = -1, close_after = -1;
   int seed = 0, w_seed = 0, r_seed = 0, sync = 0, sync_lane = 0, nosync = 0;
   int index, pol, lane, w, out_of_range, previous_sat;
   pending_t* counts;
@@ -717,6 +718,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   for (index = 0; index < events.count; index++) {
     if (events.kind[index] == PCR_GATE_EVENT_OPEN) {
       opened++;
+      open_lane = events.lane[index];
       close_after = -1;
     } else if (opened) {
       close_after = events.lane[index];
@@ -739,6 +741,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   if (opened) {
     st->burst_settings = st->regs;
     pcr_ingress_restart(&st->ingress);
+    st->ingress.start_lane = open_lane;
     clear_data_path(st, &st->burst_settings);
     pcr_pream_model_clear(st->pream, (int)st->burst_settings.preamble_th,
                           (int)st->burst_settings.sync_th,

@@ -15,6 +15,8 @@ static const struct {
     {35, 15, 9},   {37, 14, 9},   {40, 13, 9},   {44, 12, 9},    {48, 11, 9},    {53, 10, 9},
     {60, 9, 9},    {63, 8, 9},    {66, 16, 10},  {70, 15, 10},   {75, 14, 10},   {81, 13, 10},
     {89, 12, 10},  {97, 11, 10},  {107, 10, 10}, {120, 9, 10},   {127, 8, 10},
+    {132, 16, 11}, {141, 15, 11}, {151, 14, 11}, {163, 13, 11},  {178, 12, 11},  {195, 11, 11},
+    {215, 10, 11}, {240, 9, 11},  {255, 8, 11},
 };
 
 int pcr_recip(int x, int* shift) {
@@ -174,7 +176,7 @@ void pcr_ingress_align(pcr_ingress_t* st, const int* in_i, const int* in_q,
 static void substitute(const pcr_symbol_t* row, int lanes, int* sub) {
   int lane, next = -1;
   for (lane = lanes - 1; lane >= 0; lane--) {
-    if (!row[lane].sat && !row[lane].zero) next = lane;
+    if (!row[lane].sat && !row[lane].zero && !row[lane].ahead) next = lane;
     sub[lane] = next;
   }
   for (lane = 0; lane < lanes; lane++)
@@ -202,7 +204,15 @@ static int64_t refine_step(const int64_t* value, int lanes, int64_t lane_sum, in
 int64_t pcr_refine(const int64_t* value, int lanes, int64_t lane_sum, int64_t threshold_sum) {
   int64_t scaled = threshold_sum * (PCR_MAX_LANES / lanes);
   int64_t first = refine_step(value, lanes, lane_sum, (65 * scaled) >> 12, (119 * scaled) >> 12);
-  return refine_step(value, lanes, lane_sum, (294 * first) >> 14, (473 * first) >> 14);
+  int64_t upper = (473 * first) >> 14;
+  int lane;
+
+  for (lane = 0; lane < lanes; lane++)
+    if (value[lane] >= upper) return refine_step(value, lanes, lane_sum, (294 * first) >> 14, upper);
+
+  /* no outer symbol at the midway threshold: a two-ring start with outer symbols has put both
+     steps above the outer ring, so look again with the threshold at 3.33 d */
+  return refine_step(value, lanes, lane_sum, (294 * first) >> 14, (426 * first) >> 14);
 }
 
 void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES],
@@ -224,6 +234,7 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
       pcr_symbol_t* symbol = &symbols[pol][lane];
       symbol->sat = symbol->i == -512 || symbol->i == 511 || symbol->q == -512 || symbol->q == 511;
       symbol->zero = symbol->i == 0 && symbol->q == 0;
+      symbol->ahead = lane < st->start_lane;
     }
     substitute(symbols[pol], lanes, st->sub[pol]);
 
@@ -234,8 +245,9 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
         const pcr_symbol_t* stand_in = &symbols[pol][st->sub[pol][lane]];
         value[lane] = pcr_magnitude_estimate(stand_in->i, stand_in->q);
         lane_sum += value[lane];
-        threshold_sum += own->sat ? pcr_magnitude_estimate(own->i, own->q) : value[lane];
-        clipped |= own->sat;
+        threshold_sum +=
+            own->sat && !own->ahead ? pcr_magnitude_estimate(own->i, own->q) : value[lane];
+        clipped |= own->sat && !own->ahead;
       }
       /* a burst keeps the plain mean, which part A's known ring mix makes right, unless a symbol
          of the beat clipped */
@@ -279,6 +291,7 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
     st->last_phase[pol] = previous;
   }
 
+  st->start_lane = 0;
   st->beat++;
 }
 

@@ -67,6 +67,7 @@ int pcr_weight(int mod, int ring);
 typedef struct {
   int i, q;
   int sat, zero;
+  int ahead; /* on the burst-start beat, a lane below the gate-opening symbol */
   int phase, rho, ring, dphi;
 } pcr_symbol_t;
 
@@ -79,6 +80,7 @@ typedef struct {
   int last_phase[PCR_NUM_POL];
   long long beat;
   int loads; /* beats that load the envelope: 1 for a run, 2 for a burst */
+  int start_lane; /* lane of the gate-opening symbol on the burst-start beat, else 0 */
 
   /* lane that stands in for each lane in the envelope samples, -1 without a usable lane */
   int sub[PCR_NUM_POL][PCR_MAX_LANES];
