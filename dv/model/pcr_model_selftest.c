@@ -3,6 +3,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "pcr_channel.h"
 #include "pcr_model_int.h"
 
 #define LANES 48
@@ -662,6 +663,145 @@ static void test_link_variants(void) {
   check(result.bubble_count > 0 && result.errors_after_skip == 0 && result.latency_errors == 0 &&
             result.marker_errors == 0 && result.format_errors == 0,
         name);
+}
+
+/*
+ * the ring-mix runs of the top-level tests middle_only, ring_mix_lead and ring_mix_start, noise
+ * free, with the scoreboard's decode rule: from symbol 1, from beat `settle` on, and for 16-QAM
+ * from L + 1 symbols after the first diagonal symbol
+ */
+static int ring_mix_run(int qpsk, int lsel, double init_rs, double offset_rs, int lead, int beats,
+                        int settle, const int weights[4], int seed, double phase0,
+                        double phase1) {
+  bench_t bench;
+  void* channel = pcr_channel_new(LANES, seed);
+  svBitVecVal tdata[IN_WORDS], out_data[OUT_WORDS], out_keep[2], out_user[USER_WORDS];
+  int first_diagonal[PCR_NUM_POL] = {-1, -1};
+  int beat, lane, pol, tlast, count = 0, errors = 0;
+  long long out_edge;
+  unsigned ctrl = ((unsigned)qpsk << 1) | ((unsigned)lsel << 2);
+  unsigned data;
+
+  bench_open(&bench, LANES);
+  pcr_channel_set_modulation(channel, qpsk);
+  pcr_channel_set_scale(channel, qpsk ? 250.0 : 100.0);
+  if (lead == 0) pcr_channel_set_ring_weights(channel, weights[0], weights[1], weights[2], weights[3]);
+  pcr_channel_set_phase(channel, phase0, phase1, 0.0);
+  pcr_channel_set_frequency(channel, offset_rs, 0.0);
+  bench_write(&bench, 0x00C, 0, 0xF);
+  bench_write(&bench, 0x010, 0x0040F762u, 0xF);
+  bench_write(&bench, 0x014, (unsigned)(long long)(init_rs * 16777216.0) & 0xFFFFFF, 0xF);
+  bench_write(&bench, 0x008, ctrl, 0xF);
+  bench_write(&bench, 0x008, ctrl | 1u, 0xF);
+
+  for (beat = 0; beat < beats; beat++) {
+    if (beat == lead && lead > 0)
+      pcr_channel_set_ring_weights(channel, weights[0], weights[1], weights[2], weights[3]);
+    memset(tdata, 0, sizeof tdata);
+    pcr_channel_beat(channel, tdata);
+    for (pol = 0; pol < PCR_NUM_POL; pol++) {
+      for (lane = 0; lane < LANES; lane++) {
+        int k = beat * LANES + lane;
+        int nibble = pcr_channel_sent(channel, pol, lane);
+        sent[pol][k] = nibble;
+        if (first_diagonal[pol] < 0 && nibble >= 0 && ((nibble >> 3) & 1) == ((nibble >> 2) & 1))
+          first_diagonal[pol] = k;
+      }
+    }
+    bench_beat(&bench, tdata);
+  }
+  bench_read(&bench, 0x01C, &data);
+  pcr_model_apb_read(bench.model, bench.edge + 100, 0x01C, &data);
+
+  while (pcr_model_beat_out(bench.model, out_data, out_keep, out_user, &tlast, &out_edge) &&
+         count < beats) {
+    for (pol = 0; pol < PCR_NUM_POL; pol++) {
+      for (lane = 0; lane < LANES; lane++) {
+        int k = count * LANES + lane;
+        int nibble = sent[pol][k];
+        if (k < 1 || count < settle || nibble < 0) continue;
+        if (!qpsk && !(first_diagonal[pol] >= 0 && k > first_diagonal[pol] + (1 << lsel))) continue;
+        if ((int)get_field(out_data, 8 * lane + 4 * pol, 4) != nibble) errors++;
+      }
+    }
+    count++;
+  }
+  if (count != beats) errors++;
+  pcr_model_free(bench.model);
+  pcr_channel_free(channel);
+  return errors;
+}
+
+static double wrap_rs(double value) {
+  value = fmod(value + 0.5, 1.0);
+  if (value < 0) value += 1.0;
+  return value - 0.5;
+}
+
+static void test_ring_mix_runs(void) {
+  static const int middle_only[4] = {0, 1, 1, 0};
+  static const int subsets[5][4] = {
+      {1, 1, 1, 0}, {0, 1, 1, 0}, {0, 0, 0, 1}, {1, 0, 0, 0}, {1, 0, 0, 1}};
+  static const int uniform[4] = {1, 1, 1, 1};
+  static const int start_mix[2][3][4] = {{{2, 1, 1, 0}, {1, 0, 0, 1}, {0, 1, 1, 2}},
+                                         {{1, 1, 1, 0}, {1, 0, 0, 2}, {0, 1, 1, 1}}};
+  static const double lead_init[4] = {0.0, 0.3, -0.45, 0.44};
+  static const double lead_delta[5] = {-0.12, -0.06, 0.0, 0.07, 0.12};
+  static const double qpsk_init[4] = {0.45, -0.3, 0.0, 0.2};
+  static const double qpsk_delta[4] = {0.12, -0.12, 0.0, 0.09};
+  static const double start_init[4] = {0.0, 0.3, -0.45, 0.2};
+  char name[160];
+  int run, lsel, subset, mix, errors;
+
+  errors = ring_mix_run(0, 3, 0.0, 0.0, 8, 250, 1, middle_only, 62, 25.0, -60.0);
+  errors += ring_mix_run(0, 1, 0.3, 0.3, 8, 250, 1, middle_only, 63, -5.0, 40.0);
+  errors += ring_mix_run(0, 2, -0.1, -0.02, 96, 300, 96, middle_only, 64, 80.0, 10.0);
+  snprintf(name, sizeof name, "middle-ring runs after a lead-in: %d decode errors", errors);
+  check(errors == 0, name);
+
+  run = 0;
+  for (lsel = 0; lsel < 4; lsel++) {
+    for (subset = 0; subset <= 5; subset++) {
+      int qpsk = subset == 5;
+      double init = qpsk ? qpsk_init[lsel] : lead_init[lsel];
+      double delta = qpsk ? qpsk_delta[lsel] : lead_delta[(subset + lsel) % 5];
+      int moved = delta != 0.0;
+      errors = ring_mix_run(qpsk, lsel, init, wrap_rs(init + delta), moved ? 96 : 8,
+                            moved ? 300 : 250, moved ? 96 : 1, qpsk ? uniform : subsets[subset],
+                            67 + run, 53.0 * run - 170.0, 110.0 - 37.0 * run);
+      snprintf(name, sizeof name, "ring subset after a lead-in, run %d: %d decode errors", run,
+               errors);
+      check(errors == 0, name);
+      run++;
+    }
+  }
+
+  run = 0;
+  for (lsel = 0; lsel < 4; lsel++) {
+    for (mix = 0; mix < 3; mix++) {
+      errors = ring_mix_run(0, lsel, start_init[lsel], start_init[lsel], 0, 200, 1,
+                            start_mix[lsel / 2][mix], 68 + run, 41.0 * run - 150.0,
+                            95.0 - 29.0 * run);
+      snprintf(name, sizeof name, "two rings from the run start, run %d: %d decode errors", run,
+               errors);
+      check(errors == 0, name);
+      run++;
+    }
+  }
+  for (mix = 0; mix < 3; mix++) {
+    errors = ring_mix_run(0, 1, -0.2, wrap_rs(-0.1), 0, 250, 96, start_mix[0][mix], 68 + run,
+                          41.0 * run - 150.0, 95.0 - 29.0 * run);
+    snprintf(name, sizeof name, "two rings from the run start, run %d: %d decode errors", run,
+             errors);
+    check(errors == 0, name);
+    run++;
+    errors = ring_mix_run(0, 3, 0.45, wrap_rs(0.34), 0, 250, 96, start_mix[1][mix], 68 + run,
+                          41.0 * run - 150.0, 95.0 - 29.0 * run);
+    snprintf(name, sizeof name, "two rings from the run start, run %d: %d decode errors", run,
+             errors);
+    check(errors == 0, name);
+    run++;
+  }
 }
 
 /* registers, runs and counters as the interface chapter states them */
@@ -2246,6 +2386,7 @@ int main(int argc, char** argv) {
   test_registers();
   test_links();
   test_link_variants();
+  test_ring_mix_runs();
   make_sync_bits();
   test_pream_unit();
   test_gate_unit();
