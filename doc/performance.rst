@@ -46,34 +46,34 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - tracker penalty at BER 1e-3, 16-QAM
      - 0.5 dB
-     - worst 0.08 dB (L = 8)
+     - worst 0.07 dB (L = 8)
      - ``penalty``
      - 3.1 M per point
      - met
    * - tracker penalty at BER 1e-3, QPSK
      - 0.5 dB
-     - worst 0.01 dB (L = 8)
+     - worst 0.01 dB (L = 4)
      - ``penalty``
      - 3.1 M per point
      - met
    * - static offset within ±0.12 Rs of ``INIT_OFFSET``, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.13 times
+     - worst 1.16 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - static offset within ±0.12 Rs of ``INIT_OFFSET``, QPSK
      - 2 times the zero-offset BER
-     - worst 1.07 times
+     - worst 1.08 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - 80 GHz/µs sweep, 16-QAM
      - no run above 16 symbols
-     - longest run 20 symbols, 3 of 16 sweeps above 16
+     - longest run 26 symbols, 8 of 16 sweeps above 16
      - ``chirp``
      - 8.4 M per run
-     - missed by 4 symbols
+     - missed by 10 symbols
    * - 80 GHz/µs sweep, QPSK
      - no run above 16 symbols
      - longest run 5 symbols
@@ -82,49 +82,49 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3
-     - 2.505e-3
+     - 1.950e-3
      - ``review``
      - 3.1 M
-     - missed by a factor of 1.25
+     - met
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
      - 2e-3
-     - 2.275e-3 and 2.363e-3 (seeds 7 and 8)
+     - 1.776e-3 and 1.807e-3 (seeds 7 and 8)
      - ``acquisition``
      - 4.2 M per seed
-     - missed by 14 % and 18 %
+     - met
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, QPSK
      - 2e-3
-     - 1.581e-3 and 1.578e-3 (seeds 7 and 8)
+     - 1.510e-3 and 1.471e-3 (seeds 7 and 8)
      - ``acquisition``
      - 2.1 M per seed
      - met
    * - burst static offsets across ±0.25 Rs, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.03 times
+     - worst 1.10 times
      - ``burst_capture``
      - 1.0 M per offset
      - met
    * - burst static offsets across ±0.25 Rs, QPSK
      - 2 times the zero-offset BER
-     - worst 1.16 times
+     - worst 1.13 times
      - ``burst_capture``
      - 0.5 M per offset
      - met
    * - 80 GHz/µs sweep over a burst payload, 16-QAM
      - no run above 16 symbols
-     - longest run 28 symbols in the 5 bursts that held the carrier, carrier lost in 3 of 8 bursts
+     - longest run 33 symbols in the 5 bursts that held the carrier, carrier lost in 3 of 8 bursts
      - ``burst_chirp``
      - 8.4 M per burst
      - missed
    * - 80 GHz/µs sweep over a burst payload, QPSK
      - no run above 16 symbols
-     - carrier lost in 7 of 8 bursts, longest run 4 symbols in the other
+     - carrier lost in 7 of 8 bursts, longest run 5 symbols in the other
      - ``burst_chirp``
      - 4.2 M per burst
      - missed
    * - block look-ahead against the serial detector, L = 8
      - none stated
-     - 0.26 dB for 16-QAM, -0.01 dB for QPSK
+     - 0.10 dB for 16-QAM, -0.06 dB for QPSK
      - ``lookahead``
      - 3.1 M and 1.0 M per point
      - measured
@@ -135,7 +135,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-Four targets are missed. ``chirp`` makes 16-QAM runs of up to 20 symbols against the limit of 16, in the tracker's acquisition. ``review`` gives 2.505e-3 against 2e-3, and ``acquisition`` gives 2.275e-3 and 2.363e-3 against 2e-3 for the 16-QAM burst payload. In ``burst_chirp`` the tracker loses the carrier in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK, and the 16-QAM bursts that hold it make runs of up to 28 symbols against the limit of 16. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+Two targets are missed. ``chirp`` makes 16-QAM runs of up to 26 symbols against the limit of 16, in the tracker's acquisition. In ``burst_chirp`` the tracker loses the carrier in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK, and the 16-QAM bursts that hold it make runs of up to 33 symbols against the limit of 16. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -155,31 +155,31 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
    * - 16-QAM
      - 1
      - 24.22 dB
-     - 22.62 dB
-     - 22.61 dB
-     - -0.01 dB
-     - -1.60 dB
+     - 22.70 dB
+     - 22.70 dB
+     - 0.00 dB
+     - -1.52 dB
    * - 16-QAM
      - 2
      - 21.52 dB
-     - 19.29 dB
-     - 19.31 dB
-     - 0.01 dB
-     - -2.23 dB
+     - 19.18 dB
+     - 19.17 dB
+     - -0.00 dB
+     - -2.35 dB
    * - 16-QAM
      - 4
      - 18.52 dB
-     - 18.00 dB
-     - 18.04 dB
-     - 0.05 dB
-     - -0.52 dB
+     - 17.83 dB
+     - 17.85 dB
+     - 0.02 dB
+     - -0.69 dB
    * - 16-QAM
      - 8
      - 17.39 dB
-     - 17.65 dB
-     - 17.73 dB
-     - 0.08 dB
-     - 0.26 dB
+     - 17.49 dB
+     - 17.56 dB
+     - 0.07 dB
+     - 0.10 dB
    * - QPSK
      - 1
      - 12.23 dB
@@ -190,24 +190,24 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
    * - QPSK
      - 2
      - 11.55 dB
-     - 11.29 dB
-     - 11.29 dB
+     - 11.24 dB
+     - 11.25 dB
      - 0.00 dB
-     - -0.27 dB
+     - -0.31 dB
    * - QPSK
      - 4
      - 11.01 dB
-     - 10.86 dB
-     - 10.87 dB
-     - 0.00 dB
-     - -0.14 dB
+     - 10.81 dB
+     - 10.82 dB
+     - 0.01 dB
+     - -0.20 dB
    * - QPSK
      - 8
      - 10.69 dB
-     - 10.69 dB
-     - 10.69 dB
-     - 0.01 dB
-     - -0.01 dB
+     - 10.63 dB
+     - 10.64 dB
+     - 0.00 dB
+     - -0.06 dB
 
 The differences are taken before rounding, so a difference can disagree with the rounded columns by 0.01 dB.
 
@@ -218,9 +218,9 @@ Look-ahead penalty
 
 The serial detector is the floating-point form of the algorithm in which final decisions chain from symbol to symbol, behind the same bypassed tracker. It uses the ideal Cartesian ring rule and the weights 1, 5 and 9, moves the estimate of each symbol from that of the previous symbol by the weighted mean of the folded decided phases of the L previous symbols, and takes the quadrant from the previous symbol. It has no window wider than L and none of the tap rules of the block. Long serial runs use a scalar form of the serial detector, which ``make lookahead`` first checks to give the same decisions as the vectorized form on 4800 symbols for every L and modulation.
 
-Only the row L = 8 measures the look-ahead itself, because there both detectors look back over 8 symbols. Passes 1 and 2 of the block detector average over 16 and 8 symbols whatever L, while the serial reference has L taps. At L of 1, 2 and 4 the difference therefore compares a longer window with a shorter one, and the block detector comes out better. The specification states no limit for this difference.
+The final reference of both detectors holds L decisions before ``k``, but passes 1 to 3 of the block detector average over 16 symbols whatever L, and passes 2 and 3 also use symbols after ``k`` within the beat. Its tentative decisions are therefore better than those of the serial detector at every L. Only the row L = 8 compares like with like in the final reference, and at L of 1, 2 and 4 the block detector comes out better by a wide margin. The specification states no limit for this difference.
 
-At L = 8 the block detector costs 0.26 dB for 16-QAM and nothing for QPSK. Part of the 16-QAM loss is the tap limit of 64 LSB, which the block keeps because it bounds the error runs (see the detector variants below).
+At L = 8 the block detector costs 0.10 dB for 16-QAM and gains 0.06 dB for QPSK. The three-pass detector of the previous specification cost 0.26 dB and 0.01 dB (see the detector variants below).
 
 Loss budget
 -----------
@@ -259,132 +259,122 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
      - 1.574e-3
      - ``lookahead``, ``genie``
    * - block look-ahead, tracker bypassed
-     - three passes in place of chained decisions, the tap rules of the specification, 10 bit phase, the binned ring rule and an envelope estimated from the data
-     - 17.65 dB
-     - 2.151e-3
-     - 10.69 dB
-     - 1.588e-3
+     - four passes in place of chained decisions, the tap rules of the specification, 10 bit phase, the binned ring rule and an envelope estimated from the data
+     - 17.49 dB
+     - 1.713e-3
+     - 10.63 dB
+     - 1.480e-3
      - ``penalty``, ``genie``
    * - tracking at zero offset
      - frequency noise of the tracker, gears from (4, 10) on
-     - 17.73 dB
-     - 2.505e-3
-     - 10.69 dB
-     - 1.590e-3
+     - 17.56 dB
+     - 1.950e-3
+     - 10.64 dB
+     - 1.485e-3
      - ``penalty``, ``genie``
    * - burst payload after the preamble
      - seed error of each burst and frequency noise of the tracking pair, which applies from the seed
      - not measured
-     - 2.275e-3, 2.363e-3
+     - 1.776e-3, 1.807e-3
      - not measured
-     - 1.581e-3, 1.578e-3
+     - 1.510e-3, 1.471e-3
      - ``acquisition``
 
 The genie takes the quadrant step of symbol ``k`` against the true quadrant of symbol ``k-1``, while every decision-directed detector takes it against a decision, which doubles the quadrant errors as in the known-carrier chain. This is why the QPSK genie lies below the known-carrier chain, and it is the whole gap between the genie and the serial detector for QPSK, which has no sub-point to decide.
+
+For 16-QAM the tracking line is 1.14 times the bypassed line, and ``review`` meets its limit with 2.5 % to spare. The look-ahead and the tracker are budgeted together, with the tracker's share at ``SNR_ref`` at 1.08 times the bypassed line or less. With that share the detector gives about 1.86e-3, 7 % below the limit. On seeds 7 to 11 the bypassed BER of the same point is 1.714e-3, 1.769e-3, 1.659e-3, 1.742e-3 and 1.718e-3, a standard deviation of 2.4 %, so the margin is about three times the scatter of one 3.1 M bit count.
 
 The burst line is measured with other bursts, offsets and ``GAIN`` than the lines above it (see the burst section), so it gives the BER at ``SNR_ref`` alone. Its 16-QAM BER lies between the bypassed and the tracking lines, because its tracking pair applies from the seed while the continuous count from beat 128 includes wider gears.
 
 Detector variants
 ~~~~~~~~~~~~~~~~~
 
-The variants below were measured with the perf driver on modified copies of the bit-exact model, which are not kept in the repository, while the three-pass detector was being chosen. No make target reproduces them. The row marked as specified is the model of the specification at that time, and it differs from the current model by one symbol in the longest run from beat 1 (the ``chirp`` runs of the same seeds reach 15). The table compares the variants with one another, and the current figures are those of the targets above. The BER is the mean over seeds 7, 8 and 9 (9.3 M bits) for 16-QAM, L = 8, tracker bypassed, at ``SNR_ref``. The runs are the longest over seeds 7 to 10 with the sweep off, up and down (12 runs of 2^20 symbols at ``SNR_ref`` + 1 dB, 100 kHz linewidth, tracker on), counted from beat 1 and from beat 128.
+The variants below were measured with the perf driver on modified copies of the bit-exact model, which are not kept in the repository, while the four-pass detector was being chosen. No make target reproduces them, except the row marked as specified, whose figures ``make genie`` and ``make chirp`` print. The BER is the mean over seeds 7, 8 and 9 (9.3 M bits) for 16-QAM, L = 8, tracker bypassed, at ``SNR_ref``. The tolerance column is the BER of the same detector, bypassed, with a static offset of 0.003 Rs left in the signal, at ``SNR_ref`` + 1 dB on seed 7 (0.78 M bits after the first 16 beats). The runs are those of the ``chirp`` conditions on seeds 7 to 14 (24 runs of 2^20 symbols with the sweep off, up and down), with the tracker of this specification, whose applied frequency lags by eight beats. They give the longest run of symbol errors from beat 1 and from beat 128, and the number of the 16 swept runs with a run above 16 symbols.
 
 .. list-table::
    :header-rows: 1
 
    * - variant
      - BER
+     - BER at 0.003 Rs
      - longest run from beat 1
      - from beat 128
-   * - previous two-pass block
-     - 3.32e-3
-     - 17
-     - 14
-   * - two passes, weights 1, 5 and 9, taps folded about the lane's own estimate
-     - 2.58e-3
-     - 29
-     - 26
-   * - three passes, quadrant from the final decision of the predecessor
-     - 2.06e-3
-     - 40
-     - 24
-   * - three passes, quadrant from the pass-2 decision
-     - 2.14e-3
-     - 32
-     - 18
-   * - as above, pass-2 window of 16 symbols
-     - 1.84e-3
-     - 36
-     - 32
-   * - four passes, windows of 16 symbols
-     - 1.72e-3
-     - 40
-     - 28
-   * - three passes, taps folded about the nearest tap
-     - 2.60e-3
-     - 24
-     - 12
-   * - three passes, outer base in pass 1
-     - 2.02e-3
-     - 39
-     - 16
-   * - as above, taps contradicting their class left out
-     - 2.00e-3
-     - 28
-     - 15
-   * - as above, middle taps within 16 LSB of the diagonal left out
-     - 2.00e-3
-     - 30
-     - 15
-   * - as above, taps re-decided against the lane's estimate
-     - 2.85e-3
-     - 17
-     - 17
-   * - as above, estimate clamped to 24 LSB of pass 1
-     - 2.28e-3
-     - 24
-     - 16
-   * - as above, residual slope from pass 2 with a dead zone of 2 LSB per symbol
-     - 2.18e-3
+     - sweeps above 16
+   * - three passes with windows of 16, 8 and L symbols before ``k`` and a tap limit of 64 LSB (previous specification)
+     - 2.17e-3
+     - 5.84e-3
      - 23
      - 15
-   * - as above, taps beyond 48 LSB left out
-     - 2.40e-3
-     - 16
-     - 16
-   * - as above, taps beyond 64 LSB left out (specified)
-     - 2.16e-3
-     - 16
-     - 15
-   * - as above, taps beyond 80 LSB left out
-     - 2.05e-3
-     - 20
-     - 16
-   * - as above, taps beyond 64 LSB left out in pass 3 only
-     - 2.05e-3
-     - 30
-     - 16
-   * - specified, with four passes
-     - 2.10e-3
+     - 4
+   * - four passes, windows of 16 symbols before ``k`` in passes 2 and 3, tap limit of 64 LSB
+     - 1.87e-3
+     - 1.17e-2
+     - 34
      - 18
-     - 15
-   * - specified, with a pass-2 window of 16 symbols
-     - 1.94e-3
-     - 20
      - 14
-   * - serial chaining in the bit-exact model, not buildable
+   * - as above, no tap limit
+     - 1.72e-3
+     - not measured
+     - 38
+     - 28
+     - 16
+   * - as above, no class rule
+     - 1.67e-3
+     - not measured
+     - 66
+     - 66
+     - 16
+   * - four passes, windows of 8 symbols before and 8 after ``k`` within the beat, tap limit of 64 LSB
+     - 1.98e-3
+     - 3.39e-3
+     - 21
+     - 17
+     - 6
+   * - as above, no tap limit
+     - 1.77e-3
+     - 3.20e-3
+     - 25
+     - 15
+     - 5
+   * - four passes, windows of 16 symbols with up to 8 after ``k``, no tap limit
      - 1.76e-3
-     - 32
-     - 32
+     - 3.48e-3
+     - 25
+     - 18
+     - 7
+   * - as above, no class rule in pass 4
+     - 1.71e-3
+     - 3.59e-3
+     - 25
+     - 22
+     - 11
+   * - as above, pass 4 leaving out only inner and outer symbols decided middle (specified)
+     - 1.71e-3
+     - 3.56e-3
+     - 26
+     - 22
+     - 8
+   * - as above, no class rule in any pass
+     - 1.72e-3
+     - 3.87e-3
+     - not measured
+     - not measured
+     - not measured
+   * - five passes, windows of 16 symbols with up to 8 after ``k``, no tap limit
+     - 1.74e-3
+     - not measured
+     - not measured
+     - not measured
+     - not measured
 
-The pass-2 window of 16 symbols would need total weights up to 144, beyond the ``recip`` table, which is why it was not kept.
+A window of past symbols lags the carrier phase by its mean age times the residual frequency. The four-pass detector with past windows of 16 symbols halves the BER gap to the serial detector at zero offset, but it loses more than the three-pass detector at a residual of 0.003 Rs and makes much longer runs in the sweep. Taps after ``k`` centre the window on the symbol, so at a residual of 0.003 Rs the same passes make 39 % fewer bit errors than the three-pass detector. The tap limit of 64 LSB no longer pays once the window is centred, because it leaves out right taps at zero offset and the centred window already bounds the lag. Windows of up to 8 symbols after ``k`` were the widest tried that keep 16 taps per lane, the count that the architecture allows in an intermediate pass. A fifth pass gains nothing that the seeds resolve.
 
-The long error runs come from the residual frequency, not from a single wrong tap. They fall into the tracker's acquisition, where the residual exceeds the tolerance of the detector (see the capture analysis) and every reference over past symbols lags by several times that slope. A decision-directed pass then follows its own errors. An outer symbol seen 17° off is decided as a middle one, and its false sub-point pulls the estimate further the same way, so the estimate stays behind for tens of symbols. The previous block was less exposed because every tap of its output came from pass 1, which uses no decision. Leaving out the taps that contradict their magnitude class and the taps more than 64 LSB from the estimate of the pass before bounds that feedback.
+The specified detector still makes runs above 16 symbols in the sweep with the tracker of this specification, both in the acquisition (the first 40 beats) and later, and without the sweep it makes runs of 17 to 21 symbols on seeds 8, 9 and 13. The three-pass detector made fewer of them under the same tracker. The runs come from the residual frequency of the tracker. The ``chirp`` target therefore rests on the tracker bringing its residual within the tolerance of the detector, and the table of the ``chirp`` section gives the figures of this detector with the present tracker.
 
 Capture
 -------
 
-The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (7.08e-4 for 16-QAM and 3.72e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.13 (-0.08 Rs about 0), and the worst QPSK ratio is 1.07 (-0.04 Rs about 0). The acquisition pair of the reset value of ``GAIN`` is 2^-2 and 2^-6, because a pair of 2^-1 and 2^-5 slipped at -0.12 Rs to an alias 0.5 Rs away. The ±0.25 Rs capture of the specification needs the preamble seed of the burst build and is measured by ``burst_capture``.
+The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.55e-4 for 16-QAM and 3.45e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.16 (-0.08 Rs about 0), and the worst QPSK ratio is 1.08 (-0.04 Rs about 0). The acquisition pair of the reset value of ``GAIN`` is 2^-2 and 2^-6, because a pair of 2^-1 and 2^-5 slipped at -0.12 Rs to an alias 0.5 Rs away. The ±0.25 Rs capture of the specification needs the preamble seed of the burst build and is measured by ``burst_capture``.
 
 Chirp
 -----
@@ -403,64 +393,64 @@ The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero off
      - BER from beat 128, down
    * - 16-QAM
      - 7
-     - 15 (14)
-     - 15 (10)
-     - 13 (10)
-     - 7.43e-04
-     - 6.84e-04
+     - 9 (9)
+     - 25 (12)
+     - 15 (15)
+     - 5.78e-04
+     - 5.59e-04
    * - 16-QAM
      - 8
-     - 12 (9)
-     - 15 (15)
-     - 15 (11)
-     - 6.93e-04
-     - 7.19e-04
+     - 17 (9)
+     - 16 (6)
+     - 16 (12)
+     - 5.56e-04
+     - 5.70e-04
    * - 16-QAM
      - 9
-     - 14 (14)
-     - 12 (9)
-     - 12 (10)
-     - 7.05e-04
-     - 7.09e-04
+     - 21 (12)
+     - 14 (5)
+     - 13 (5)
+     - 5.50e-04
+     - 5.43e-04
    * - 16-QAM
      - 10
-     - 11 (11)
-     - 15 (12)
-     - 15 (15)
-     - 6.84e-04
-     - 7.30e-04
+     - 6 (5)
+     - 22 (7)
+     - 13 (9)
+     - 5.29e-04
+     - 5.55e-04
    * - 16-QAM
      - 11
-     - 13 (13)
-     - 15 (15)
-     - 15 (11)
-     - 7.15e-04
-     - 7.10e-04
+     - 11 (8)
+     - 14 (14)
+     - 26 (4)
+     - 5.71e-04
+     - 5.52e-04
    * - 16-QAM
      - 12
-     - 17 (14)
-     - 20 (11)
-     - 17 (12)
-     - 6.89e-04
-     - 6.95e-04
+     - 14 (9)
+     - 19 (9)
+     - 19 (11)
+     - 5.49e-04
+     - 5.41e-04
    * - 16-QAM
      - 13
-     - 15 (15)
-     - 13 (13)
-     - 14 (14)
-     - 8.32e-04
-     - 7.76e-04
+     - 17 (9)
+     - 22 (22)
+     - 17 (14)
+     - 6.41e-04
+     - 6.01e-04
    * - 16-QAM
      - 14
-     - 14 (13)
-     - 15 (8)
-     - 19 (11)
-     - 7.10e-04
-     - 6.89e-04
+     - 16 (9)
+     - 15 (4)
+     - 17 (12)
+     - 5.57e-04
+     - 5.22e-04
 
-Every QPSK run stays at or below 5 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the first symbol of the last beat by 0.0016 to 0.0030 Rs, of which 0.0023 Rs is the sweep between that symbol and the centre of the beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 6.8e-4 and 8.3e-4 with the sweep and between 6.8e-4 and 7.5e-4 without it.
+Every QPSK run stays at or below 5 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the first symbol of the last beat by 0.0017 to 0.0030 Rs, of which 0.0023 Rs is the sweep between that symbol and the centre of the beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 5.2e-4 and 6.4e-4 with the sweep and between 5.5e-4 and 5.8e-4 without it.
 
-The 16-QAM target is missed in 3 of the 16 swept runs, with 20 symbols on seed 12 upwards, 17 on seed 12 downwards and 19 on seed 14 downwards. These runs end in beats 36, 20 and 40, and every run counted from beat 128 is 15 symbols or shorter. They fall in the acquisition transient of the sweep, in which the residual frequency exceeds the detector's tolerance of about 0.008 Rs from beat 2 to about beat 33 even with an exact measurement (see the capture analysis). The noise of the acquisition pair adds to that transient, and without the sweep seed 12 also makes a run of 17 symbols, ending in beat 40, which the target does not count.
+The 16-QAM target is missed in 8 of the 16 swept runs, by up to 10 symbols (26 on seed 11 downwards). Every run above 16 symbols ends by beat 40, in the acquisition transient of the sweep, except one of 22 symbols on seed 13 upwards that ends in beat 139. In that transient the residual frequency exceeds the detector's tolerance from beat 2 to about beat 33 even with an exact measurement (see the capture analysis). Without the sweep, seeds 8, 9 and 13 also make runs of 17 to 21 symbols in the first 68 beats, which the target does not count. The three-pass detector of the previous specification missed the target in 3 of the 16 swept runs with the same tracker, by up to 4 symbols. The four-pass detector tolerates a static residual better (see the detector variants), but its decision-directed passes follow a residual above that tolerance for longer, so the target rests on a tracker whose applied frequency does not lag the sweep.
 
 Burst build
 -----------
@@ -481,28 +471,28 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - bits
    * - 16-QAM
      - 7
-     - 2.275e-3
-     - 2.294e-3
+     - 1.776e-3
+     - 1.762e-3
      - 4,194,304
    * - 16-QAM
      - 8
-     - 2.363e-3
-     - 2.375e-3
+     - 1.807e-3
+     - 1.849e-3
      - 4,194,304
    * - QPSK
      - 7
-     - 1.581e-3
-     - 1.589e-3
+     - 1.510e-3
+     - 1.530e-3
      - 2,097,152
    * - QPSK
      - 8
-     - 1.578e-3
-     - 1.631e-3
+     - 1.471e-3
+     - 1.518e-3
      - 2,097,152
 
-The BER of the first 1024 payload symbols is close to that of the whole payload, so the tracker adds little acquisition loss after the seed. The 16-QAM miss lies in the data path, which at the same Es/N0 misses the limit in the continuous build too (see the design review case below).
+The BER of the first 1024 payload symbols is close to that of the whole payload, so the tracker adds little acquisition loss after the seed. The 16-QAM payload lies 10 % below the limit, against 2.5 % for the continuous build at the same Es/N0 (see the design review case below).
 
-``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (7.36e-4 for 16-QAM and 3.74e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.03 for 16-QAM (-0.20 Rs) and 1.16 for QPSK (+0.05 Rs).
+``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (5.51e-4 for 16-QAM and 3.59e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.10 for 16-QAM (-0.20 Rs) and 1.13 for QPSK (+0.05 Rs).
 
 ``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The tracker starts from ``w_seed`` and ``r_seed``. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
 
@@ -519,58 +509,58 @@ The BER of the first 1024 payload symbols is close to that of the whole payload,
    * - 16-QAM
      - 7
      - up
-     - 28
-     - 32,290
-     - 8.56e-03
-     - 3.60e-02
+     - 26
+     - 32,135
+     - 8.25e-03
+     - 2.04e-02
    * - 16-QAM
      - 7
      - down
-     - 27
-     - 30,855
-     - 7.97e-03
-     - 3.05e-02
+     - 33
+     - 29,402
+     - 7.66e-03
+     - 2.14e-02
    * - 16-QAM
      - 8
      - up
-     - 22
-     - 1,838
-     - 7.59e-03
-     - 4.02e-02
+     - 32
+     - 28,121
+     - 7.30e-03
+     - 3.25e-02
    * - 16-QAM
      - 8
      - down
-     - 23
-     - 33,285
-     - 1.02e-02
-     - 2.31e-01
-   * - 16-QAM
-     - 9
-     - up
-     - 22,985
-     - 189,697
-     - 2.88e-01
-     - 1.70e-01
-   * - 16-QAM
-     - 9
-     - down
-     - 540,396
-     - 1,048,574
-     - 4.63e-01
-     - 1.93e-01
-   * - 16-QAM
-     - 10
-     - up
      - 22
-     - 27,231
-     - 7.34e-03
-     - 2.29e-01
+     - 32,257
+     - 9.32e-03
+     - 2.44e-01
+   * - 16-QAM
+     - 9
+     - up
+     - 29,262
+     - 948,097
+     - 2.90e-01
+     - 1.64e-01
+   * - 16-QAM
+     - 9
+     - down
+     - 26,645
+     - 692,061
+     - 3.36e-01
+     - 2.03e-01
+   * - 16-QAM
+     - 10
+     - up
+     - 21
+     - 25,927
+     - 7.19e-03
+     - 2.35e-01
    * - 16-QAM
      - 10
      - down
-     - 23,439
-     - 903,937
-     - 3.02e-01
+     - 14,675
+     - 245,486
+     - 1.17e-01
      - 1.85e-01
    * - QPSK
      - 7
@@ -578,60 +568,60 @@ The BER of the first 1024 payload symbols is close to that of the whole payload,
      - 28,213
      - 438,108
      - 2.23e-01
-     - 3.98e-02
+     - 4.42e-02
    * - QPSK
      - 7
      - down
-     - 860,124
+     - 858,801
      - 1,048,574
      - 8.99e-01
-     - 2.17e-02
+     - 2.10e-02
    * - QPSK
      - 8
      - up
      - 862,635
      - 1,048,574
      - 9.00e-01
-     - 3.66e-02
+     - 3.64e-02
    * - QPSK
      - 8
      - down
      - 35,141
      - 531,075
      - 5.05e-01
-     - 2.42e-02
+     - 2.71e-02
    * - QPSK
      - 9
      - up
-     - 29,481
-     - 517,140
+     - 27,243
+     - 515,884
      - 2.62e-01
-     - 3.78e-02
+     - 4.47e-02
    * - QPSK
      - 9
      - down
-     - 4
-     - 29,382
-     - 1.96e-03
+     - 5
+     - 29,383
+     - 2.05e-03
      - 9.77e-04
    * - QPSK
      - 10
      - up
-     - 6,579
-     - 1,009,925
+     - 6,447
+     - 954,678
      - 5.00e-01
-     - 8.86e-02
+     - 9.47e-02
    * - QPSK
      - 10
      - down
-     - 922,832
+     - 922,750
      - 1,048,574
      - 9.29e-01
-     - 1.05e-02
+     - 1.10e-02
 
-A run of thousands of symbols means that the tracker has lost the carrier, which happens in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK. The 16-QAM bursts that hold the carrier still make runs of 22 to 28 symbols, and their first 1024 payload symbols have a BER of 3.1e-2 to 2.3e-1. The tracking pair corrects an error of ``r_seed`` only over its time constant of 256 beats. ``r_seed`` is estimated from the difference of two 32-symbol means of the preamble, and its error is expected to scatter by a large part of the sweep rate, so the extrapolated reference can reach the alias limit of Rs/8 before the error is corrected. That scatter has not been measured by a make target. The wider gears of the reset value of ``GAIN`` would learn the rate within the burst, but their noise would then fall on the payload of every burst. The burst build therefore misses the sweep target with this setting.
+A run of thousands of symbols means that the tracker has lost the carrier, which happens in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK. The 16-QAM bursts that hold the carrier still make runs of 21 to 33 symbols, and their first 1024 payload symbols have a BER of 2.0e-2 to 2.4e-1. The tracking pair corrects an error of ``r_seed`` only over its time constant of 256 beats. ``r_seed`` is estimated from the difference of two 32-symbol means of the preamble, and its error is expected to scatter by a large part of the sweep rate, so the extrapolated reference can reach the alias limit of Rs/8 before the error is corrected. That scatter has not been measured by a make target. The wider gears of the reset value of ``GAIN`` would learn the rate within the burst, but their noise would then fall on the payload of every burst. The burst build therefore misses the sweep target with this setting.
 
 Design review case
 ------------------
 
-For 16-QAM at L = 8 the continuous data path alone misses the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset, and the results table gives the miss. The loss budget gives its parts. The decision-directed serial detector is within the limit, and the block look-ahead takes the BER over it before the tracker adds its share. The burst build misses the same limit by less (``acquisition``), because its tracking pair applies from the seed.
+For 16-QAM at L = 8 the continuous data path is held to the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset and gives 1.950e-3. The loss budget gives its parts. The four-pass look-ahead costs 8 % in BER against the decision-directed serial detector and the tracker adds 14 %, so the margin depends on the tracker's share (see the loss budget). The burst build has more margin (``acquisition``), because its tracking pair applies from the seed.
