@@ -316,6 +316,82 @@ static void test_envelope_rules(void) {
   clipped = pcr_slice_symbol(PCR_MOD_QPSK, 0, 100, 534, 0, 1, 0);
   check(plain.rel == 7 && clipped.rel == 0 && plain.nibble == clipped.nibble,
         "saturated symbol gets reliability 0 and the same decision");
+
+  /*
+   * a burst opening on lane 40: the guard on lanes 0 to 39, loud and with a clipped symbol, takes
+   * lane 40, so the envelope equals that of a beat of lane 40's symbol alone, and the clipped
+   * guard symbol does not switch 16-QAM to the refined sample
+   */
+  {
+    int reference[PCR_NUM_POL], guard_i[PCR_NUM_POL * LANES], guard_q[PCR_NUM_POL * LANES];
+    pcr_ingress_clear(&ingress, LANES, 0, 0);
+    pcr_ingress_restart(&ingress);
+    for (lane = 0; lane < PCR_NUM_POL * LANES; lane++) {
+      guard_i[lane] = 150;
+      guard_q[lane] = 100;
+    }
+    pcr_ingress_beat(&ingress, guard_i, guard_q, PCR_MOD_QAM16, symbols, reference);
+    pcr_ingress_clear(&ingress, LANES, 0, 0);
+    pcr_ingress_restart(&ingress);
+    ingress.start_lane = 40;
+    for (lane = 0; lane < 40; lane++) {
+      guard_i[lane] = guard_i[LANES + lane] = 400;
+      guard_q[lane] = guard_q[LANES + lane] = -300;
+    }
+    guard_i[5] = 511;
+    pcr_ingress_beat(&ingress, guard_i, guard_q, PCR_MOD_QAM16, symbols, env);
+    snprintf(name, sizeof name,
+             "lanes ahead of the burst start left out of the sample: ENV %d %d, expected %d %d",
+             env[0], env[1], reference[0], reference[1]);
+    check(env[0] == reference[0] && env[1] == reference[1] && symbols[0][39].ahead &&
+              !symbols[0][40].ahead,
+          name);
+    check(ingress.start_lane == 0, "start lane applies to the burst-start beat only");
+  }
+}
+
+/* one beat of outer symbols at phase 20 with a middle-ring symbol on lane 10, through a fresh
+   detector; returns how many other lanes' outputs move when that symbol's phase moves by 30 */
+static int msdd_moved_lanes(int saturated, int ahead) {
+  int psi[LANES], mag[LANES], zero[LANES], sat[LANES], ring[LANES];
+  int d[2][LANES], ring_out[LANES];
+  int shift, lane, moved = 0;
+  for (shift = 0; shift < 2; shift++) {
+    void* msdd = pcr_msdd_model_new(LANES);
+    int beat;
+    for (beat = 0; beat < 2; beat++) {
+      for (lane = 0; lane < LANES; lane++) {
+        psi[lane] = 20 + 256 * (lane % 4);
+        mag[lane] = 250;
+        zero[lane] = 0;
+        sat[lane] = 0;
+        ring[lane] = PCR_RING_OUTER;
+      }
+      psi[10] = 20 + PCR_MIDDLE_OFFSET + (beat == 1 ? 30 * shift : 0);
+      mag[10] = 180;
+      ring[10] = PCR_RING_MIDDLE;
+      sat[10] = saturated;
+      if (ahead && beat == 1)
+        for (lane = 0; lane <= 10; lane++) zero[lane] = 1;
+      pcr_msdd_model_beat(msdd, PCR_MOD_QAM16, 3, 1000, psi, mag, zero, sat, ring, d[shift],
+                          ring_out);
+    }
+    pcr_msdd_model_free(msdd);
+  }
+  for (lane = 0; lane < LANES; lane++)
+    if (lane != 10 && d[0][lane] != d[1][lane]) moved++;
+  return moved;
+}
+
+static void test_msdd_exclusions(void) {
+  char name[160];
+  int plain = msdd_moved_lanes(0, 0);
+  int clipped = msdd_moved_lanes(1, 0);
+  int early = msdd_moved_lanes(0, 1);
+  snprintf(name, sizeof name,
+           "detector: a middle-ring symbol moves %d other lanes, saturated %d, ahead of the start %d",
+           plain, clipped, early);
+  check(plain > 0 && clipped == 0 && early == 0, name);
 }
 
 /* test bench around the whole-block model */
@@ -2383,6 +2459,7 @@ int main(int argc, char** argv) {
   test_tracker_gears();
   test_envelope();
   test_envelope_rules();
+  test_msdd_exclusions();
   test_registers();
   test_links();
   test_link_variants();
