@@ -6,6 +6,7 @@ rtl/pcr_regs.sv
 rtl/pcr_ingress_compress.sv
 rtl/pcr_ingress_scale.sv
 rtl/pcr_substitute.sv
+rtl/pcr_ingress_sample.sv
 rtl/pcr_ingress_envelope.sv
 rtl/pcr_ingress_gate.sv
 rtl/pcr_ingress.sv

@@ -189,7 +189,7 @@ The estimate is computed on the aligned symbols, so the envelope and the gate us
 Envelope
 --------
 
-The envelope of each polarization is computed in ``pcr_ingress_envelope`` from the estimates and usable flags of stage 3.
+The envelope of each polarization is computed in ``pcr_ingress_envelope`` from the estimates and usable flags of stage 3. Its submodule ``pcr_ingress_sample`` forms the blind and the refined sample of every beat (stages 4 to 14), and ``pcr_ingress_envelope`` itself holds the beat index, the queue of decision-directed samples and the update of stage 15.
 
 Substitution
   Stage 4 replaces the estimate of every unusable symbol by the estimate of the lowest usable lane above it, and lanes above the last usable lane take the lowest usable lane of the beat. ``pcr_substitute`` finds these lanes with a parallel suffix scan of (found, value) pairs in six levels of muxes at 48 lanes, and one more mux wraps the lanes above the last usable one. It also reports whether the beat has a usable symbol at all. The same module serves ``pcr_amp``.
@@ -204,7 +204,7 @@ Burst events
   The gate decides in stage 9. Its opening, close and close lane travel with their beat to stage 14, so the burst start clears the envelope on its own beat. ``burst_start_o`` and ``gate_o`` keep the gate's timing.
 
 Update
-  Stage 15 keeps the 19 bit state ``E`` per polarization and a beat index that counts valid beats from the clear and stops at ``ENV_LAG``. The clear is beat 0 of a run or the burst start of the gate. The beat sample is ``u`` for QPSK and for a burst beat of 16-QAM without a saturated symbol, and ``v`` otherwise. Only a clear can change the mode that the index gives, so each update registers the mode of the next beat, and the select in front of the adders is the registered mode gated by the clear. The update ``E + ((U - E) >>> g)`` is written as ``(U + (2^g - 1)*E) >> g``, which equals it for integers. Each gain has one level of 3:2 counters on ``U``, ``E << g`` and ``~E`` and one adder with carry-in 1, 21 bits for ``g`` = 2 and 24 bits for ``g`` = 5, and the mode selects among the load, the two sums and the held state. ``sb_o.env`` is bits 18 to 7 of the state.
+  Stage 15 keeps the 19 bit state ``E`` per polarization and a beat index that counts valid beats from the clear and stops at ``ENV_LAG``. The clear is beat 0 of a run or the burst start of the gate. The beat sample is ``u`` for QPSK and for a burst beat of 16-QAM without a saturated symbol, and ``v`` otherwise. Only a clear can change the mode that the index gives, the burst flag or the modulation, so each update registers them for the next beat. The sample in front of the adders is selected by these registered copies alone, and the clear, the burst flag of the gate and the modulation of the beat select only the loaded value after the adders. With the live burst flag in front of the adders, a synthesis of the envelope alone (``make synth-one TOP=pcr_ingress_envelope RTL_F=rtl/pcr_ingress_envelope.f SYN_SDC=syn/pcr_ingress_envelope.sdc SYN_PARAMS='LANES=48 BURST=1'``, which puts 333 ps on every input) missed the clock by 156 ps from the clear, and with the live modulation by 169 ps. With the registered copies it met with 20.5 ps to spare in the netlist report, on the update from ``next_decided_q``, and the refinement's compare stage had 33 ps. The update ``E + ((U - E) >>> g)`` is written as ``(U + (2^g - 1)*E) >> g``, which equals it for integers. Each gain has one level of 3:2 counters on ``U``, ``E << g`` and ``~E`` and one adder with carry-in 1, 21 bits for ``g`` = 2 and 24 bits for ``g`` = 5, and the mode selects among the load, the two sums and the held state. ``sb_o.env`` is bits 18 to 7 of the state.
 
 Decision-directed samples
   ``pcr_amp`` sits beside the slicer. It carries ``rho`` and the saturation and zero flags of every symbol through ``LAT_SLICE`` stages, in step with the slicer, and then has ``LAT_AMP`` = 4 stages of its own: the ring of the slicer's nibble with the substitution, three masked lane sums of ``rho`` per polarization as carry-save pairs, the weighted sum ``181*P_in + 81*P_mid + 60*P_out`` (each factor times 48/LANES) as a carry-save pair, and one 24 bit adder with the shift by 6 and the limit at 32767. The weighted sum and its adder in one stage missed the clock by 114 ps (continuous build) and 153 ps (burst build) in ``make synth``. It also hands the delayed saturation flags to the output formatter, which clears the reliability of those symbols.
