@@ -26,6 +26,7 @@ rtl/pcr_msdd_norm.sv
 rtl/pcr_msdd_thresholds.sv
 rtl/pcr_msdd_decide.sv
 rtl/pcr_msdd_refine.sv
+rtl/pcr_msdd_anchor.sv
 rtl/pcr_msdd.sv
 rtl/pcr_slice.sv
 rtl/pcr_amp.sv

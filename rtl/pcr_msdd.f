@@ -5,4 +5,5 @@ rtl/pcr_msdd_norm.sv
 rtl/pcr_msdd_thresholds.sv
 rtl/pcr_msdd_decide.sv
 rtl/pcr_msdd_refine.sv
+rtl/pcr_msdd_anchor.sv
 rtl/pcr_msdd.sv

@@ -7,6 +7,7 @@ module pcr_msdd_norm
     parameter  int unsigned TAPS                   = 8,
     parameter  int unsigned WEIGHT     [NUM_RINGS] = '{1, 4, 8},
     parameter  bit          SPLIT_TABLE            = 1'b0,
+    parameter  bit          SUBPOINT               = 1'b0,
     localparam int unsigned DIFF_W                 = 8,
     localparam int unsigned TOTAL_W                = 8
 ) (
@@ -16,8 +17,8 @@ module pcr_msdd_norm
     input  logic  [LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_i,
     input  logic  [LANES-1:0][   TAPS-1:0]             tap_i,
     input  ring_e [LANES-1:0][   TAPS-1:0]             ring_i,
-    input  logic  [LANES-1:0][TOTAL_W-1:0]             total_sum_i,
-    input  logic  [LANES-1:0][TOTAL_W-1:0]             total_carry_i,
+    input  logic  [LANES-1:0][TOTAL_W-1:0]             total_i,
+    input  logic  [LANES-1:0]                          subpoint_i,
     input  logic  [LANES-1:0][PHASE_W-1:0]             offset_i,
     output logic                                       valid_o,
     output logic  [LANES-1:0][PHASE_W-1:0]             phase_o
@@ -53,6 +54,8 @@ module pcr_msdd_norm
   localparam int unsigned MAX_BIASED = 255;
   localparam int unsigned MAX_WEIGHT = max_weight();
   localparam int unsigned PARTS = max_parts();
+  localparam int unsigned TERMS = TAPS * PARTS + (SUBPOINT ? TAPS : 0);
+  localparam int unsigned NEAR_NEGATIVE = 128 - MIDDLE_OFFSET;
   localparam int unsigned SUM_W = $clog2(TAPS * MAX_WEIGHT * MAX_BIASED + 1);
   localparam int unsigned MAX_SHIFT = 11;
   localparam int unsigned PROD_W = MAX_SHIFT + PHASE_W;
@@ -63,6 +66,10 @@ module pcr_msdd_norm
   localparam int unsigned S_W = 4;
   localparam int CORRECTION_MIN = -135;
   localparam int CORRECTION_MAX = 134;
+
+  if (TAPS * MAX_WEIGHT >= TABLE_SIZE) begin : g_bad_total
+    $error("a total weight of %0d does not fit the scale table", TAPS * MAX_WEIGHT);
+  end
 
   typedef logic [PROD_W-1:0] wide_t;
 
@@ -151,13 +158,16 @@ module pcr_msdd_norm
   // correction of the algorithm, written out plainly for the checks
   function automatic int reference_correction(
       input logic [TAPS-1:0][DIFF_W-1:0] diff, input logic [TAPS-1:0] tap,
-      input ring_e [TAPS-1:0] ring, input logic [TOTAL_W-1:0] total);
+      input ring_e [TAPS-1:0] ring, input logic [TOTAL_W-1:0] total, input logic subpoint);
     int             weighted;
     logic [M_W-1:0] m;
     logic [S_W-1:0] s;
     weighted = 0;
     for (int index = 0; index < TAPS; index++) begin
-      if (tap[index]) begin
+      if (tap[index] && subpoint) begin
+        weighted += 32'($signed(diff[index])) +
+            (diff[index][DIFF_W-1] ? MIDDLE_OFFSET : -MIDDLE_OFFSET);
+      end else if (tap[index]) begin
         for (int count = 0; count < ring_weight(ring[index]); count++) begin
           weighted += 32'($signed(diff[index]));
         end
@@ -204,12 +214,9 @@ module pcr_msdd_norm
 `endif
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic  [TAPS*PARTS-1:0][SUM_W-1:0] tap_term;
+    logic  [     TERMS-1:0][SUM_W-1:0] tap_term;
     wide_t [PROD_TERMS-1:0]            prod_term;
     wide_t                             product;
-
-    // the window stage may hand the total weight over in carry-save form
-    assign total_weight[lane] = total_sum_i[lane] + total_carry_i[lane];
 
     // weighted taps
     always_comb begin
@@ -219,10 +226,25 @@ module pcr_msdd_norm
               weighted_term(diff_i[lane][tap], ring_i[lane][tap], part) : '0;
         end
       end
+
+      // A sub-point tap enters as 127 - (v -/+ 76) with weight 1. The term is split into the low
+      // seven bits of 127 - v and a constant of 76 or 128 - 76, so both operands stay positive
+      // and the tree keeps its width.
+      if (SUBPOINT) begin
+        for (int tap = 0; tap < TAPS; tap++) begin
+          tap_term[TAPS*PARTS+tap] = '0;
+          if (tap_i[lane][tap] && subpoint_i[lane]) begin
+            tap_term[PARTS*tap] = SUM_W'({~diff_i[lane][tap][DIFF_W-2:0]});
+            for (int part = 1; part < PARTS; part++) tap_term[PARTS*tap+part] = '0;
+            tap_term[TAPS*PARTS+tap] = diff_i[lane][tap][DIFF_W-1] ? SUM_W'(NEAR_NEGATIVE) :
+                SUM_W'(MIDDLE_OFFSET);
+          end
+        end
+      end
     end
 
     pcr_cfo_csa #(
-        .OPERANDS(TAPS * PARTS),
+        .OPERANDS(TERMS),
         .WIDTH   (SUM_W)
     ) u_tap_tree (
         .operand_i(tap_term),
@@ -261,10 +283,37 @@ module pcr_msdd_norm
     assign phase_d[lane] = PHASE_W'(product >> shift_prod_q[lane]);
   end
 
-  // A total in carry-save form is added in a stage of its own ahead of the table read. The add
-  // and the read together missed the clock at full size.
+  // The total weight of a decided window is summed in a stage of its own ahead of the table
+  // read, beside the tap tree. The add and the read together missed the clock at full size, and
+  // with 16 taps the weight sum missed it in the window stage.
   if (SPLIT_TABLE) begin : g_split_table
     logic                          valid_total_q;
+    logic [LANES-1:0][TOTAL_W-1:0] total_sum;
+    logic [LANES-1:0][TOTAL_W-1:0] total_carry;
+    logic                          unused_total;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_total
+      logic [TAPS-1:0][TOTAL_W-1:0] weight;
+
+      always_comb begin
+        for (int tap = 0; tap < TAPS; tap++) begin
+          weight[tap] = tap_i[lane][tap] ? TOTAL_W'(ring_weight(ring_i[lane][tap])) : '0;
+        end
+      end
+
+      pcr_cfo_csa #(
+          .OPERANDS(TAPS),
+          .WIDTH   (TOTAL_W)
+      ) u_total (
+          .operand_i(weight),
+          .sum_o    (total_sum[lane]),
+          .carry_o  (total_carry[lane])
+      );
+
+      assign total_weight[lane] = total_sum[lane] + total_carry[lane];
+    end
+
+    assign unused_total = ^total_i;
     logic [LANES-1:0][TOTAL_W-1:0] total_q;
     logic [LANES-1:0][  SUM_W-1:0] early_sum_q;
     logic [LANES-1:0][  SUM_W-1:0] early_carry_q;
@@ -311,6 +360,8 @@ module pcr_msdd_norm
     end
 `endif
   end else begin : g_joint_table
+    assign total_weight = total_i;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_tree_q <= 1'b0;
@@ -365,8 +416,8 @@ module pcr_msdd_norm
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       int correction;
-      correction =
-          reference_correction(diff_i[lane], tap_i[lane], ring_i[lane], total_weight[lane]);
+      correction = reference_correction(diff_i[lane], tap_i[lane], ring_i[lane], total_weight[lane],
+                                        SUBPOINT && subpoint_i[lane]);
       expected_in[lane] = offset_i[lane] - PHASE_W'(correction);
       bounded_in[lane] = correction >= CORRECTION_MIN && correction <= CORRECTION_MAX;
     end

@@ -19,7 +19,7 @@ package pcr_pkg;
   localparam int unsigned LAT_INGRESS = 5;
   localparam int unsigned LAT_CORDIC = 13;
   localparam int unsigned LAT_CFO = 3;
-  localparam int unsigned LAT_MSDD = 19;
+  localparam int unsigned LAT_MSDD = 25;
   localparam int unsigned LAT_SLICE = 4;
   localparam int unsigned LAT_EGRESS = 1;
   localparam int unsigned LATENCY_CONT = LAT_INGRESS + LAT_CORDIC + LAT_CFO + LAT_MSDD + LAT_SLICE
@@ -106,6 +106,7 @@ package pcr_pkg;
   typedef struct packed {
     logic                     gate_close;
     logic [5:0]               gate_close_lane;
+    logic [5:0]               open_lane;
     logic [15:0]              sat_count;
     logic                     seed;
     logic signed [W_W-1:0]    w_seed;

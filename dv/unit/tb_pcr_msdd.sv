@@ -4,6 +4,9 @@ module tb_pcr_msdd;
   parameter int LANES = 48;
 
   localparam int WATCHDOG_CYCLES = 400000;
+
+  // exact decoding of 16-QAM starts L + 32 symbols after the first diagonal symbol
+  localparam int DECODE_START = 32;
   localparam int MAX_REPORTS = 10;
 
   // constellation angles in phase LSB, quadrant 0
@@ -58,6 +61,7 @@ module tb_pcr_msdd;
     input int psi[LANES],
     input int mag[LANES],
     input int zero[LANES],
+    input int sat[LANES],
     input int ring[LANES],
     output int d[LANES],
     output int decided[LANES]
@@ -118,6 +122,8 @@ module tb_pcr_msdd;
   int magnitude_noise;
   int zero_percent;
   int zero_beat_percent;
+  int start_percent;
+  int sat_percent;
   int point_scale[NUM_POL];
   int env_value[NUM_POL];
   longint carrier_phase[NUM_POL];
@@ -163,6 +169,8 @@ module tb_pcr_msdd;
     magnitude_noise = 0;
     zero_percent = 0;
     zero_beat_percent = 0;
+    start_percent = 0;
+    sat_percent = 3;
     set_scale(40, 50);
     for (int pol = 0; pol < NUM_POL; pol++) carrier_phase[pol] = longint'(random_word());
   endfunction
@@ -195,7 +203,11 @@ module tb_pcr_msdd;
     sideband_t sb;
     truth_beat_t truth;
     bit zero_beat;
-    zero_beat = random_percent(zero_beat_percent);
+    int start_lane;
+    zero_beat  = random_percent(zero_beat_percent);
+
+    // a burst may start on any lane, and the lanes ahead of it carry no symbol of the run
+    start_lane = first && random_percent(start_percent) ? random_range(1, LANES - 1) : 0;
     if (first) begin
       for (int pol = 0; pol < NUM_POL; pol++) begin
         symbol_index[pol] = 0;
@@ -222,6 +234,7 @@ module tb_pcr_msdd;
         int psi;
         ring_e ring;
         bit zero;
+        bit absent;
         bit diagonal;
 
         point = next_point(pol);
@@ -264,36 +277,38 @@ module tb_pcr_msdd;
           magnitude = 0;
           ring = RING_INNER;
         end
-        diagonal = !zero && (ring != RING_MIDDLE || run_settings.modulation == MOD_QPSK);
+        absent = zero || lane < start_lane;
+        diagonal = !absent && (ring != RING_MIDDLE || run_settings.modulation == MOD_QPSK);
 
         truth[pol][lane].point = 2'(point);
         truth[pol][lane].ring = ring;
-        truth[pol][lane].ring_known = !random_symbols && !zero && phase_noise == 0 &&
+        truth[pol][lane].ring_known = !random_symbols && !absent && phase_noise == 0 &&
             magnitude_noise == 0 && carrier_slope == 0 && run_settings.modulation == MOD_QAM16 &&
             first_diagonal[pol] >= 0 &&
-            symbol_index[pol] - (1 << run_settings.lsel) - 9 >= first_diagonal[pol];
+            symbol_index[pol] - (1 << run_settings.lsel) - DECODE_START >= first_diagonal[pol];
         truth[pol][lane].step = 2'(quadrant - previous_quadrant[pol]);
-        truth[pol][lane].step_known = !random_symbols && !zero && !previous_zero[pol] &&
+        truth[pol][lane].step_known = !random_symbols && !absent && !previous_zero[pol] &&
             phase_noise == 0 && magnitude_noise == 0 && carrier_slope == 0 &&
             first_diagonal[pol] >= 0 &&
-            symbol_index[pol] - (1 << run_settings.lsel) - 9 >= first_diagonal[pol];
+            symbol_index[pol] - (1 << run_settings.lsel) - DECODE_START >= first_diagonal[pol];
 
         if (diagonal && first_diagonal[pol] < 0) first_diagonal[pol] = symbol_index[pol];
         previous_quadrant[pol] = quadrant;
-        previous_zero[pol] = zero;
+        previous_zero[pol] = absent;
         symbol_index[pol]++;
 
         polar[pol][lane].phase = PHASE_W'(psi);
         polar[pol][lane].mag = MAG_W'(magnitude);
         polar[pol][lane].ring = ring;
         polar[pol][lane].zero = zero;
-        polar[pol][lane].sat = random_percent(3);
+        polar[pol][lane].sat = random_percent(sat_percent);
         carrier_phase[pol] = (carrier_phase[pol] + carrier_slope) & 64'hFFFF_FFFF;
       end
     end
 
     sb = '0;
     sb.first = first;
+    sb.burst.open_lane = 6'(start_lane);
     sb.env[0] = ENV_W'(env_value[0]);
     sb.env[1] = ENV_W'(env_value[1]);
     sb.settings = run_settings;
@@ -372,6 +387,7 @@ module tb_pcr_msdd;
     int psi[LANES];
     int mag[LANES];
     int zero[LANES];
+    int sat[LANES];
     int ring[LANES];
     int d[LANES];
     int decided[LANES];
@@ -386,13 +402,15 @@ module tb_pcr_msdd;
     for (int pol = 0; pol < NUM_POL; pol++) begin
       if (sb_i.first) pcr_msdd_model_clear(model[pol]);
       for (int lane = 0; lane < LANES; lane++) begin
-        psi[lane]  = int'(polar_i[pol][lane].phase);
-        mag[lane]  = int'(polar_i[pol][lane].mag);
-        zero[lane] = int'(polar_i[pol][lane].zero);
+        psi[lane] = int'(polar_i[pol][lane].phase);
+        mag[lane] = int'(polar_i[pol][lane].mag);
+        zero[lane] = int'(polar_i[pol][lane].zero ||
+                          (sb_i.first && lane < int'(sb_i.burst.open_lane)));
+        sat[lane] = int'(polar_i[pol][lane].sat);
         ring[lane] = int'(polar_i[pol][lane].ring);
       end
       pcr_msdd_model_beat(model[pol], int'(sb_i.settings.modulation), int'(sb_i.settings.lsel),
-                          int'(sb_i.env[pol]), psi, mag, zero, ring, d, decided);
+                          int'(sb_i.env[pol]), psi, mag, zero, sat, ring, d, decided);
       for (int lane = 0; lane < LANES; lane++) begin
         entry.d[pol][lane] = PHASE_W'(d[lane]);
         entry.ring[pol][lane] = ring_e'(decided[lane]);
@@ -783,6 +801,43 @@ module tb_pcr_msdd;
     end_test(1'b1);
   endtask
 
+  // bursts that start on a late lane, and saturated symbols in every role
+  task automatic run_start_lane();
+    if (!wanted("msdd_start_lane")) return;
+    begin_test("msdd_start_lane", 29);
+    for (int lsel = 0; lsel < 4; lsel++) begin
+      run_settings = make_settings(MOD_QAM16, lsel);
+      start_stream(1'b0, PATTERN_RANDOM, 0.0);
+      start_percent = 100;
+      add_run(6);
+      run_settings = make_settings(MOD_QPSK, lsel);
+      start_stream(1'b0, PATTERN_RANDOM, 0.0);
+      start_percent = 100;
+      add_run(6);
+    end
+    drive_stimulus();
+    end_test(1'b1);
+  endtask
+
+  task automatic run_saturated();
+    if (!wanted("msdd_saturated")) return;
+    begin_test("msdd_saturated", 33);
+    run_settings = make_settings(MOD_QAM16, 3);
+    start_stream(1'b0, PATTERN_RANDOM, 0.0);
+    sat_percent = 30;
+    add_run(20);
+    run_settings = make_settings(MOD_QPSK, 1);
+    start_stream(1'b0, PATTERN_RANDOM, 0.0);
+    sat_percent = 30;
+    add_run(20);
+    run_settings = make_settings(MOD_QAM16, 1);
+    start_stream(1'b0, PATTERN_MIDDLE_RUNS, 0.0);
+    sat_percent = 10;
+    add_run(20);
+    drive_stimulus();
+    end_test(1'b1);
+  endtask
+
   task automatic run_reset();
     if (!wanted("msdd_reset_in_flight")) return;
     begin_test("msdd_reset_in_flight", 27);
@@ -833,6 +888,8 @@ module tb_pcr_msdd;
     run_slope();
     run_reset();
     run_outer_runs();
+    run_start_lane();
+    run_saturated();
     run_noisy(MOD_QAM16, 3, 30);
     run_noisy(MOD_QAM16, 1, 31);
     run_noisy(MOD_QPSK, 2, 32);
