@@ -27,7 +27,9 @@ module pcr_ingress_envelope
   localparam int unsigned STATE_W = ENV_W + 7;
   localparam int unsigned SLOW_W = STATE_W + 5;
   localparam int unsigned FAST_W = STATE_W + 2;
-  localparam int unsigned FAST_BEATS = 5;
+  // last beat of the fast gain, counted from the clear; a burst runs it only inside its preamble
+  localparam int unsigned FAST_LAST_RUN = 5;
+  localparam int unsigned FAST_LAST_BURST = 3;
   localparam int unsigned INDEX_W = $clog2(ENV_LAG + 1);
   localparam int unsigned ENTRY_W = SAMPLE_W + 1;
   localparam int unsigned QUEUE_W = NUM_POL * ENTRY_W;
@@ -95,7 +97,7 @@ module pcr_ingress_envelope
 
   assign index_d = clear_i ? INDEX_W'(1) : lag_reached ? index_q : index_q + 1'b1;
   assign burst_d = clear_i ? burst_i : burst_q;
-  assign next_fast = index_d <= INDEX_W'(FAST_BEATS + (burst_d ? 1 : 0));
+  assign next_fast = index_d <= INDEX_W'(burst_d ? FAST_LAST_BURST : FAST_LAST_RUN);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -322,7 +324,7 @@ module pcr_ingress_envelope
   `PCR_ASSERT(UpdateExact, update_i |-> state_d == state_plain)
   `PCR_ASSERT(
       ModeOfIndex,
-      update_i && !clear_i |-> load == (burst_q && index_q == INDEX_W'(1)) && fast == (!load && index_q <= INDEX_W'(FAST_BEATS + (burst_q ? 1 : 0))) && lag_reached == (index_q == INDEX_W'(ENV_LAG)) && decided == (!load && !fast && !qpsk_i))
+      update_i && !clear_i |-> load == (burst_q && index_q == INDEX_W'(1)) && fast == (!load && index_q <= INDEX_W'(burst_q ? FAST_LAST_BURST : FAST_LAST_RUN)) && lag_reached == (index_q == INDEX_W'(ENV_LAG)) && decided == (!load && !fast && !qpsk_i))
   `PCR_ASSERT(ModulationHeld, update_i && !load |-> qpsk_i == qpsk_q)
   `PCR_ASSERT(StageOrder, update_i == sample_valid)
   `PCR_ASSERT(SampleReturn, dd_valid_i == update_shadow_q[RETURN-1])

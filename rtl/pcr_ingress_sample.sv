@@ -241,11 +241,15 @@ module pcr_ingress_sample
 
   // 16-QAM refinement in two steps; a step reads thresholds and values registered in stage
   // BASE, classifies and sums the rings in BASE + 1, weights them in BASE + 2 and adds in
-  // BASE + 3: (107*S + 136*A_in - 26*A_out)*48/LANES >> 7, limited to the sample width
+  // BASE + 3: (107*S + 136*A_in - 26*A_out)*48/LANES >> 7, limited to the sample width. The
+  // second step runs twice side by side, with the midway outer threshold and with the lower one.
   logic [NUM_POL-1:0][THRESHOLD_W-1:0] second_inner_q;
   logic [NUM_POL-1:0][THRESHOLD_W-1:0] second_outer_q;
+  logic [NUM_POL-1:0][THRESHOLD_W-1:0] second_lower_q;
+  logic [NUM_POL-1:0] outer_seen_d;
+  logic [NUM_POL-1:0] outer_seen_q[11:13];
 
-  for (genvar step = 0; step < 2; step++) begin : g_step
+  for (genvar step = 0; step < 3; step++) begin : g_step
     localparam int unsigned BASE = step == 0 ? 6 : 10;
     logic [NUM_POL-1:0][THRESHOLD_W-1:0] inner_threshold;
     logic [NUM_POL-1:0][THRESHOLD_W-1:0] outer_threshold;
@@ -259,22 +263,35 @@ module pcr_ingress_sample
     if (step == 0) begin : g_first_thresholds
       assign inner_threshold = first_inner_q;
       assign outer_threshold = first_outer_q;
-    end else begin : g_second_thresholds
+    end else if (step == 1) begin : g_second_thresholds
       assign inner_threshold = second_inner_q;
       assign outer_threshold = second_outer_q;
+    end else begin : g_lower_thresholds
+      assign inner_threshold = second_inner_q;
+      assign outer_threshold = second_lower_q;
     end
 
     for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_classify
       logic [LANES-1:0][PART_W-1:0] inner_terms;
       logic [LANES-1:0][PART_W-1:0] outer_terms;
+      logic [LANES-1:0] outer;
 
       always_comb begin
         for (int lane = 0; lane < LANES; lane++) begin
           logic [THRESHOLD_W-1:0] value;
           value = THRESHOLD_W'(values_q[BASE][pol][lane]);
+          outer[lane] = value >= outer_threshold[pol];
           inner_terms[lane] = value < inner_threshold[pol] ? PART_W'(value) : '0;
-          outer_terms[lane] = value >= outer_threshold[pol] ? PART_W'(value) : '0;
+          outer_terms[lane] = outer[lane] ? PART_W'(value) : '0;
         end
+      end
+
+      // a lane at or above the midway threshold selects the midway step
+      if (step == 1) begin : g_seen
+        assign outer_seen_d[pol] = |outer;
+      end else begin : g_unseen
+        logic unused_outer;
+        assign unused_outer = ^outer;
       end
 
       pcr_ingress_compress #(
@@ -391,13 +408,22 @@ module pcr_ingress_sample
     end
   end
 
-  // stage 10: second thresholds from the first sample, (294*v1) >> 14 and (473*v1) >> 14
+  always_ff @(posedge clk_i) begin
+    if (valid_q[10]) outer_seen_q[11] <= outer_seen_d;
+    if (valid_q[11]) outer_seen_q[12] <= outer_seen_q[11];
+    if (valid_q[12]) outer_seen_q[13] <= outer_seen_q[12];
+  end
+
+  // stage 10: second thresholds from the first sample, (294*v1) >> 14, (473*v1) >> 14 and
+  // (426*v1) >> 14
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_second
     logic [0:0][WEIGHTED_W-1:0] sample_row;
     logic [1:0][WEIGHTED_W-1:0] inner_rows;
     logic [1:0][WEIGHTED_W-1:0] outer_rows;
+    logic [1:0][WEIGHTED_W-1:0] lower_rows;
     logic [WEIGHTED_W-1:0] inner_total;
     logic [WEIGHTED_W-1:0] outer_total;
+    logic [WEIGHTED_W-1:0] lower_total;
     logic unused_bits;
 
     assign sample_row[0] = WEIGHTED_W'(g_step[0].sample_q[pol]);
@@ -426,14 +452,28 @@ module pcr_ingress_sample
         .row_o  (outer_rows)
     );
 
+    pcr_ingress_scale #(
+        .FACTOR(426),
+        .ROWS  (1),
+        .WIDTH (WEIGHTED_W)
+    ) u_lower (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(valid_q[9]),
+        .row_i  (sample_row),
+        .row_o  (lower_rows)
+    );
+
     assign inner_total = inner_rows[0] + inner_rows[1];
     assign outer_total = outer_rows[0] + outer_rows[1];
-    assign unused_bits = ^{inner_total[13:0], outer_total[13:0]};
+    assign lower_total = lower_rows[0] + lower_rows[1];
+    assign unused_bits = ^{inner_total[13:0], outer_total[13:0], lower_total[13:0]};
 
     always_ff @(posedge clk_i) begin
       if (valid_q[9]) begin
         second_inner_q[pol] <= THRESHOLD_W'(inner_total[WEIGHTED_W-1:14]);
         second_outer_q[pol] <= THRESHOLD_W'(outer_total[WEIGHTED_W-1:14]);
+        second_lower_q[pol] <= THRESHOLD_W'(lower_total[WEIGHTED_W-1:14]);
       end
     end
   end
@@ -442,7 +482,12 @@ module pcr_ingress_sample
   logic [NUM_POL-1:0][SAMPLE_W-1:0] refined_q[REFINED+1:LAST-1];
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[REFINED]) refined_q[REFINED+1] <= g_step[1].sample_q;
+    if (valid_q[REFINED]) begin
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        refined_q[REFINED+1][pol] <= outer_seen_q[REFINED][pol] ? g_step[1].sample_q[pol] :
+            g_step[2].sample_q[pol];
+      end
+    end
     for (int stage = REFINED + 2; stage < LAST; stage++) begin
       if (valid_q[stage-1]) refined_q[stage] <= refined_q[stage-1];
     end
@@ -458,7 +503,7 @@ module pcr_ingress_sample
   // assertions
 `ifndef SYNTHESIS
   // the refined sample as the algorithm chapter writes it, carried beside the pipeline
-  logic [NUM_POL-1:0][SAMPLE_W-1:0] refined_plain_q[5:REFINED];
+  logic [NUM_POL-1:0][SAMPLE_W-1:0] refined_plain_q[5:REFINED+1];
 
   function automatic logic [SAMPLE_W-1:0] refine_plain(
       input logic [LANES-1:0][EST_W-1:0] values, input longint lane_total,
@@ -482,6 +527,7 @@ module pcr_ingress_sample
         longint lane_total;
         longint threshold_total;
         longint first;
+        logic [SAMPLE_W-1:0] plain;
         lane_total = 0;
         threshold_total = 0;
         for (int lane = 0; lane < LANES; lane++) begin
@@ -496,17 +542,24 @@ module pcr_ingress_sample
           (65 * threshold_total) >>> 12,
           (119 * threshold_total) >>> 12
         ));
-        refined_plain_q[5][pol] <= refine_plain(
-            substituted_q[pol], lane_total, (294 * first) >>> 14, (473 * first) >>> 14
-        );
+        plain = refine_plain(substituted_q[pol], lane_total, (294 * first) >>> 14,
+                             (426 * first) >>> 14);
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (longint'(substituted_q[pol][lane]) >= (473 * first) >>> 14) begin
+            plain = refine_plain(substituted_q[pol], lane_total, (294 * first) >>> 14,
+                                 (473 * first) >>> 14);
+          end
+        end
+        refined_plain_q[5][pol] <= plain;
       end
     end
-    for (int stage = 6; stage <= REFINED; stage++) begin
+    for (int stage = 6; stage <= REFINED + 1; stage++) begin
       if (valid_q[stage-1]) refined_plain_q[stage] <= refined_plain_q[stage-1];
     end
   end
 `endif
 
-  `PCR_ASSERT(RefinedExact, valid_q[REFINED] |-> g_step[1].sample_q == refined_plain_q[REFINED])
+  `PCR_ASSERT(RefinedExact,
+              valid_q[REFINED+1] |-> refined_q[REFINED+1] == refined_plain_q[REFINED+1])
 
 endmodule
