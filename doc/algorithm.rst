@@ -46,7 +46,7 @@ Lane alignment
   Polarization ``p`` is delayed by ``D_p`` symbols (0 .. min(47, LANES - 1), register ``ALIGN``, larger values act as the limit): the aligned stream is ``a_p(k) = x_p(k - D_p)``, and symbols with a negative index are I = Q = 0. The aligned beat is formed from the current input beat and the previous valid input beat of the same run.
 
 Flags
-  A symbol is saturated when I or Q equals -512 or 511. A symbol has zero magnitude when I = Q = 0. On the burst-start beat of the burst build, the symbols on lanes below the gate-opening symbol are *ahead of the start*. A symbol is *usable* when it is neither saturated, nor zero magnitude, nor ahead of the start. The flags of the aligned symbol travel with it to the slicer.
+  A symbol is saturated when I or Q equals -512 or 511. A symbol has zero magnitude when I = Q = 0. On the burst-start beat of the burst build, the symbols on lanes below the gate-opening symbol are *ahead of the start*. A symbol is *usable* when it is neither saturated nor zero magnitude. The flags of the aligned symbol travel with it to the slicer, and the lane of the gate-opening symbol travels with the burst-start beat to every unit that estimates.
 
 Magnitude estimate
   With ``mx = max(|I|, |Q|)`` and ``mn = min(|I|, |Q|)`` (11 bit, so |-512| = 512)::
@@ -66,7 +66,7 @@ Refined sample
 
     step(t1, t2) = min(32767, ((107*S(n) + 136*A_in - 26*A_out) * 48/LANES) >> 7)
 
-  which is ``(243*A_in + 107*A_mid + 81*A_out) >> 7`` with ``A_mid`` the rest of ``S(n)``. The factors are 114 times the ratio of the mean estimate of equiprobable 16-QAM (2.9995 d) to the mean estimate of each ring (1.4057 d, 3.1876 d, 4.2171 d), within 0.3 %, so a beat whose classes are right gives the blind sample of the same amplitude with equiprobable rings. The first step takes its thresholds from the threshold sum ``R(n)``, the sum over lanes of ``a`` of lane ``j`` when lane ``j`` is saturated and not ahead of the start, and of lane ``sub(j)`` otherwise::
+  which is ``(243*A_in + 107*A_mid + 81*A_out) >> 7`` with ``A_mid`` the rest of ``S(n)``. The factors are 114 times the ratio of the mean estimate of equiprobable 16-QAM (2.9995 d) to the mean estimate of each ring (1.4057 d, 3.1876 d, 4.2171 d), within 0.3 %, so a beat whose classes are right gives the blind sample of the same amplitude with equiprobable rings. The first step takes its thresholds from the threshold sum ``R(n)``, the sum over lanes of ``a`` of lane ``j`` when lane ``j`` is saturated and of lane ``sub(j)`` otherwise::
 
     Rs   = R(n) * 48/LANES
     v1   = step((65*Rs) >> 12, (119*Rs) >> 12)
@@ -110,7 +110,7 @@ Envelope
        - slow, ``g = 5``
        - ``u(n) << 4`` for QPSK, ``ud(n - K) << 4`` for 16-QAM
 
-  The beat sample ``b(n)`` is ``v(n)`` for 16-QAM and ``u(n)`` for QPSK. In the burst build ``b(n)`` of 16-QAM is ``u(n)`` on a polarization with no saturated symbol in the beat other than those ahead of the start, because the known ring mix of part A makes the plain mean right there and the plain mean gains less from noise than the refined sample. When a symbol of the beat clipped, the refined sample lets the inner symbols of part A set the amplitude.
+  The beat sample ``b(n)`` is ``v(n)`` for 16-QAM and ``u(n)`` for QPSK. In the burst build ``b(n)`` of 16-QAM is ``u(n)`` on a polarization with no saturated symbol in the beat, because the known ring mix of part A makes the plain mean right there and the plain mean gains less from noise than the refined sample. When a symbol of the beat clipped, the refined sample lets the inner symbols of part A set the amplitude.
 
   The update is::
 
@@ -118,9 +118,11 @@ Envelope
     fast, slow:  E(n) = E(n-1) + ((U - E(n-1)) >>> g)
     no sample:   E(n) = E(n-1), and E(n) = 0 for a load
 
-  Beat ``n`` carries ``ENV(n) = E(n) >> 7``, so the envelope applied to a beat includes that beat. The burst build loads on the burst-start beat and on the beat after it, so there the fast beats are ``2 <= n <= 6`` and the slow beats, with the samples of the table, start at ``n = 7``.
+  Beat ``n`` carries ``ENV(n) = E(n) >> 7``, so the envelope applied to a beat includes that beat. The burst build loads on the burst-start beat and on the beat after it, so there the fast beats are ``n = 2`` and ``n = 3`` and the slow beats, with the samples of the table, start at ``n = 4``. The burst chapter shows that these beats lie inside the preamble.
 
-  ``K`` is the package constant ``ENV_LAG`` = 64 in both builds. It is a fixed number rather than a sum of unit latencies, so a retiming of the units leaves the envelope unchanged. The decision of beat ``m`` must have returned to the ingress before beat ``m + K`` reaches the envelope update, whatever the bubbles, and elaboration stops when the units outgrow it. It binds each decision-directed sample to a beat index, so bubbles never change which sample a beat uses. A sample of a beat before a clear never acts after it. In 16-QAM the refined sample therefore sets the amplitude for the first six beats, the envelope is held until beat ``K``, and from then on it follows the decisions.
+  A burst-start beat whose gate-opening symbol is not on lane 0 has no sample of any kind on either polarization: no blind or refined sample for its own load, which therefore gives ``E = 0``, and no decision-directed sample for beat ``K``. The guard ahead of the opening symbol would otherwise enter them, and the ingress forms its samples before the gate has found the opening lane. The load on the beat after it sets the envelope.
+
+  ``K`` is the package constant ``ENV_LAG`` = 72 in both builds. It is a fixed number rather than a sum of unit latencies, so a retiming of the units leaves the envelope unchanged. The decision of beat ``m`` must have returned to the ingress before beat ``m + K`` reaches the envelope update, whatever the bubbles, and elaboration stops when the units outgrow it. It binds each decision-directed sample to a beat index, so bubbles never change which sample a beat uses. A sample of a beat before a clear never acts after it. In 16-QAM the refined sample therefore sets the amplitude for the first six beats, the envelope is held until beat ``K``, and from then on it follows the decisions.
 
   The decision-directed sample is right while the decisions are right, and the phase-dependent ring rule of the slicer keeps them right for an envelope error of about ±20 %. A signal of inner symbols alone is the same signal as one of outer symbols alone at a third of the amplitude, so no receiver can tell the two apart from the start of a continuous run. The refined sample is right at the start of a run whenever the first beats hold two or three rings, and the envelope then stays right whatever the ring mix becomes. In the burst build the preamble fixes the amplitude, because part A holds a known mix of inner and outer symbols.
 
@@ -223,7 +225,7 @@ The detector estimates, for every symbol ``k``, the carrier phase modulo a quadr
 Two weight tables are used. ``weight1`` gives 1, 4 and 8 for the inner, middle and outer class of 16-QAM. ``weight`` gives 1, 5 and 9 for the inner, middle and outer decided ring, close to the ratio 2 : 10 : 18 of the ring powers. Both give 1 for every QPSK symbol.
 
 Symbols that enter nothing
-  On the burst-start beat of the burst build, the symbols on lanes below the gate-opening symbol are *ahead of the start*. Throughout this section a symbol ahead of the start is handled exactly as a zero-magnitude symbol, so the guard never enters a tap, base or anchor of the burst. A *tap symbol* is a symbol that is neither zero magnitude nor saturated. Only tap symbols enter a window, a base or the anchor, because clipping moves the phase of a saturated symbol towards the diagonal. A saturated symbol is still decided, and it still serves as the quadrant predecessor of the symbol after it (see Output), since the differential code needs the direct predecessor. History before a clear consists of zero-magnitude symbols, and the anchor register starts at phase 0.
+  Throughout this section a symbol ahead of the start (see Flags) is handled exactly as a zero-magnitude symbol, so the guard never enters a tap, base or anchor of the burst. A *tap symbol* is a symbol that is neither zero magnitude nor saturated. Only tap symbols enter a window, a base or the anchor, because clipping moves the phase of a saturated symbol towards the diagonal. A saturated symbol is still decided, and it still serves as the quadrant predecessor of the symbol after it (see Output), since the differential code needs the direct predecessor. History before a clear consists of zero-magnitude symbols, and the anchor register starts at phase 0.
 
 Pass 1 (tentative decisions)
   The anchor ``A(k)`` of symbol ``k`` is ``psi`` of the most recent diagonal tap symbol on an earlier lane of the same beat, and when there is none, the anchor register ``AR(n)`` of the beat. For symbol ``k`` of 16-QAM, ``base1`` is ``psi`` of the most recent outer-class tap symbol among ``k-1 .. k-16``. When there is none, and always for QPSK, ``base1 = A(k)``. An outer symbol is the preferred base because its phase is three times less noisy than that of an inner one. ``D1`` is the set of ``i`` in 1 .. 16 for which symbol ``k-i`` is a diagonal tap symbol. The pass-1 window is 16 symbols whatever L, because a window of L diagonal taps is too noisy for the decisions that every later tap depends on. When ``D1`` is not empty::
