@@ -176,7 +176,7 @@ void pcr_ingress_align(pcr_ingress_t* st, const int* in_i, const int* in_q,
 static void substitute(const pcr_symbol_t* row, int lanes, int* sub) {
   int lane, next = -1;
   for (lane = lanes - 1; lane >= 0; lane--) {
-    if (!row[lane].sat && !row[lane].zero && !row[lane].ahead) next = lane;
+    if (!row[lane].sat && !row[lane].zero) next = lane;
     sub[lane] = next;
   }
   for (lane = 0; lane < lanes; lane++)
@@ -245,9 +245,8 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
         const pcr_symbol_t* stand_in = &symbols[pol][st->sub[pol][lane]];
         value[lane] = pcr_magnitude_estimate(stand_in->i, stand_in->q);
         lane_sum += value[lane];
-        threshold_sum +=
-            own->sat && !own->ahead ? pcr_magnitude_estimate(own->i, own->q) : value[lane];
-        clipped |= own->sat && !own->ahead;
+        threshold_sum += own->sat ? pcr_magnitude_estimate(own->i, own->q) : value[lane];
+        clipped |= own->sat;
       }
       /* a burst keeps the plain mean, which part A's known ring mix makes right, unless a symbol
          of the beat clipped */
@@ -263,7 +262,8 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
       have = st->sub[pol][0] >= 0;
       sample = blind;
     } else {
-      shift = n < st->loads + 5 ? 2 : 5;
+      /* a burst runs fast only on beats that lie inside its preamble */
+      shift = n < (st->loads == 2 ? 4 : st->loads + 5) ? 2 : 5;
       if (shift == 2 || mod == PCR_MOD_QPSK) {
         have = st->sub[pol][0] >= 0;
         sample = blind;
@@ -272,6 +272,8 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
         sample = st->decided[pol][slot];
       }
     }
+    /* the guard ahead of a gate opening above lane 0 would enter the sample */
+    if (st->start_lane > 0) have = 0;
     target = sample << 4;
     if (load)
       st->envelope[pol] = have ? target : 0;
@@ -291,6 +293,7 @@ void pcr_ingress_convert(pcr_ingress_t* st, pcr_symbol_t symbols[PCR_NUM_POL][PC
     st->last_phase[pol] = previous;
   }
 
+  st->guarded = st->start_lane > 0;
   st->start_lane = 0;
   st->beat++;
 }
@@ -305,7 +308,7 @@ void pcr_ingress_decided(pcr_ingress_t* st,
 
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     int64_t inner = 0, middle = 0, outer = 0, sample;
-    st->decided_valid[pol][slot] = st->sub[pol][0] >= 0;
+    st->decided_valid[pol][slot] = st->sub[pol][0] >= 0 && !st->guarded;
     if (!st->decided_valid[pol][slot]) continue;
     for (lane = 0; lane < lanes; lane++) {
       int stand_in = st->sub[pol][lane];

@@ -25,7 +25,7 @@
 #define PCR_LATENCY_BURST (PCR_LATENCY_CONT + PCR_LAT_DELAY)
 /* beats from a slicer decision to the envelope update that uses it, in both builds; fixed, as
    ENV_LAG in rtl/pcr_pkg.sv */
-#define PCR_ENV_LAG 64
+#define PCR_ENV_LAG 72
 #define PCR_REPORT_DEPTH 16
 #define PCR_GATE_SPAN 32
 #define PCR_SYNC_WORD 0x7D59BB49C5E51841ull
@@ -81,6 +81,7 @@ typedef struct {
   long long beat;
   int loads; /* beats that load the envelope: 1 for a run, 2 for a burst */
   int start_lane; /* lane of the gate-opening symbol on the burst-start beat, else 0 */
+  int guarded;    /* the beat just converted opened a burst above lane 0 */
 
   /* lane that stands in for each lane in the envelope samples, -1 without a usable lane */
   int sub[PCR_NUM_POL][PCR_MAX_LANES];

@@ -222,8 +222,8 @@ static void test_envelope_rules(void) {
   check(ingress.decided[0][1] == 8715 && ingress.decided_valid[0][1], name);
 
   /* 16-QAM: one magnitude refines to the middle ring, v = (107*4800) >> 7 = 4012, so load 501,
-     held from beat 6 to 63 while the input doubles, then ud(0) of rho 67 on thirds of inner,
-     middle and outer: E(64) = 64192 + ((5393 << 4) - 64192) >> 5 */
+     held from beat 6 to 71 while the input doubles, then ud(0) of rho 67 on thirds of inner,
+     middle and outer: E(72) = 64192 + ((5393 << 4) - 64192) >> 5 */
   pcr_ingress_clear(&ingress, LANES, 0, 0);
   for (beat = 0; beat <= PCR_ENV_LAG; beat++) {
     int amplitude = beat < 6 ? 100 : 200;
@@ -234,7 +234,7 @@ static void test_envelope_rules(void) {
   snprintf(name, sizeof name,
            "16-QAM envelope held until beat %d, then %d from the decisions, expected 506",
            PCR_ENV_LAG, env[0]);
-  check(PCR_ENV_LAG == 64 && held && env[0] == 506 && env[1] == 506, name);
+  check(PCR_ENV_LAG == 72 && held && env[0] == 506 && env[1] == 506, name);
 
   /* QPSK keeps the blind sample: E(6) = 68400 + ((8550 << 4) - 68400) >> 5 */
   pcr_ingress_clear(&ingress, LANES, 0, 0);
@@ -318,12 +318,13 @@ static void test_envelope_rules(void) {
         "saturated symbol gets reliability 0 and the same decision");
 
   /*
-   * a burst opening on lane 40: the guard on lanes 0 to 39, loud and with a clipped symbol, takes
-   * lane 40, so the envelope equals that of a beat of lane 40's symbol alone, and the clipped
-   * guard symbol does not switch 16-QAM to the refined sample
+   * a burst opening on lane 40 takes no envelope sample on its first beat, whatever the guard on
+   * lanes 0 to 39, and the load on the next beat sets the envelope as a burst opening on lane 0
+   * sets it on its first beat
    */
   {
     int reference[PCR_NUM_POL], guard_i[PCR_NUM_POL * LANES], guard_q[PCR_NUM_POL * LANES];
+    int nibbles[PCR_NUM_POL * LANES] = {0};
     pcr_ingress_clear(&ingress, LANES, 0, 0);
     pcr_ingress_restart(&ingress);
     for (lane = 0; lane < PCR_NUM_POL * LANES; lane++) {
@@ -338,15 +339,21 @@ static void test_envelope_rules(void) {
       guard_i[lane] = guard_i[LANES + lane] = 400;
       guard_q[lane] = guard_q[LANES + lane] = -300;
     }
-    guard_i[5] = 511;
     pcr_ingress_beat(&ingress, guard_i, guard_q, PCR_MOD_QAM16, symbols, env);
-    snprintf(name, sizeof name,
-             "lanes ahead of the burst start left out of the sample: ENV %d %d, expected %d %d",
-             env[0], env[1], reference[0], reference[1]);
-    check(env[0] == reference[0] && env[1] == reference[1] && symbols[0][39].ahead &&
-              !symbols[0][40].ahead,
+    pcr_ingress_decided(&ingress, (const pcr_symbol_t(*)[PCR_MAX_LANES])symbols, nibbles);
+    snprintf(name, sizeof name, "burst opening on lane 40: ENV %d %d on its first beat, expected 0",
+             env[0], env[1]);
+    check(env[0] == 0 && env[1] == 0 && !ingress.decided_valid[0][0] &&
+              !ingress.decided_valid[1][0] && symbols[0][39].ahead && !symbols[0][40].ahead,
           name);
-    check(ingress.start_lane == 0, "start lane applies to the burst-start beat only");
+    for (lane = 0; lane < PCR_NUM_POL * LANES; lane++) {
+      guard_i[lane] = 150;
+      guard_q[lane] = 100;
+    }
+    pcr_ingress_beat(&ingress, guard_i, guard_q, PCR_MOD_QAM16, symbols, env);
+    snprintf(name, sizeof name, "reload on the next beat: ENV %d %d, expected %d %d", env[0],
+             env[1], reference[0], reference[1]);
+    check(env[0] == reference[0] && env[1] == reference[1] && !symbols[0][0].ahead, name);
   }
 }
 
