@@ -36,7 +36,7 @@ package pcr_pkg;
 
   // ENV_LAG is fixed rather than summed from the unit latencies, so retiming a unit leaves the
   // envelope bits unchanged; pcr_ingress_envelope stops elaboration if the loop outgrows it
-  localparam int unsigned ENV_LAG = 80;
+  localparam int unsigned ENV_LAG = 72;
   localparam int unsigned SAMPLE_W = 15;
 
   // tracker
