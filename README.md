@@ -112,8 +112,10 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
 | setup slack of the burst build not met at full size (`synth`) | -46.5 ps in the netlist report after two rounds of retiming, 30 endpoints: the burst gate's count loop (-46.5 ps), the rate seed into the ramp (-35 ps), the preamble seed into the sync search (-25 ps), the report counters (-17 ps) and the envelope refinement (-11 ps). The continuous build meets the clock (+48.5 ps). Slack varies by up to about 50 ps between runs |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
-| clipped QPSK symbols | they still enter the tracker's pairs. The detector's taps, bases and anchor leave every saturated symbol out in the specification and the model, and the RTL does not follow yet |
-| a burst starting on lane 47 | lanes 0 to 46 of its first beat still enter the tracker beat. The detector and the envelope samples leave them out in the specification and the model, and the RTL does not follow yet |
+| clipped QPSK symbols | they still enter the tracker's pairs. The detector leaves every saturated symbol out of its taps, bases and anchor |
+| a burst starting on lane 47 | lanes 0 to 46 of its first beat still enter the tracker beat. The detector leaves the lanes below `sb.burst.open_lane` out, but nothing drives that field yet |
+| envelope of a burst that opens above lane 0 | the algorithm takes no envelope sample on such a burst-start beat, so its load gives 0, and no decision-directed sample from it. The RTL still takes both, because the opening lane reaches neither the envelope update nor `pcr_amp`, so such a burst can differ from the model in the envelope of its first beats |
+| mutant table holds 27 rows | rows 32 to 34 left with the three-pass detector, and three rows must be drawn to take their places |
 | noise-free decoding away from `INIT_OFFSET` | the specification gives no start symbol for exact decoding when the offset is not the programmed one. The tests start their decode check at beat 96 there |
 | decode check of the scoreboard | it checks 16-QAM from L + 1 symbols after the first diagonal symbol, while the specification promises L + 32, so a test that started its check at the first beat could fail on behaviour that the specification allows |
 | `GAIN` with `kr` not above `kw` | the recursion is unstable there. `doc/capture.rst` leaves the behaviour unspecified, and no test writes such a value |
