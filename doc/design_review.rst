@@ -329,7 +329,7 @@ One reviewer read the requirements and the revised plan and worked cases with sm
    * - FR-5
      - Four passes with 16-symbol windows before ``k`` give 1.72e-3 bypassed, and the tracker's factor of 1.16 at that time takes ``review`` to 1.995e-3, with no margin that 3 M bits resolve.
      - serious
-     - The look-ahead and the tracker are budgeted together, with the tracker's share at ``SNR_ref`` at 1.08 or less for 16-QAM in the continuous build. The specified detector has four passes, centred 16-symbol windows in passes 2 and 3 and no tap limit, and gives 1.713e-3 bypassed and 1.950e-3 with the present tracker (factor 1.14). With a share of 1.08 that is about 1.86e-3, three times the scatter between seeds below the limit. Windows of 16 symbols before ``k`` were rejected, because they lose more than the three-pass detector at a residual of 0.003 Rs.
+     - The look-ahead and the tracker are budgeted together, with the tracker's share at ``SNR_ref`` at 1.08 or less for 16-QAM in the continuous build. The specified detector has four passes, centred 16-symbol windows in passes 2 and 3 and no tap limit, and gives 1.715e-3 bypassed and 1.964e-3 with the present tracker (factor 1.15). With a share of 1.08 that is about 1.85e-3, three times the scatter between seeds below the limit. Windows of 16 symbols before ``k`` were rejected, because they lose more than the three-pass detector at a residual of 0.003 Rs.
      - ``make review``, ``make acquisition``, ``make penalty``, ``make genie``
    * - FR-6
      - The rate seed from the difference of two 32-symbol half means has a standard deviation four to five times that of a quadratic fit to the accumulated phase over the rest of part A.

@@ -58,7 +58,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - static offset within ±0.12 Rs of ``INIT_OFFSET``, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.16 times
+     - worst 1.13 times
      - ``capture``
      - 3.1 M per offset
      - met
@@ -70,7 +70,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - 80 GHz/µs sweep, 16-QAM
      - no run above 16 symbols
-     - longest run 26 symbols, 8 of 16 sweeps above 16
+     - longest run 26 symbols, 9 of 16 sweeps above 16
      - ``chirp``
      - 8.4 M per run
      - missed by 10 symbols
@@ -82,13 +82,13 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3
-     - 1.950e-3
+     - 1.964e-3
      - ``review``
      - 3.1 M
      - met
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
      - 2e-3
-     - 1.776e-3 and 1.807e-3 (seeds 7 and 8)
+     - 1.745e-3 and 1.791e-3 (seeds 7 and 8)
      - ``acquisition``
      - 4.2 M per seed
      - met
@@ -100,7 +100,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - burst static offsets across ±0.25 Rs, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.10 times
+     - worst 1.07 times
      - ``burst_capture``
      - 1.0 M per offset
      - met
@@ -112,7 +112,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - 80 GHz/µs sweep over a burst payload, 16-QAM
      - no run above 16 symbols
-     - longest run 33 symbols in the 5 bursts that held the carrier, carrier lost in 3 of 8 bursts
+     - longest run 26 symbols in the 5 bursts that held the carrier, carrier lost in 3 of 8 bursts
      - ``burst_chirp``
      - 8.4 M per burst
      - missed
@@ -135,7 +135,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-Two targets are missed. ``chirp`` makes 16-QAM runs of up to 26 symbols against the limit of 16, in the tracker's acquisition. In ``burst_chirp`` the tracker loses the carrier in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK, and the 16-QAM bursts that hold it make runs of up to 33 symbols against the limit of 16. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+Two targets are missed. ``chirp`` makes 16-QAM runs of up to 26 symbols against the limit of 16, in the tracker's acquisition. In ``burst_chirp`` the tracker loses the carrier in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK, and the 16-QAM bursts that hold it make runs of up to 26 symbols against the limit of 16. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -163,14 +163,14 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
      - 2
      - 21.52 dB
      - 19.18 dB
-     - 19.17 dB
-     - -0.00 dB
+     - 19.18 dB
+     - 0.00 dB
      - -2.35 dB
    * - 16-QAM
      - 4
      - 18.52 dB
      - 17.83 dB
-     - 17.85 dB
+     - 17.86 dB
      - 0.02 dB
      - -0.69 dB
    * - 16-QAM
@@ -261,28 +261,28 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
    * - block look-ahead, tracker bypassed
      - four passes in place of chained decisions, the tap rules of the specification, 10 bit phase, the binned ring rule and an envelope estimated from the data
      - 17.49 dB
-     - 1.713e-3
+     - 1.715e-3
      - 10.63 dB
      - 1.480e-3
      - ``penalty``, ``genie``
    * - tracking at zero offset
      - frequency noise of the tracker, gears from (4, 10) on
      - 17.56 dB
-     - 1.950e-3
+     - 1.964e-3
      - 10.64 dB
      - 1.485e-3
      - ``penalty``, ``genie``
    * - burst payload after the preamble
      - seed error of each burst and frequency noise of the tracking pair, which applies from the seed
      - not measured
-     - 1.776e-3, 1.807e-3
+     - 1.745e-3, 1.791e-3
      - not measured
      - 1.510e-3, 1.471e-3
      - ``acquisition``
 
 The genie takes the quadrant step of symbol ``k`` against the true quadrant of symbol ``k-1``, while every decision-directed detector takes it against a decision, which doubles the quadrant errors as in the known-carrier chain. This is why the QPSK genie lies below the known-carrier chain, and it is the whole gap between the genie and the serial detector for QPSK, which has no sub-point to decide.
 
-For 16-QAM the tracking line is 1.14 times the bypassed line, and ``review`` meets its limit with 2.5 % to spare. The look-ahead and the tracker are budgeted together, with the tracker's share at ``SNR_ref`` at 1.08 times the bypassed line or less. With that share the detector gives about 1.86e-3, 7 % below the limit. On seeds 7 to 11 the bypassed BER of the same point is 1.714e-3, 1.769e-3, 1.659e-3, 1.742e-3 and 1.718e-3, a standard deviation of 2.4 %, so the margin is about three times the scatter of one 3.1 M bit count.
+For 16-QAM the tracking line is 1.15 times the bypassed line, and ``review`` meets its limit with 1.8 % to spare. The look-ahead and the tracker are budgeted together, with the tracker's share at ``SNR_ref`` at 1.08 times the bypassed line or less. With that share the detector gives about 1.85e-3, 7 % below the limit. On seeds 7 to 11 the bypassed BER of the same point is 1.717e-3, 1.762e-3, 1.655e-3, 1.745e-3 and 1.708e-3, a standard deviation of 2.4 %, so the margin is about three times the scatter of one 3.1 M bit count.
 
 The burst line is measured with other bursts, offsets and ``GAIN`` than the lines above it (see the burst section), so it gives the BER at ``SNR_ref`` alone. Its 16-QAM BER lies between the bypassed and the tracking lines, because its tracking pair applies from the seed while the continuous count from beat 128 includes wider gears.
 
@@ -374,7 +374,7 @@ The specified detector still makes runs above 16 symbols in the sweep with the t
 Capture
 -------
 
-The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.55e-4 for 16-QAM and 3.45e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.16 (-0.08 Rs about 0), and the worst QPSK ratio is 1.08 (-0.04 Rs about 0). The acquisition pair of the reset value of ``GAIN`` is 2^-2 and 2^-6, because a pair of 2^-1 and 2^-5 slipped at -0.12 Rs to an alias 0.5 Rs away. The ±0.25 Rs capture of the specification needs the preamble seed of the burst build and is measured by ``burst_capture``.
+The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.56e-4 for 16-QAM and 3.45e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.13 (-0.08 Rs about 0), and the worst QPSK ratio is 1.08 (-0.04 Rs about 0). The acquisition pair of the reset value of ``GAIN`` is 2^-2 and 2^-6, because a pair of 2^-1 and 2^-5 slipped at -0.12 Rs to an alias 0.5 Rs away. The ±0.25 Rs capture of the specification needs the preamble seed of the burst build and is measured by ``burst_capture``.
 
 Chirp
 -----
@@ -393,64 +393,64 @@ The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero off
      - BER from beat 128, down
    * - 16-QAM
      - 7
-     - 9 (9)
-     - 25 (12)
-     - 15 (15)
-     - 5.78e-04
-     - 5.59e-04
+     - 6 (4)
+     - 25 (7)
+     - 18 (18)
+     - 5.69e-04
+     - 5.53e-04
    * - 16-QAM
      - 8
      - 17 (9)
-     - 16 (6)
+     - 16 (5)
      - 16 (12)
-     - 5.56e-04
+     - 5.50e-04
      - 5.70e-04
    * - 16-QAM
      - 9
      - 21 (12)
      - 14 (5)
      - 13 (5)
-     - 5.50e-04
+     - 5.51e-04
      - 5.43e-04
    * - 16-QAM
      - 10
      - 6 (5)
      - 22 (7)
-     - 13 (9)
+     - 13 (11)
      - 5.29e-04
-     - 5.55e-04
+     - 5.61e-04
    * - 16-QAM
      - 11
      - 11 (8)
-     - 14 (14)
-     - 26 (4)
-     - 5.71e-04
+     - 13 (11)
+     - 26 (6)
+     - 5.74e-04
      - 5.52e-04
    * - 16-QAM
      - 12
      - 14 (9)
-     - 19 (9)
-     - 19 (11)
-     - 5.49e-04
-     - 5.41e-04
+     - 19 (10)
+     - 19 (14)
+     - 5.51e-04
+     - 5.42e-04
    * - 16-QAM
      - 13
      - 17 (9)
-     - 22 (22)
+     - 18 (18)
      - 17 (14)
-     - 6.41e-04
-     - 6.01e-04
+     - 6.43e-04
+     - 6.02e-04
    * - 16-QAM
      - 14
      - 16 (9)
      - 15 (4)
      - 17 (12)
-     - 5.57e-04
-     - 5.22e-04
+     - 5.62e-04
+     - 5.27e-04
 
-Every QPSK run stays at or below 5 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the first symbol of the last beat by 0.0017 to 0.0030 Rs, of which 0.0023 Rs is the sweep between that symbol and the centre of the beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 5.2e-4 and 6.4e-4 with the sweep and between 5.5e-4 and 5.8e-4 without it.
+Every QPSK run stays at or below 5 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the first symbol of the last beat by 0.0017 to 0.0030 Rs, of which 0.0023 Rs is the sweep between that symbol and the centre of the beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 5.3e-4 and 6.4e-4 with the sweep and between 5.5e-4 and 5.8e-4 without it.
 
-The 16-QAM target is missed in 8 of the 16 swept runs, by up to 10 symbols (26 on seed 11 downwards). Every run above 16 symbols ends by beat 40, in the acquisition transient of the sweep, except one of 22 symbols on seed 13 upwards that ends in beat 139. In that transient the residual frequency exceeds the detector's tolerance from beat 2 to about beat 33 even with an exact measurement (see the capture analysis). Without the sweep, seeds 8, 9 and 13 also make runs of 17 to 21 symbols in the first 68 beats, which the target does not count. The three-pass detector of the previous specification missed the target in 3 of the 16 swept runs with the same tracker, by up to 4 symbols. The four-pass detector tolerates a static residual better (see the detector variants), but its decision-directed passes follow a residual above that tolerance for longer, so the target rests on a tracker whose applied frequency does not lag the sweep.
+The 16-QAM target is missed in 9 of the 16 swept runs, by up to 10 symbols (26 on seed 11 downwards). Seven of those runs end by beat 40, in the acquisition transient of the sweep, and two of 18 symbols end in beats 147 and 646. In that transient the residual frequency exceeds the detector's tolerance from beat 2 to about beat 33 even with an exact measurement (see the capture analysis). Without the sweep, seeds 8, 9 and 13 also make runs of 17 to 21 symbols in the first 68 beats, which the target does not count. The three-pass detector of the previous specification missed the target in 3 of the 16 swept runs with the same tracker, by up to 4 symbols. The four-pass detector tolerates a static residual better (see the detector variants), but its decision-directed passes follow a residual above that tolerance for longer, so the target rests on a tracker whose applied frequency does not lag the sweep.
 
 Burst build
 -----------
@@ -471,13 +471,13 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - bits
    * - 16-QAM
      - 7
-     - 1.776e-3
-     - 1.762e-3
+     - 1.745e-3
+     - 1.714e-3
      - 4,194,304
    * - 16-QAM
      - 8
-     - 1.807e-3
-     - 1.849e-3
+     - 1.791e-3
+     - 1.828e-3
      - 4,194,304
    * - QPSK
      - 7
@@ -490,9 +490,9 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - 1.518e-3
      - 2,097,152
 
-The BER of the first 1024 payload symbols is close to that of the whole payload, so the tracker adds little acquisition loss after the seed. The 16-QAM payload lies 10 % below the limit, against 2.5 % for the continuous build at the same Es/N0 (see the design review case below).
+The BER of the first 1024 payload symbols is close to that of the whole payload, so the tracker adds little acquisition loss after the seed. The 16-QAM payload lies at least 10 % below the limit, against 1.8 % for the continuous build at the same Es/N0 (see the design review case below).
 
-``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (5.51e-4 for 16-QAM and 3.59e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.10 for 16-QAM (-0.20 Rs) and 1.13 for QPSK (+0.05 Rs).
+``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (5.50e-4 for 16-QAM and 3.59e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.07 for 16-QAM (-0.20 Rs) and 1.13 for QPSK (+0.05 Rs).
 
 ``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The tracker starts from ``w_seed`` and ``r_seed``. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
 
@@ -511,57 +511,57 @@ The BER of the first 1024 payload symbols is close to that of the whole payload,
      - up
      - 26
      - 32,135
-     - 8.25e-03
-     - 2.04e-02
+     - 8.24e-03
+     - 1.67e-02
    * - 16-QAM
      - 7
      - down
-     - 33
-     - 29,402
-     - 7.66e-03
-     - 2.14e-02
+     - 24
+     - 29,105
+     - 7.67e-03
+     - 2.54e-02
    * - 16-QAM
      - 8
      - up
-     - 32
-     - 28,121
+     - 24
+     - 28,118
      - 7.30e-03
-     - 3.25e-02
+     - 2.94e-02
    * - 16-QAM
      - 8
      - down
      - 22
      - 32,257
-     - 9.32e-03
-     - 2.44e-01
+     - 9.24e-03
+     - 2.42e-01
    * - 16-QAM
      - 9
      - up
      - 29,262
      - 948,097
-     - 2.90e-01
-     - 1.64e-01
+     - 2.88e-01
+     - 1.65e-01
    * - 16-QAM
      - 9
      - down
-     - 26,645
-     - 692,061
-     - 3.36e-01
-     - 2.03e-01
+     - 540,382
+     - 1,048,574
+     - 4.62e-01
+     - 2.05e-01
    * - 16-QAM
      - 10
      - up
      - 21
-     - 25,927
-     - 7.19e-03
-     - 2.35e-01
+     - 27,243
+     - 7.21e-03
+     - 2.31e-01
    * - 16-QAM
      - 10
      - down
-     - 14,675
-     - 245,486
-     - 1.17e-01
-     - 1.85e-01
+     - 29,937
+     - 574,481
+     - 2.99e-01
+     - 1.90e-01
    * - QPSK
      - 7
      - up
@@ -619,9 +619,9 @@ The BER of the first 1024 payload symbols is close to that of the whole payload,
      - 9.29e-01
      - 1.10e-02
 
-A run of thousands of symbols means that the tracker has lost the carrier, which happens in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK. The 16-QAM bursts that hold the carrier still make runs of 21 to 33 symbols, and their first 1024 payload symbols have a BER of 2.0e-2 to 2.4e-1. The tracking pair corrects an error of ``r_seed`` only over its time constant of 256 beats. ``r_seed`` is estimated from the difference of two 32-symbol means of the preamble, and its error is expected to scatter by a large part of the sweep rate, so the extrapolated reference can reach the alias limit of Rs/8 before the error is corrected. That scatter has not been measured by a make target. The wider gears of the reset value of ``GAIN`` would learn the rate within the burst, but their noise would then fall on the payload of every burst. The burst build therefore misses the sweep target with this setting.
+A run of thousands of symbols means that the tracker has lost the carrier, which happens in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK. The 16-QAM bursts that hold the carrier still make runs of 21 to 26 symbols, and their first 1024 payload symbols have a BER of 1.7e-2 to 2.4e-1. The tracking pair corrects an error of ``r_seed`` only over its time constant of 256 beats. ``r_seed`` is estimated from the difference of two 32-symbol means of the preamble, and its error is expected to scatter by a large part of the sweep rate, so the extrapolated reference can reach the alias limit of Rs/8 before the error is corrected. That scatter has not been measured by a make target. The wider gears of the reset value of ``GAIN`` would learn the rate within the burst, but their noise would then fall on the payload of every burst. The burst build therefore misses the sweep target with this setting.
 
 Design review case
 ------------------
 
-For 16-QAM at L = 8 the continuous data path is held to the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset and gives 1.950e-3. The loss budget gives its parts. The four-pass look-ahead costs 8 % in BER against the decision-directed serial detector and the tracker adds 14 %, so the margin depends on the tracker's share (see the loss budget). The burst build has more margin (``acquisition``), because its tracking pair applies from the seed.
+For 16-QAM at L = 8 the continuous data path is held to the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset and gives 1.964e-3. The loss budget gives its parts. The four-pass look-ahead costs 8 % in BER against the decision-directed serial detector and the tracker adds 15 %, so the margin depends on the tracker's share (see the loss budget). The burst build has more margin (``acquisition``), because its tracking pair applies from the seed.

@@ -85,12 +85,12 @@ Every figure below was produced by the make target named beside it. The performa
 | genie-aided serial detector at L = 8, Es/N0 at BER 1e-3, 16-QAM / QPSK | | 17.18 dB / 10.10 dB | `genie` |
 | block look-ahead against the serial detector at BER 1e-3, L = 8, 16-QAM / QPSK | stated, no limit | 0.10 dB / -0.06 dB | `lookahead` |
 | estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.07 dB / 0.01 dB | `penalty` |
-| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.16 / 1.08 times | `capture` |
-| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.10 / 1.13 times | `burst_capture` |
-| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 26 (8 of 16 sweeps above 16) / 5 | `chirp` |
+| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.13 / 1.08 times | `capture` |
+| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.07 / 1.13 times | `burst_capture` |
+| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 26 (9 of 16 sweeps above 16) / 5 | `chirp` |
 | 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | carrier lost in 3 / 7 of 8 bursts | `burst_chirp` |
-| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.78e-3 and 1.81e-3 / 1.51e-3 and 1.47e-3 | `acquisition` |
-| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.95e-3 | `review` |
+| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.75e-3 and 1.79e-3 / 1.51e-3 and 1.47e-3 | `acquisition` |
+| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.96e-3 | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +48.5 ps / -46.5 ps in the netlist report (0 / 30 failing endpoints), met with 67 ps / 64 ps to spare by the layout estimate | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2 | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 9 proof files passed | `formal` |
@@ -103,7 +103,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 
 | issue | reason |
 | --- | --- |
-| 16-QAM chirp target missed (`chirp`) | longest run 26 in 8 of 16 sweeps, all but one ending by beat 40, while the tracker acquires. Before the rate is learned, the 8-beat lag alone leaves up to 0.04 Rs of residual, against a detector tolerance of about 0.008 Rs. The four-pass detector follows such a residual for longer than the three-pass one did (21 in 3 of 16 sweeps), so the target rests on a tracker that does not lag |
+| 16-QAM chirp target missed (`chirp`) | longest run 26, 9 of 16 sweeps above 16, seven of them ending by beat 40 while the tracker acquires. Before the rate is learned, the 8-beat lag alone leaves up to 0.04 Rs of residual, against a detector tolerance of about 0.008 Rs. The four-pass detector follows such a residual for longer than the three-pass one did (21 in 3 of 16 sweeps), so the target rests on a tracker that does not lag |
 | burst chirp target missed (`burst_chirp`) | the rate seed from two half-window means of part A is too noisy for the tracking gains, so the tracker loses the carrier in 3 of 8 16-QAM and 7 of 8 QPSK bursts. A fit of the rate to the unwrapped part-A phase is the likely cure and is not built |
 | burst build needs a `GAIN` write for its targets | the burst targets write `GAIN` = 0x0000_F762 (tracking gains from the seed). With the reset value the wide gears' noise falls on the whole short payload |
 | tests `middle_only`, `ring_mix_lead`, `ring_mix_start` | the specification and the model now follow the phase through middle-ring runs (pass-1 anchor) and set the amplitude for a start of middle and outer rings (lowered outer threshold of the refined sample), and a replay of every run of the three tests on the model decodes exactly. The tests still fail until the RTL implements the four-pass detector and the new envelope rule |
