@@ -369,6 +369,8 @@ The variants below were measured with the perf driver on modified copies of the 
 
 A window of past symbols lags the carrier phase by its mean age times the residual frequency. The four-pass detector with past windows of 16 symbols halves the BER gap to the serial detector at zero offset, but it loses more than the three-pass detector at a residual of 0.003 Rs and makes much longer runs in the sweep. Taps after ``k`` centre the window on the symbol, so at a residual of 0.003 Rs the same passes make 39 % fewer bit errors than the three-pass detector. The tap limit of 64 LSB no longer pays once the window is centred, because it leaves out right taps at zero offset and the centred window already bounds the lag. Windows of up to 8 symbols after ``k`` were the widest tried that keep 16 taps per lane, the count that the architecture allows in an intermediate pass. A fifth pass gains nothing that the seeds resolve.
 
+The fourth pass adds six register stages (``LAT_MSDD`` from 19 to 25), and the 16-symbol windows fit the six stages of a pass once the total weight is summed beside the tap tree rather than in the window stage. The area is an estimate from a synthesis of one refinement pass alone at the slow corner (19,196 um2 with 16 taps against 12,756 um2 with 8), not from ``make synth``: the four-pass detector takes about 31,000 um2 more per polarization than the three-pass one, about 1.55 times its area, or about 62,000 um2 for both instances.
+
 The specified detector still makes runs above 16 symbols in the sweep with the tracker of this specification, both in the acquisition (the first 40 beats) and later, and without the sweep it makes runs of 17 to 21 symbols on seeds 8, 9 and 13. The three-pass detector made fewer of them under the same tracker. The runs come from the residual frequency of the tracker. The ``chirp`` target therefore rests on the tracker bringing its residual within the tolerance of the detector, and the table of the ``chirp`` section gives the figures of this detector with the present tracker.
 
 Capture
