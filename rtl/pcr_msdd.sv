@@ -480,9 +480,9 @@ module pcr_msdd
   `PCR_ASSERT(OutputKnown, valid_o |-> !$isunknown({polar_o, sb_o}))
   `PCR_ASSERT(OutputHistoryHolds, !valid_q[STAGE_LAST] |=> $stable(output_history_q))
 
-  // the output keeps the within-quadrant offset of pass 3, so the slicer sees ring_3
+  // the output keeps the within-quadrant offset of the last pass, so the slicer sees its ring
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
-    `PCR_ASSERT(OffsetOfPassThree,
+    `PCR_ASSERT(OffsetOfLastPass,
                 valid_o |-> fold8(polar_o[lane].phase) == $past(fold8(error_q[PASSES][lane])))
     `PCR_ASSERT(
         QpskRingInner,
