@@ -6,6 +6,7 @@ rtl/pcr_regs.sv
 rtl/pcr_ingress_compress.sv
 rtl/pcr_ingress_scale.sv
 rtl/pcr_substitute.sv
+rtl/pcr_ingress_sample.sv
 rtl/pcr_ingress_envelope.sv
 rtl/pcr_ingress_gate.sv
 rtl/pcr_ingress.sv
@@ -19,6 +20,7 @@ rtl/pcr_msdd_norm.sv
 rtl/pcr_msdd_thresholds.sv
 rtl/pcr_msdd_decide.sv
 rtl/pcr_msdd_refine.sv
+rtl/pcr_msdd_anchor.sv
 rtl/pcr_msdd.sv
 rtl/pcr_slice.sv
 rtl/pcr_amp.sv

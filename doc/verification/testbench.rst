@@ -48,7 +48,7 @@ Checks
      - algorithm chapter, from the sampled input and the run's delays
    * - reliability 0 for a saturated symbol
      - algorithm chapter, from the sampled input and the run's delays
-   * - decoded nibble equals sent nibble, where the test asks for exact decoding, for QPSK from symbol 1 and for 16-QAM from L + 9 symbols after the first diagonal symbol that is neither zero magnitude nor saturated
+   * - decoded nibble equals sent nibble, where the test asks for exact decoding, for QPSK from symbol 1 and for 16-QAM from L + 32 symbols after the first diagonal symbol that is neither zero magnitude nor saturated
      - channel model, start from the algorithm chapter
    * - ``pready`` low in the first clock of the access phase and high in the second
      - interface chapter

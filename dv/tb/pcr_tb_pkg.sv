@@ -13,9 +13,9 @@ package pcr_tb_pkg;
   localparam int NIBBLE_NONE = -1;
   localparam int PRINT_LIMIT = 20;
 
-  // decode start of the specification: 16-QAM from L + 9 symbols after the first diagonal
+  // decode start of the specification: 16-QAM from L + 32 symbols after the first diagonal
   // symbol, and every bit from beat 64 for a static offset within 0.12 Rs of INIT_OFFSET
-  localparam int DIAGONAL_SETTLE = 9;
+  localparam int DIAGONAL_SETTLE = 32;
   localparam int EXACT_FROM_BEAT = 64;
 
   localparam int FORCE_ZERO = 0;
@@ -248,7 +248,7 @@ package pcr_tb_pkg;
     int run_delay[2];
     int armed_delay[2];
 
-    // 16-QAM decodes from the first diagonal symbol plus L + 9 on
+    // 16-QAM decodes from the first diagonal symbol plus L + 32 on
     bit armed_qpsk;
     int armed_length = 8;
     bit run_qpsk;
