@@ -26,15 +26,15 @@ Number formats
    * - envelope ``ENV``
      - 12 bit unsigned
      - magnitude LSB with 3 fraction bits
-   * - tracker state ``W``, ``V``, ``REF``
+   * - tracker state ``W``, ``V``, ``W2``, ``V2``, ``REF``, ``F``
      - 28 bit two's complement
      - 2^28 LSB = one cycle per symbol (Rs)
-   * - rate ``R``
+   * - rates ``R``, ``R2``
      - 28 bit two's complement
      - same LSB per beat
    * - applied frequency ``w``
      - 24 bit two's complement
-     - 2^24 LSB = Rs, ``w = REF >>> 4``
+     - 2^24 LSB = Rs, ``w = F >>> 4``
    * - ramp accumulator ``B``
      - 24 bit, wrapping
      - 2^24 LSB = 2π
@@ -144,33 +144,44 @@ Phase step
 Frequency tracker
 -----------------
 
-The tracker is shared by both polarizations. It runs once per valid beat.
+The tracker is shared by both polarizations and runs once per valid beat. Two type-2 loops take the same measurement of every beat. The reference loop forms the fold reference ``REF``, which reaches the detector ``TRACK_LAG`` = 13 beats after the measurements that set it. The applied loop sets the frequency that derotates the beat, and it is read after it has taken the measurement of that same beat, so the applied frequency does not lag. A loop that is fast enough to follow a sweep from its first beat rings through a 13-beat reference latency and can slip to an alias Rs/4 away, so the fast loop is kept out of the fold path and the reference loop keeps gains that are slow against that latency.
 
-Reference and applied frequency
+Reference
   The fold reference of beat ``n`` is::
 
-    REF(n) = W(n-8) + 7*R(n-8)       (wrap28)
+    REF(n) = W(n-13) + 12*R(n-13)       (wrap28)
 
-  with ``W(m) = W0`` and ``R(m) = R0`` for ``m < 0``. After a clear in the continuous build ``W0 = INIT_OFFSET << 4`` and ``R0 = 0``. The applied frequency is ``w(n) = REF(n) >>> 4`` and the ramp rate is ``u(n) = R(n-8) >>> 10`` (18 bit), taken from the same beat of the state as the reference. With the bypass set, ``REF(n) = 0`` and ``u(n) = 0`` for every beat and the state below stays at zero.
+  where ``W`` and ``R`` belong to the reference loop. A clear or a seed that takes effect at beat ``n0`` with the initial frequency ``W0`` and rate ``R0`` sets ``W(m) = W0 + (m - n0 + 1)*R0`` and ``R(m) = R0`` for every ``m < n0``, so ``REF(n) = W0 + (n - n0)*R0`` for the 13 beats from ``n0``. After a clear ``n0 = 0``, ``W0 = INIT_OFFSET << 4`` and ``R0 = 0``. With the bypass set, ``REF(n) = 0`` for every beat and the state of both loops stays at zero.
 
 Detector
-  A pair is the symbol ``k`` and its predecessor on one polarization, so a beat has ``2*LANES`` pairs. Every pair has the residual::
+  A pair is the symbol ``k`` and its predecessor on one polarization, so a beat has ``2*LANES`` pairs. A symbol is *measurable* when it is neither zero magnitude nor saturated and, in the burst-start beat of the burst build, does not lie ahead of the gate-opening symbol. Every pair has the residual::
 
     f(k) = fold14((dphi(k) << 6) - (REF(n) >>> 12))
     fold14(v) = ((v + 8192) mod 16384) - 8192
 
-  A diagonal pair has two diagonal symbols. A middle pair has two 16-QAM symbols of class middle that are neither zero magnitude nor saturated. When the beat has at least one diagonal pair on either polarization, the masked pairs are its diagonal pairs. Otherwise they are its middle pairs with ``-3072 <= f(k) < 3072`` (±16.9°). ``e(n)`` is the sum of ``f`` over the masked pairs of both polarizations and ``N(n)`` their count.
+  A diagonal pair has two measurable diagonal symbols. A middle pair has two measurable 16-QAM symbols of class middle. When the beat has at least one diagonal pair on either polarization, the masked pairs are its diagonal pairs. Otherwise they are its middle pairs with ``-3072 <= f(k) < 3072`` (±16.9°). Each masked pair has a weight ``a(k)``: 4 for a 16-QAM pair of two outer-class symbols, 2 for a 16-QAM diagonal pair of one outer-class and one inner-class symbol, and 1 for every other pair (inner with inner, every QPSK pair and every middle pair). Over the masked pairs of both polarizations::
 
-  The two sub-points of the middle ring lie 53.13° apart, so after the fold a pair of opposite sub-points gives ``f`` near ±6712 (±36.87°) and a pair of the same sub-point gives ``f`` near 0. The window keeps only the latter, which measure the frequency like a diagonal pair. The middle pairs stand in only for a beat without a diagonal pair, so a signal with all rings keeps exactly the measurement of the diagonal pairs, and its loop gains and figures are unchanged. A run of middle-ring symbols alone is still tracked, but the window limits the pull-in. Pairs of the same sub-point leave the window when the residual offset exceeds 16.9° per symbol (0.047 Rs), and beyond 20° (0.055 Rs) pairs of opposite sub-points enter it, where the loop can settle 0.125 Rs away. The middle pairs are therefore meant to hold a rate that the diagonal pairs have acquired. With ``N(n) > 0``, ``(m, s) = recip(N(n))`` and::
+    e1(n) = sum of a(k) * f(k)
+    N(n)  = sum of a(k)
 
-    eps(n) = (e(n) * m) << (12 - s)      (28 bit)
+  The phase of an outer symbol is about three times less noisy than that of an inner one, and the weights bring the noise of the measurement close to that of an inverse-variance mean. They stop at 4 because a middle symbol that the tentative class takes for an outer one enters a pair 26.6° off, and a larger weight gives that error more room.
 
-  ``recip(x)`` for ``x >= 1`` gives ``s = floor(log2 x) + 4`` and ``m = floor((2^(s+1) + x) / (2x))``, the integer in 8 .. 16 nearest to ``2^s / x``. The measurement of the absolute frequency is ``REF(n) + eps(n)``, which is unbiased whatever ``N``, so the reference delay does not enter the steady state.
+  The two sub-points of the middle ring lie 53.13° apart, so after the fold a pair of opposite sub-points gives ``f`` near ±6712 (±36.87°) and a pair of the same sub-point gives ``f`` near 0. The window keeps only the latter, which measure the frequency like a diagonal pair. The middle pairs stand in only for a beat without a diagonal pair, so a signal with all rings keeps exactly the measurement of the diagonal pairs. A run of middle-ring symbols alone is still tracked, but the window limits the pull-in. Pairs of the same sub-point leave the window when the residual offset exceeds 16.9° per symbol (0.047 Rs), and beyond 20° (0.055 Rs) pairs of opposite sub-points enter it, where the loop can settle 0.125 Rs away. The middle pairs are therefore meant to hold a rate that the diagonal pairs have acquired.
+
+  ``recip(x)`` for ``x >= 1`` gives ``s = floor(log2 x) + 4`` and ``m = floor((2^(s+1) + x) / (2x))``, the integer in 8 .. 16 nearest to ``2^s / x``. With ``N(n) > 0`` and ``(m, s) = recip(N(n))`` the beat is folded a second time, about its own first mean::
+
+    mu(n)   = (e1(n) * m) >>> s
+    c_hi(n) = sum of a(k) over the masked pairs with f(k) - mu(n) >= 8192
+    c_lo(n) = sum of a(k) over the masked pairs with f(k) - mu(n) < -8192
+    e2(n)   = e1(n) + 16384*(c_lo(n) - c_hi(n))
+    eps(n)  = (e2(n) * m * 4096) >>> s                (28 bit)
+
+  ``N`` is at most 384, so ``s`` is at most 12 and ``eps`` is a left shift of ``e2 * m`` by ``12 - s``. ``e2`` is the weighted sum of the residuals after each has been moved by a multiple of π/2 into the quarter circle centred on ``mu``, on the same pairs, so the second fold needs no new mask or weight. A residual that noise has carried across ±π/4 of a lagging ``REF`` folds towards the reference and pulls the first mean with it, and the second fold returns it to the side of the true frequency. The measurement of the absolute frequency is ``y(n) = REF(n) + eps(n)``, which does not depend on ``N`` apart from the rounding of ``recip``. A beat with ``N(n) = 0``, and every beat before a clear or seed, carries no measurement.
 
 Update
-  The state is held relative to the reference: ``V(n) = W(n) - REF(n+1)``. With ``dref(n) = wrap28(REF(n+1) - REF(n))`` and the gain pair ``(kw, kr)`` of beat ``n``::
+  Each loop is held relative to the reference, ``V(n) = W(n) - REF(n+1)``, so that the one-beat recursion works on small quantities. With ``dref(n) = wrap28(REF(n+1) - REF(n))`` and the gain pair ``(kw, kr)`` of the loop at beat ``n``::
 
-    if N(n) > 0 and the measurement is valid:
+    if beat n carries a measurement:
         R(n) = R(n-1) + (eps(n) >>> kr) - (V(n-1) >>> kr)
         V(n) = V(n-1) - dref(n) + R(n-1) + (eps(n) >>> kw) - (V(n-1) >>> kw)
     else:
@@ -178,15 +189,44 @@ Update
         V(n) = V(n-1) - dref(n) + R(n-1)
     W(n) = REF(n+1) + V(n)
 
-  All sums wrap at 28 bits, and ``V(-1) = 0``. This is the alpha-beta (type 2) recursion ``W(n) = W(n-1) + R(n-1) + 2^-kw * (REF(n) + eps(n) - W(n-1))``, written so that the only quantities in the one-beat loop are small. Measurements of beats before a clear are never valid after it.
+  All sums wrap at 28 bits. This is the alpha-beta recursion ``W(n) = W(n-1) + R(n-1) + 2^-kw * (y(n) - W(n-1))``, in which ``W(n-1)`` is the prediction of the frequency of beat ``n``. The reference loop ``(V, R, W)`` runs with the gains of ``GAIN`` and the applied loop ``(V2, R2, W2)`` with those of ``APPLY_GAIN``, on the same ``eps``, ``REF`` and ``dref``. A clear or seed at beat ``n0`` sets ``V(n0-1) = V2(n0-1) = 0`` and ``R(n0-1) = R2(n0-1) = R0``.
+
+Applied frequency
+  The frequency applied to beat ``n`` is the applied loop's estimate after the measurement of beat ``n``::
+
+    F(n) = REF(n) + V2(n-1) + (eps(n) >>> kw2) - (V2(n-1) >>> kw2)    with a measurement
+    F(n) = REF(n) + V2(n-1)                                          without one
+    w(n) = F(n) >>> 4                                                (24 bit)
+    u(n) = R2(n) >>> 10                                              (18 bit)
+
+  where ``kw2`` is the frequency gain of the applied loop at beat ``n``. ``F(n)`` equals ``W2(n) - R2(n-1)`` and wraps at 28 bits. With the bypass set, ``w(n) = 0`` and ``u(n) = 0``.
 
 Gear
-  The gain pair narrows in steps from the acquisition pair ``(ACQ_KW, ACQ_KR)`` to the tracking pair ``(TRK_KW, TRK_KR)``. With ``c(n) = min(n, 65535)``, the gear ``g(n)`` is the number of ``i`` in 0 .. 14 for which ``c(n) >= GEAR_LEN << i``, and::
+  Each loop narrows its gain pair in steps from an acquisition pair ``(ACQ_KW, ACQ_KR)`` to a tracking pair ``(TRK_KW, TRK_KR)``, taken from its own register. With ``c(n) = min(n, 65535)``, the gear ``g(n)`` is the number of ``i`` in 0 .. 14 for which ``c(n) >= GEAR_LEN << i``, and::
 
     kw = min(ACQ_KW + g(n), TRK_KW)
     kr = min(ACQ_KR + 2*g(n), TRK_KR)
 
-  Gear 0 is the acquisition pair for ``n < GEAR_LEN``, and every doubling of the beat index after that adds one to ``kw`` and two to ``kr``, which keeps the damping of the loop while the noise bandwidth halves. With the reset value of ``GAIN`` the pairs are (2, 6) up to beat 63, then (3, 8), (4, 10), (5, 12) and (6, 14) from beats 64, 128, 256 and 512, and (7, 15) from beat 1024 on. With ``GEAR_LEN`` = 0 the tracking pair applies from beat 0. A seed restarts ``n`` like a clear.
+  Gear 0 is the acquisition pair for ``n < GEAR_LEN``, and every doubling of the beat index after that adds one to ``kw`` and two to ``kr``, which keeps the damping of the loop while the noise bandwidth halves. With ``GEAR_LEN`` = 0 the tracking pair applies from beat 0. A seed restarts ``n`` like a clear. The reset values of ``GAIN`` and ``APPLY_GAIN`` give the following pairs.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - build
+       - loop
+       - pairs from the beats given
+     * - continuous
+       - reference
+       - (2, 6) from 0, (3, 8) from 64, (4, 10) from 128, (5, 12) from 256, (6, 14) from 512, (7, 15) from 1024
+     * - continuous
+       - applied
+       - (1, 4) from 0, (2, 6) from 32, (3, 8) from 64, (4, 10) from 128, (5, 12) from 256, (6, 14) from 512, (7, 16) from 1024, (8, 17) from 2048
+     * - burst
+       - reference
+       - (7, 15) from the seed
+     * - burst
+       - applied
+       - (3, 6) from the seed, then (8, 17)
 
 Ramp and derotation
   The ramp is of second order within a beat. ``w(n)`` applies to the middle of the beat's pairs and ``u(n)`` moves it by one beat of rate across the beat. ``B(0) = 0`` and::
@@ -206,6 +246,9 @@ Ramp and derotation
      -240  -222  -203  -182  -160  -137  -112   -86   -59   -30     0    31
 
   The magnitude, flags and class pass through untouched.
+
+Pipeline
+  The tracker unit has ``LAT_CFO`` = 13 register stages from its input to the derotated phase. The symbols of a beat wait in a delay line inside the unit while the detector, both loops and the ramp work on that beat, so beat ``n`` is derotated with ``w(n)`` and ``u(n)``. The delay is counted in clocks, so the latency is fixed and a bubble between beats changes no output. ``REF(n)`` is formed from the reference loop's state after beat ``n - 13``, which that state has reached when beat ``n`` enters the unit, whatever the bubbles. A clear or seed acts on the beats from ``n0`` on as they reach each stage, so a beat ahead of it finishes with the state it started with.
 
 MSDD
 ----

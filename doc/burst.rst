@@ -47,31 +47,49 @@ Every setting that a burst depends on is copied into the active copy on the burs
 Preamble unit
 -------------
 
-The preamble unit takes the converter output of both polarizations. For symbol ``k`` of polarization ``p`` the step deviation is ``z(k) = wrap10(dphi(k) - 512)``. A pair is usable when neither symbol has zero magnitude.
+The preamble unit takes the converter output of both polarizations. For symbol ``k`` of polarization ``p`` the step deviation is ``z(k) = wrap10(dphi(k) - 512)``. A pair is usable when both of its symbols are measurable in the sense of the algorithm chapter: neither zero magnitude nor saturated, and not ahead of the gate-opening symbol in the burst-start beat. Symbols of earlier beats are never part of the burst.
 
 Part A detection
   ``agree(k)`` is 1 when the pairs ending at ``k`` and ``k-1`` are usable and ``|wrap10(z(k) - z(k-1))| < 128``. ``C(k)`` is the sum of ``agree`` over both polarizations and the 64 symbols ``k-63 .. k``, so it ranges from 0 to 128, and symbols before the burst-start beat count as 0. Part A is detected at the first symbol ``kd`` of the burst with ``C(kd) >= PREAMBLE_TH``. On random data and on noise ``agree`` is 1 with a probability of about 1/4, and on part A it is 1 with a probability close to 1.
 
-Offset seed
-  The seed window is the 64 symbols ``kd+1 .. kd+64`` on both polarizations. With ``zb = z(kd)`` of polarization 0::
+Step sums
+  The deviations are taken about ``zb``, which is ``z(kd)`` of polarization 0 when its pair at ``kd`` is usable, otherwise that of polarization 1 when usable, and 0 otherwise. For the symbol ``kd + i`` (``i >= 1``) with ``d_p = wrap10(z_p(kd + i) - zb)``::
 
-    S1 = sum over both polarizations and kd+1 .. kd+32 of wrap10(z - zb)
-    S2 = sum over both polarizations and kd+33 .. kd+64 of wrap10(z - zb)
-    w_seed = (zb << 14) + ((S1 + S2) << 7)                     (24 bit, wrapping)
-    r_seed = ((S2 - S1) << 12) + ((S2 - S1) << 11)             (modulo 2^28) when CTRL.RATE_SEED, else 0
+    t(i) = d_0 + d_1     when both pairs are usable
+    t(i) = 2*d_p         when only the pair of polarization p is usable
+    t(i) = 0             when neither is
 
-  ``w_seed`` is the mean step deviation in ``w`` units, which is unambiguous over ±Rs/2 because ``z`` is a full-circle phase. ``r_seed`` is the difference of the two half means per 32 symbols, scaled to a beat of 48 symbols and to the units of ``R``.
+  Both polarizations share one laser, so a pair that cannot be measured takes the step of the other polarization at the same symbol.
+
+Sync estimate
+  The sync search uses the mean deviation over the 64 symbols ``kd+1 .. kd+64``::
+
+    w_sync = (zb << 14) + ((sum of t(i) for i = 1 .. 64) << 7)      (24 bit, wrapping)
+
+  ``w_sync`` is in ``w`` units and unambiguous over ±Rs/2, because ``z`` is a full-circle phase.
+
+Tracker seed
+  The seed comes from a least-squares fit of a quadratic to the accumulated phase ``Phi(t) = t(1) + .. + t(t)`` over the fit window ``t = 1 .. 96`` (the symbols ``kd+1 .. kd+96``), evaluated at the end of the window. In terms of the steps it is::
+
+    Nw = sum for i = 1 .. 96 of (i - 1) * (97 - i) * (475*i - 18669) * t(i)
+    Nr = sum for i = 1 .. 96 of (i - 1) * (i - 49) * (97 - i) * t(i)
+    w_seed = (zb << 14) + ((Nw * 1619) >>> 27)                        (24 bit, wrapping)
+    r_seed = (Nr * 759) >>> 13                                       (28 bit, wrapping) when CTRL.RATE_SEED, else 0
+
+  The sums are exact integers, and they can be formed by repeated accumulation of ``t`` with the window position as a polynomial weight, in any order and width that gives the exact value modulo 2^42. ``Nw / 679108640`` is the fitted frequency at the end of the window and ``Nr / 67910864`` its rate per symbol, both in deviation units of the two polarizations together. The constants 1619 / 2^27 and 759 / 2^13 scale them to ``w`` units and to ``R`` units per beat within 1e-4. For white phase noise the standard deviation of ``r_seed`` is about an eighth of that of the difference of two half-window means over 64 symbols, and that of ``w_seed`` at the end of the window about two thirds of that of a 64-symbol mean at its centre.
+
+  The window holds 96 symbols so that it ends inside part A. Detection comes 41 to 60 symbols into part A for 16-QAM at SNR_ref, and 44 to about 110 for QPSK at SNR_ref, where the window reaches into part B in about 2 of 1000 bursts. The fit weights fall to zero at both ends of the window, so each of the last four steps, if it belongs to part B, moves ``w_seed`` by 0.001 to 0.0035 Rs.
 
 Seed binding
-  The seed window ends in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat the tracker behaves as after a clear whose initial state is the seed: ``REF(n) = (w_seed << 4) + (n - m - 1) r_seed`` and ``u(n) = r_seed >>> 10`` for ``m + 1 <= n <= m + 8``, every measurement of a beat before ``m + 1`` that is still in flight is discarded, ``V`` is 0, ``R`` is ``r_seed``, and the acquisition gains restart at beat ``m + 1``. The fold stage therefore never compares a beat on or after the seed with a reference formed before it, and the stale folds that would pull the tracker to an alias Rs/4 away cannot occur. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
+  The seed is produced on symbol ``kd + 96`` unless the sync search has ended with the no-sync event before it. That symbol lies in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``. ``W0`` takes the fitted frequency one beat of rate beyond the end of the window, which is the centre of beat ``m + 1`` when the window ends on lane 23, and is off by at most 0.48 beats of rate otherwise. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
 
 Sync search
-  From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_seed >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
+  From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_sync >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when the pair ending at ``k`` is usable and ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
 
 Timeout
-  The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on beat ``m`` when ``SYNC_TIMEOUT`` is 0). If no sync is found there, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
+  The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on symbol ``kd + 64`` when ``SYNC_TIMEOUT`` is 0). If no sync is found there, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
 
-The delay line between the converters and the tracker holds ``LAT_DELAY`` = 8 clocks, so the seed, formed within 8 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 8 clocks from an input beat to its output beat, with the value given in the interface chapter.
+The delay line between the converters and the tracker holds ``LAT_DELAY`` = 10 clocks, so the seed, formed within 10 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 10 clocks from an input beat to its output beat, with the value given in the interface chapter.
 
 Payload and end of burst
 ------------------------
@@ -139,7 +157,7 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
      - 4
      - reports were lost between the previous stored report and this one
 
-The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 10, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 12, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 11. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 29.
+The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 10, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 12, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 11. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 41.
 
 The FIFO holds 16 reports. ``REPORT_*`` read the oldest report, and read as zero when the FIFO is empty. A write of any value to ``REPORT_POP`` removes the oldest report, and does nothing when the FIFO is empty. A report that arrives while the FIFO is full is dropped, ``LOST_COUNT`` counts it, and the next stored report carries the lost flag. A pop and a push in the same clock are both carried out, the pop first, so a push into a full FIFO that meets a pop is stored.
 

@@ -104,16 +104,16 @@ The burst build delivers only the payload of each burst, as the burst chapter de
    * - build
      - clocks
    * - continuous
-     - ``LATENCY_CONT`` = 45
+     - ``LATENCY_CONT`` = 55
    * - burst
-     - ``LATENCY_BURST`` = 53, for beats that are delivered
+     - ``LATENCY_BURST`` = 65, for beats that are delivered
 
 Runs and settings
 -----------------
 
 A run starts when the block becomes active and ends when it becomes idle. An input beat is accepted when it arrives at a rising edge at which the block is active, and dropped otherwise. Beat 0 of a run is the first accepted beat, and every per-run state (envelope, converter predecessor, tracker, ramp, MSDD history and anchor, slicer predecessor) starts from its cleared value at that beat.
 
-The data-path settings (``CTRL`` modulation, L and bypass, ``ALIGN``, ``GAIN``, ``INIT_OFFSET``) are copied into an active copy when the block becomes active. The active copy travels with the beats, so writes to these registers during a run change nothing until the next run. Reads return the written values, not the active copy.
+The data-path settings (``CTRL`` modulation, L and bypass, ``ALIGN``, ``GAIN``, ``APPLY_GAIN``, ``INIT_OFFSET``) are copied into an active copy when the block becomes active. The active copy travels with the beats, so writes to these registers during a run change nothing until the next run. Reads return the written values, not the active copy.
 
 Activation
   A write that sets ``CTRL.ENABLE`` completes at edge *E*. When the block is idle and not draining, it is active from edge *E* + 1 on, so the first beat that can be accepted arrives at edge *E* + 1. The active copy holds the register values after every write that completes before the first edge of the run, so an activation that waits for a drain uses the values written during the drain.
@@ -167,7 +167,7 @@ Register map
    * - 0x010
      - ``GAIN``
      - RW
-     - 0x0040_F762
+     - 0x0040_F762 (continuous), 0x0000_F762 (burst)
      - both
    * - 0x014
      - ``INIT_OFFSET``
@@ -198,6 +198,11 @@ Register map
      - ``ZERO_COUNT``
      - RO, write clears
      - 0
+     - both
+   * - 0x02C
+     - ``APPLY_GAIN``
+     - RW
+     - 0x0201_1841 (continuous), 0x0001_1863 (burst)
      - both
    * - 0x040
      - ``GATE_OPEN``
@@ -351,6 +356,26 @@ Fields
      - 31:16
      - ``GEAR_LEN``
      - beats run with the acquisition gains, after which the gains narrow by one step at every doubling of the beat index
+   * - ``APPLY_GAIN``
+     - 3:0
+     - ``ACQ_KW``
+     - acquisition frequency gain shift of the applied loop
+   * - ``APPLY_GAIN``
+     - 7:4
+     - ``ACQ_KR``
+     - acquisition rate gain shift of the applied loop
+   * - ``APPLY_GAIN``
+     - 11:8
+     - ``TRK_KW``
+     - tracking frequency gain shift of the applied loop
+   * - ``APPLY_GAIN``
+     - 16:12
+     - ``TRK_KR``
+     - tracking rate gain shift of the applied loop
+   * - ``APPLY_GAIN``
+     - 31:20
+     - ``GEAR_LEN``
+     - beats run with the acquisition gains of the applied loop, as in ``GAIN``
    * - ``INIT_OFFSET``
      - 23:0
      - ``W0``
@@ -372,13 +397,15 @@ Fields
      - ``W``
      - applied frequency ``w`` of the most recent beat derotated, sign extended to 32 bits
 
+The two builds reset ``GAIN`` and ``APPLY_GAIN`` to different values, because every burst starts from the preamble's seed and needs no wide acquisition gear, while a continuous run starts from ``INIT_OFFSET`` alone. Legal gain settings are given in the capture analysis.
+
 Unlisted bits read as zero and ignore writes. The burst-build fields, the report FIFO and the interrupt of the burst build are defined in the burst chapter.
 
 Counters
   ``BEAT_COUNT`` counts accepted input beats, ``SAT_COUNT`` saturated symbols and ``ZERO_COUNT`` zero-magnitude symbols of accepted beats, over both polarizations and before lane alignment, so the zeros that alignment inserts are not counted. Each counter saturates at 2^32 - 1. A beat accepted at edge *t* is added to the counters at edge *t* + 3, and a read that completes at edge *E* returns the counts of every beat accepted up to edge *E* - 5 and of none after it. A write of any value clears the counter whatever the byte strobes, and an increment in the clock of the write is discarded.
 
 Live status
-  A read of ``STATUS`` that completes at edge *E* shows the run state that decides whether a beat at edge *E* - 1 is accepted. A read of ``W_EST`` that completes at edge *E* returns ``w`` of the last beat accepted at or before edge *E* - 21, and keeps its value between runs.
+  A read of ``STATUS`` that completes at edge *E* shows the run state that decides whether a beat at edge *E* - 1 is accepted. A read of ``W_EST`` that completes at edge *E* returns ``w`` of the last beat accepted at or before edge *E* - 31, and keeps its value between runs.
 
 Interrupt
   ``irq_o`` is low in the continuous build.
@@ -405,4 +432,4 @@ Requests that meet
    * - counter clear while counting
      - clear wins, the increment of that clock is discarded
    * - ``W_EST`` read during a run
-     - ``w`` of the last beat accepted at or before edge *E* - 21
+     - ``w`` of the last beat accepted at or before edge *E* - 31
