@@ -10,8 +10,8 @@
 #define GATE_STATUS_DELAY 9
 #define BURST_COUNT_DELAY 10
 #define STATUS_READ_LAG 1
-/* w is registered as its beat leaves the first tracker stage */
-#define W_EST_READ_DELAY (PCR_LAT_INGRESS + PCR_LAT_CORDIC + 1 + COUNTER_READ_LAG)
+/* w is registered as its beat leaves the loop stage of the tracker */
+#define W_EST_READ_DELAY (PCR_LAT_INGRESS + PCR_LAT_CORDIC + PCR_LAT_W + COUNTER_READ_LAG)
 
 /* a report of the end-of-burst beat with output edge t is stored at edge t + 1 */
 #define REPORT_PUSH_DELAY 1
@@ -34,6 +34,7 @@ enum {
   ADDR_BEAT_COUNT = 0x020,
   ADDR_SAT_COUNT = 0x024,
   ADDR_ZERO_COUNT = 0x028,
+  ADDR_APPLY_GAIN = 0x02C,
   ADDR_GATE_OPEN = 0x040,
   ADDR_GATE_CLOSE = 0x044,
   ADDR_GATE_HOLD = 0x048,
@@ -61,10 +62,10 @@ enum { EGRESS_IDLE, EGRESS_SEARCH, EGRESS_PAYLOAD };
 
 #define ID_VALUE 0x50435201u
 #define CTRL_RESET 0x0000000Cu
-#define GAIN_RESET 0x0040F762u
 #define CTRL_MASK 0x0000003Fu
 #define ALIGN_MASK 0x00003F3Fu
 #define GAIN_MASK 0xFFFFFFFFu
+#define APPLY_GAIN_MASK 0xFFF1FFFFu
 #define INIT_OFFSET_MASK 0x00FFFFFFu
 #define HALF_WORD_MASK 0x0000FFFFu
 #define PAYLOAD_LEN_MASK 0x000FFFFFu
@@ -78,6 +79,7 @@ typedef struct {
   uint32_t ctrl;
   uint32_t align;
   uint32_t gain;
+  uint32_t apply_gain;
   uint32_t init_offset;
   uint32_t payload_len;
   uint32_t preamble_th;
@@ -241,7 +243,8 @@ void pcr_model_reset(void* h) {
   int slot;
   st->regs.ctrl = CTRL_RESET;
   st->regs.align = 0;
-  st->regs.gain = GAIN_RESET;
+  st->regs.gain = st->burst ? PCR_GAIN_RESET_BURST : PCR_GAIN_RESET_CONT;
+  st->regs.apply_gain = st->burst ? PCR_APPLY_GAIN_RESET_BURST : PCR_APPLY_GAIN_RESET_CONT;
   st->regs.init_offset = 0;
   st->regs.payload_len = 0;
   st->regs.preamble_th = 0;
@@ -488,11 +491,9 @@ static void read_input(pcr_model_t* st, const svBitVecVal* tdata, int* in_i, int
 }
 
 static void clear_data_path(pcr_model_t* st, const settings_t* settings) {
-  uint32_t gain = settings->gain;
   int bypass = (settings->ctrl >> 4) & 1;
   pcr_cfo_model_clear(st->cfo, bypass, (int)(settings->init_offset & INIT_OFFSET_MASK),
-                      (int)(gain & 15), (int)((gain >> 4) & 15), (int)((gain >> 8) & 15),
-                      (int)((gain >> 12) & 15), (int)(gain >> 16));
+                      settings->gain, settings->apply_gain);
   pcr_msdd_model_clear(st->msdd[0]);
   pcr_msdd_model_clear(st->msdd[1]);
   st->slice_prev_zero[0] = st->slice_prev_zero[1] = 1;
@@ -501,7 +502,7 @@ static void clear_data_path(pcr_model_t* st, const settings_t* settings) {
 /* tracker, detector and slicer of one beat */
 static void data_path(pcr_model_t* st, const settings_t* settings,
                       pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], const int* env,
-                      int* nibble, int* rel, int* w) {
+                      int first_lane, int* nibble, int* rel, int* w) {
   int lanes = st->lanes;
   int mod = (settings->ctrl >> 1) & 1;
   int lsel = (settings->ctrl >> 2) & 3;
@@ -525,7 +526,7 @@ static void data_path(pcr_model_t* st, const settings_t* settings,
     }
   }
 
-  pcr_cfo_model_beat(st->cfo, phase, dphi, zero, sat, ring, mod, psi, w);
+  pcr_cfo_model_beat(st->cfo, phase, dphi, zero, sat, ring, mod, first_lane, psi, w);
 
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     int base = pol * lanes;
@@ -586,7 +587,7 @@ static void process_beat(pcr_model_t* st, long long edge, const svBitVecVal* tda
   counts->value[COUNT_ZERO] = zero_count;
 
   pcr_ingress_beat(&st->ingress, in_i, in_q, (int)((st->active.ctrl >> 1) & 1), symbols, env);
-  data_path(st, &st->active, symbols, env, nibble, rel, &w);
+  data_path(st, &st->active, symbols, env, 0, nibble, rel, &w);
   push_pending(&st->w_updates, edge + st->w_est_delay)->value[0] = w;
 
   out = queue_push(st);
@@ -689,11 +690,12 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   int in_i[PCR_NUM_POL * PCR_MAX_LANES], in_q[PCR_NUM_POL * PCR_MAX_LANES];
   int nibble[PCR_NUM_POL * PCR_MAX_LANES], rel[PCR_NUM_POL * PCR_MAX_LANES];
   int dphi[PCR_NUM_POL * PCR_MAX_LANES], zero[PCR_NUM_POL * PCR_MAX_LANES];
+  int sat[PCR_NUM_POL * PCR_MAX_LANES];
   pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES];
   pcr_gate_events_t events;
   int env[PCR_NUM_POL];
   long long sat_count, zero_count;
-  int opened = 0, close_before = -1, close_after = -1;
+  int opened = 0, close_before = -1, close_after = -1, first_lane = 0;
   int seed = 0, w_seed = 0, r_seed = 0, sync = 0, sync_lane = 0, nosync = 0;
   int index, pol, lane, w, out_of_range, previous_sat;
   pending_t* counts;
@@ -717,6 +719,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   for (index = 0; index < events.count; index++) {
     if (events.kind[index] == PCR_GATE_EVENT_OPEN) {
       opened++;
+      first_lane = events.lane[index];
       close_after = -1;
     } else if (opened) {
       close_after = events.lane[index];
@@ -753,18 +756,21 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
     for (lane = 0; lane < lanes; lane++) {
       dphi[pol * lanes + lane] = symbols[pol][lane].dphi;
       zero[pol * lanes + lane] = symbols[pol][lane].zero;
+      sat[pol * lanes + lane] = symbols[pol][lane].sat;
     }
   }
   if (st->tracker_started)
-    pcr_pream_model_beat(st->pream, dphi, zero, &seed, &w_seed, &r_seed, &sync, &sync_lane,
-                         &nosync);
+    pcr_pream_model_beat(st->pream, dphi, zero, sat, first_lane, &seed, &w_seed, &r_seed, &sync,
+                         &sync_lane, &nosync);
 
-  data_path(st, &st->burst_settings, symbols, env, nibble, rel, &w);
+  data_path(st, &st->burst_settings, symbols, env, first_lane, nibble, rel, &w);
   if (st->tracker_started)
     push_pending(&st->w_updates, edge + st->w_est_delay)->value[0] = w;
   if (seed) st->seed_reference = w_seed;
   out_of_range = llabs((long long)w - st->seed_reference) >= OUT_OF_RANGE_LIMIT;
-  if (seed) pcr_cfo_model_seed(st->cfo, w_seed, r_seed);
+  if (seed)
+    pcr_cfo_model_seed(st->cfo, w_seed, r_seed,
+                       (int)((st->burst_settings.ctrl >> CTRL_RATE_SEED_BIT) & 1));
   st->last_w = w;
   st->last_out_of_range = out_of_range;
 
@@ -798,7 +804,7 @@ void pcr_model_beat_in(void* h, long long edge, const svBitVecVal* tdata) {
 /* registers */
 static int decode(const pcr_model_t* st, int addr) {
   if (addr & 3) return 0;
-  if (addr >= ADDR_ID && addr <= ADDR_ZERO_COUNT) return 1;
+  if (addr >= ADDR_ID && addr <= ADDR_APPLY_GAIN) return 1;
   if (!st->burst) return 0;
   return (addr >= ADDR_GATE_OPEN && addr <= ADDR_SYNC_TIMEOUT) ||
          (addr >= ADDR_BURST_COUNT && addr <= ADDR_NOSYNC_COUNT) || addr == ADDR_IRQ_EN ||
@@ -833,6 +839,9 @@ unsigned pcr_model_apb_write(void* h, long long edge, int addr, unsigned data, i
       break;
     case ADDR_GAIN:
       st->regs.gain = merge(st->regs.gain, data, strb, GAIN_MASK);
+      break;
+    case ADDR_APPLY_GAIN:
+      st->regs.apply_gain = merge(st->regs.apply_gain, data, strb, APPLY_GAIN_MASK);
       break;
     case ADDR_INIT_OFFSET:
       st->regs.init_offset = merge(st->regs.init_offset, data, strb, INIT_OFFSET_MASK);
@@ -908,6 +917,9 @@ unsigned pcr_model_apb_read(void* h, long long edge, int addr, unsigned* data) {
       break;
     case ADDR_GAIN:
       *data = st->regs.gain;
+      break;
+    case ADDR_APPLY_GAIN:
+      *data = st->regs.apply_gain;
       break;
     case ADDR_INIT_OFFSET:
       *data = st->regs.init_offset;

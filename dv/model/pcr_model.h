@@ -36,11 +36,11 @@ int pcr_model_irq(void* h, long long edge);
 
 /* frequency tracker and derotator, arrays indexed [pol * lanes + lane] */
 void* pcr_cfo_model_new(int lanes);
-void pcr_cfo_model_clear(void* h, int bypass, int init_offset, int acq_kw, int acq_kr, int trk_kw,
-                         int trk_kr, int gear_len);
+void pcr_cfo_model_clear(void* h, int bypass, int init_offset, uint32_t gain, uint32_t apply_gain);
 void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* zero,
-                        const int* sat, const int* ring, int mod, int* psi_out, int* w_out);
-void pcr_cfo_model_seed(void* h, int w_seed, int r_seed);
+                        const int* sat, const int* ring, int mod, int first_lane, int* psi_out,
+                        int* w_out);
+void pcr_cfo_model_seed(void* h, int w_seed, int r_seed, int rate_seed);
 void pcr_cfo_model_free(void* h);
 
 /* differential detector of one polarization, arrays indexed [lane] */
@@ -53,8 +53,9 @@ void pcr_msdd_model_free(void* h);
 /* preamble unit of the burst build, arrays indexed [pol * lanes + lane] */
 void* pcr_pream_model_new(int lanes);
 void pcr_pream_model_clear(void* h, int preamble_th, int sync_th, int sync_timeout, int rate_seed);
-void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, int* seed, int* w_seed,
-                          int* r_seed, int* sync, int* sync_lane, int* nosync);
+void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* sat,
+                          int first_lane, int* seed, int* w_seed, int* r_seed, int* sync,
+                          int* sync_lane, int* nosync);
 void pcr_pream_model_free(void* h);
 
 #ifdef __cplusplus

@@ -11,17 +11,24 @@
 /* register stages of each unit, as rtl/pcr_pkg.sv */
 #define PCR_LAT_INGRESS 5
 #define PCR_LAT_CORDIC 13
-#define PCR_LAT_CFO 3
+#define PCR_LAT_CFO 13
 #define PCR_LAT_MSDD 19
 #define PCR_LAT_SLICE 4
 #define PCR_LAT_EGRESS 1
 #define PCR_LATENCY_CONT \
   (PCR_LAT_INGRESS + PCR_LAT_CORDIC + PCR_LAT_CFO + PCR_LAT_MSDD + PCR_LAT_SLICE + PCR_LAT_EGRESS)
 #define PCR_DRAIN_CLOCKS (PCR_LATENCY_CONT + 2)
-#define PCR_TRACK_LAG 8
+/* beats from a measurement to the fold reference that uses it */
+#define PCR_TRACK_LAG 13
+/* tracker stage at which w of a beat is registered, counted from the tracker input */
+#define PCR_LAT_W 11
+#define PCR_GAIN_RESET_CONT 0x0040F762u
+#define PCR_GAIN_RESET_BURST 0x0000F762u
+#define PCR_APPLY_GAIN_RESET_CONT 0x01011841u
+#define PCR_APPLY_GAIN_RESET_BURST 0x04011873u
 #define PCR_MIDDLE_OFFSET 76
 #define PCR_MAX_L 8
-#define PCR_LAT_DELAY 8
+#define PCR_LAT_DELAY 10
 #define PCR_LATENCY_BURST (PCR_LATENCY_CONT + PCR_LAT_DELAY)
 /* beats from a slicer decision to the envelope update that uses it, in both builds; fixed, as
    ENV_LAG in rtl/pcr_pkg.sv */

@@ -410,8 +410,8 @@ typedef struct {
 /* beats skipped after a frequency step, the acquisition gear of the reset GAIN */
 #define SKIP_BEATS_OFFSET 64
 
-/* a W_EST read at E in the burst build returns w of the beat accepted at E - 29 */
-#define W_EST_DELAY_BURST 29
+/* a W_EST read at E in the burst build returns w of the beat accepted at E - 41 */
+#define W_EST_DELAY_BURST 41
 
 /* one phase LSB per symbol */
 #define W_EST_TOLERANCE (1 << 14)
@@ -676,8 +676,8 @@ static void test_registers(void) {
     unsigned value;
   } resets[] = {{0x000, 0x50435201u}, {0x004, 48u << 8}, {0x008, 0xCu}, {0x00C, 0},
                 {0x010, 0x0040F762u}, {0x014, 0},        {0x018, 0},    {0x01C, 0},
-                {0x020, 0},           {0x024, 0},        {0x028, 0}};
-  static const int bad_addr[] = {0x001, 0x00A, 0x02C, 0x03C, 0x040, 0x058, 0x074, 0x090, 0xFFC};
+                {0x020, 0},           {0x024, 0},        {0x028, 0},    {0x02C, 0x01011841u}};
+  static const int bad_addr[] = {0x001, 0x00A, 0x030, 0x03C, 0x040, 0x058, 0x074, 0x090, 0xFFC};
   size_t index;
   char name[96];
 
@@ -709,6 +709,10 @@ static void test_registers(void) {
   bench_write(&bench, 0x010, 0xAABBCCDDu, 0x5);
   bench_read(&bench, 0x010, &data);
   check(data == 0x00BBF7DDu, "GAIN honours byte strobes");
+  bench_write(&bench, 0x02C, 0xFFFFFFFFu, 0xF);
+  bench_read(&bench, 0x02C, &data);
+  check(data == 0xFFF1FFFFu, "APPLY_GAIN reads bits 19:17 as zero");
+  bench_write(&bench, 0x02C, 0x01011841u, 0xF);
   bench_write(&bench, 0x008, 0xFFFFFFC0u, 0xF);
   bench_read(&bench, 0x008, &data);
   check(data == 0, "CTRL unlisted bits read zero");
@@ -1184,9 +1188,10 @@ typedef struct {
   int nosyncs, nosync_beat;
 } pream_result_t;
 
+/* chirp 1: the step grows by 1/8 LSB per symbol in whole LSB, 2: by exactly 1 LSB per symbol */
 static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
   void* pream = pcr_pream_model_new(LANES);
-  int dphi[PCR_NUM_POL * LANES], zero[PCR_NUM_POL * LANES];
+  int dphi[PCR_NUM_POL * LANES], zero[PCR_NUM_POL * LANES], sat[PCR_NUM_POL * LANES];
   pream_result_t result;
   int beat, lane, pol;
 
@@ -1200,11 +1205,13 @@ static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
                                                        : (int)(rng() & 3);
       if (broken && k >= PART_A_LEN) step = 2;
       for (pol = 0; pol < PCR_NUM_POL; pol++) {
-        dphi[pol * LANES + lane] = step * 256 + z0 + (chirp ? k / 8 : 0);
+        dphi[pol * LANES + lane] = step * 256 + z0 + (chirp == 2 ? k : chirp ? k / 8 : 0);
         zero[pol * LANES + lane] = 0;
+        sat[pol * LANES + lane] = 0;
       }
     }
-    pcr_pream_model_beat(pream, dphi, zero, &seed, &w_seed, &r_seed, &sync, &sync_lane, &nosync);
+    pcr_pream_model_beat(pream, dphi, zero, sat, 0, &seed, &w_seed, &r_seed, &sync, &sync_lane,
+                         &nosync);
     if (seed) {
       result.seeds++;
       result.seed_beat = beat;
@@ -1227,8 +1234,10 @@ static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
 
 /*
  * agree(k) needs the pairs ending at k and k - 1, so it starts at k = 2 and C(k) = 2 (k - 1):
- * part A is detected at k = 51 and the seed window ends at 115, in beat 2. the sync word ends
+ * part A is detected at k = 51 and the fit window ends at 147, in beat 3. the sync word ends
  * at symbol 255 (beat 5, lane 15), and a missing sync times out at 51 + 64 + 400 = 515.
+ * a step growing by exactly one LSB per symbol gives t(i) = 2i, whose accumulated phase is a
+ * quadratic that the fit matches exactly: Nw = 2 * 96.5 * 679108640 and Nr = 2 * 67910864.
  */
 static void test_pream_unit(void) {
   pream_result_t result;
@@ -1245,7 +1254,7 @@ static void test_pream_unit(void) {
            "sync %d in beat %d lane %d, no-sync %d",
            result.seeds, result.seed_beat, result.w_seed, result.r_seed, result.syncs,
            result.sync_beat, result.sync_lane, result.nosyncs);
-  check(result.seeds == 1 && result.seed_beat == 2 && result.w_seed == 37 << 14 &&
+  check(result.seeds == 1 && result.seed_beat == 3 && result.w_seed == 37 << 14 &&
             result.r_seed == 0 && result.syncs == 1 && result.sync_beat == 5 &&
             result.sync_lane == 15 && result.nosyncs == 0,
         name);
@@ -1255,13 +1264,22 @@ static void test_pream_unit(void) {
             result.sync_beat == 5 && result.sync_lane == 15,
         "preamble unit at -300 LSB per symbol, seed and sync");
 
-  /* 1/8 LSB per symbol per symbol is 2^14 / 8 * 48 * 16 in R units */
+  /* 1/8 LSB per symbol per symbol is 2^14 / 8 * 48 * 16 in R units, the staircase costs 2 % */
   result = run_pream(1, 1, 0, 5);
-  snprintf(name, sizeof name, "preamble unit on a frequency ramp: r_seed %d, w_seed %d",
+  snprintf(name, sizeof name, "preamble unit on a staircase ramp: r_seed %d, w_seed %d",
            result.r_seed, result.w_seed);
-  check(result.seeds == 1 && result.r_seed == (1 << 14) / 8 * LANES * 16 &&
-            abs(result.w_seed - ((5 + 83 / 8) << 14)) <= (1 << 14) && result.syncs == 1,
+  check(result.seeds == 1 && abs(result.r_seed - (1 << 14) / 8 * LANES * 16) < 31457 &&
+            abs(result.w_seed - ((5 + 147 / 8) << 14)) <= (1 << 14) && result.syncs == 1,
         name);
+  {
+    int64_t w_expected = ((int64_t)(5 + 51) << 14) + ((int64_t)193 * 679108640 * 1619 >> 27);
+    int64_t r_expected = (int64_t)2 * 67910864 * 759 >> 13;
+    result = run_pream(1, 2, 0, 5);
+    snprintf(name, sizeof name,
+             "preamble unit on an exact ramp: w_seed %d against %lld, r_seed %d against %lld",
+             result.w_seed, (long long)w_expected, result.r_seed, (long long)r_expected);
+    check(result.seeds == 1 && result.w_seed == w_expected && result.r_seed == r_expected, name);
+  }
   result = run_pream(0, 1, 0, 5);
   check(result.seeds == 1 && result.r_seed == 0, "preamble unit without RATE_SEED gives r_seed 0");
 
@@ -1326,7 +1344,7 @@ static void test_burst_registers(void) {
                 {0x058, 0xFFFFFFFFu, 0xFFFFu},  {0x070, 0xFFFFFFFFu, 1u},
                 {0x074, 0xFFFFFFFFu, 0},        {0x080, 0xFFFFFFFFu, 0},
                 {0x08C, 0xFFFFFFFFu, 0},        {0x090, 0xFFFFFFFFu, 0}};
-  static const int bad_addr[] = {0x02C, 0x05C, 0x06C, 0x078, 0x07C, 0x094, 0x042, 0xFFC};
+  static const int bad_addr[] = {0x030, 0x05C, 0x06C, 0x078, 0x07C, 0x094, 0x042, 0xFFC};
   static const int zero_at_reset[] = {0x040, 0x044, 0x048, 0x04C, 0x050, 0x054, 0x058, 0x060,
                                       0x064, 0x068, 0x070, 0x074, 0x080, 0x084, 0x088, 0x08C,
                                       0x090, 0x018};
@@ -1339,8 +1357,12 @@ static void test_burst_registers(void) {
   bench_open_build(&bench, LANES, 1);
   check(pcr_model_latency(bench.model) == PCR_LATENCY_BURST,
         "burst build latency is the continuous one plus the delay line");
-  check(PCR_LATENCY_CONT == 45 && PCR_LATENCY_BURST == 53,
-        "latency 45 and 53 from unit latencies of 5, 13, 3, 19, 4 and 1 clocks and a delay of 8");
+  check(PCR_LATENCY_CONT == 55 && PCR_LATENCY_BURST == 65,
+        "latency 55 and 65 from unit latencies of 5, 13, 13, 19, 4 and 1 clocks and a delay of 10");
+  bench_read(&bench, 0x010, &data);
+  check(data == 0x0000F762u, "burst build reset value of GAIN");
+  bench_read(&bench, 0x02C, &data);
+  check(data == 0x04011873u, "burst build reset value of APPLY_GAIN");
   bench_read(&bench, 0x004, &data);
   check(data == ((48u << 8) | 1u), "BUILD of the burst build");
   for (index = 0; index < sizeof zero_at_reset / sizeof zero_at_reset[0]; index++) {
@@ -1770,7 +1792,7 @@ static void test_burst_disable(void) {
     scenario_open(&sc, PCR_MOD_QPSK, 400, 1);
     burst = plain_burst(0.1, 400, first_guard(2));
     scenario_burst(&sc, PCR_MOD_QPSK, &burst);
-    burst = plain_burst(-0.1, 400, 60 * LANES);
+    burst = plain_burst(-0.1, 400, 80 * LANES);
     scenario_burst(&sc, PCR_MOD_QPSK, &burst);
     emit_guard(2 * MIN_GUARD);
     enable.disable_beat = (sc.place[0].preamble_start + cases[index].symbol) / LANES;
@@ -1907,7 +1929,7 @@ static void test_burst_fifo(void) {
     int first_lock_ok, last_lock_ok;
     scenario_open(&sc, PCR_MOD_QPSK, 40, 1);
     fifo_bursts(&sc, 17, 0);
-    emit_guard(4 * MIN_GUARD + 48 * LANES);
+    emit_guard(4 * MIN_GUARD + 64 * LANES);
     memset(&context, 0, sizeof context);
     context.report_beat = -1000;
     context.pop_beat = end_beat(&sc.place[16]) + PCR_LATENCY_BURST + 1 + offset_meet;
@@ -1968,8 +1990,8 @@ static void test_burst_seed_hold(void) {
     burst_feed_from(&sc.bench, &sc.run, 0, 1LL << 40, w_hook, &trace);
     scenario_finish(&sc, delivering, 1);
 
-    /* zero guard: part A is detected at preamble symbol 51, the seed window ends 64 later */
-    seed_beat = (sc.place[0].preamble_start + 51 + 64) / LANES;
+    /* zero guard: part A is detected at preamble symbol 51, the fit window ends 96 later */
+    seed_beat = (sc.place[0].preamble_start + 51 + 96) / LANES;
     last_beat = end_beat(&sc.place[0]);
     for (beat = seed_beat + 1; beat <= last_beat; beat++) {
       long long error = llabs((long long)trace.w[beat] - expected);
@@ -2068,19 +2090,24 @@ static void test_tracker_ramp(void) {
     ring[index] = PCR_RING_INNER;
   }
 
-  /* worked by hand: rate 2^20 gives u = 1024, lane 23 turns by -353 * 1024 */
+  /*
+   * worked by hand: a seed of rate 2^20 starts from W0 = 2^20, so w = 2^16 and u = 1024. lane 23
+   * turns by 23 * 65536 - 353 * 1024, which rounds to 70, and lane 47 by 47 * 65536 + 31 * 1024,
+   * 190. the next beat has w = 2^17 on B = 48 * 65536 + 64 * 1024, so lane 0 turns by 196 and
+   * lane 47 by 574.
+   */
   {
     void* h = pcr_cfo_model_new(LANES);
     memset(phase, 0, sizeof phase);
-    pcr_cfo_model_clear(h, 0, 0, 2, 6, 7, 15, 64);
-    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, psi, &w);
-    pcr_cfo_model_seed(h, 0, 1 << 20);
-    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, psi, &w);
-    check(w == 0 && psi[0] == 0 && psi[23] == 22 && psi[47] == 1022 && psi[LANES + 23] == 22,
-          "first beat after a seed of rate 2^20: lanes 0, 23 and 47 turned by 0, 1002 and 2");
-    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, psi, &w);
-    check(w == 65536 && psi[0] == 1020 && psi[47] == 830,
-          "second beat after a seed of rate 2^20: w 2^16, lanes 0 and 47 turned by 4 and 194");
+    pcr_cfo_model_clear(h, 0, 0, 0x0040F762u, 0x02011841u);
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, 0, psi, &w);
+    pcr_cfo_model_seed(h, 0, 1 << 20, 1);
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, 0, psi, &w);
+    check(w == 65536 && psi[0] == 0 && psi[23] == 954 && psi[47] == 834 && psi[LANES + 23] == 954,
+          "first beat after a seed of rate 2^20: w 2^16, lanes 0, 23 and 47 turned by 0, 70 and 190");
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, 0, psi, &w);
+    check(w == 131072 && psi[0] == 828 && psi[47] == 450,
+          "second beat after a seed of rate 2^20: w 2^17, lanes 0 and 47 turned by 196 and 574");
     pcr_cfo_model_free(h);
   }
 
@@ -2089,18 +2116,18 @@ static void test_tracker_ramp(void) {
     int64_t w_seed = seeds[run][0], r_seed = seeds[run][1];
     int64_t ramp = 0, u = floor_shift(r_seed, 10);
     int bad_w = 0, bad_psi = 0;
-    pcr_cfo_model_clear(h, 0, 0x000400, 2, 6, 7, 15, 64);
+    pcr_cfo_model_clear(h, 0, 0x000400, 0x0040F762u, 0x02011841u);
     for (index = 0; index < PCR_NUM_POL * LANES; index++) phase[index] = (int)(rng() & 1023);
-    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QAM16, psi, &w);
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QAM16, 0, psi, &w);
     bad_w += w != 0x000400;
     bad_psi += ramp_mismatches(phase, psi, 0, 0x000400, 0);
     ramp = wrap_bits(LANES * 0x000400, 24);
-    pcr_cfo_model_seed(h, (int)w_seed, (int)r_seed);
+    pcr_cfo_model_seed(h, (int)w_seed, (int)r_seed, run & 1);
     for (beat = 0; beat < 40; beat++) {
-      int64_t ref = wrap_bits((w_seed << 4) + beat * r_seed, 28);
+      int64_t ref = wrap_bits((w_seed << 4) + (beat + 1) * r_seed, 28);
       int64_t expected_w = floor_shift(ref, 4);
       for (index = 0; index < PCR_NUM_POL * LANES; index++) phase[index] = (int)(rng() & 1023);
-      pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QAM16, psi, &w);
+      pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QAM16, 0, psi, &w);
       bad_w += w != expected_w;
       bad_psi += ramp_mismatches(phase, psi, ramp, expected_w, u);
       ramp = wrap_bits(ramp + LANES * expected_w + 64 * u, 24);
@@ -2115,11 +2142,17 @@ static void test_tracker_ramp(void) {
 
 /* the tracker recursion and its gears, written again from the algorithm chapter */
 typedef struct {
-  int64_t w_slot[8], r_slot[8];
-  int64_t v, r, ramp;
   int acq_kw, acq_kr, trk_kw, trk_kr, gear_len;
-  int previous[PCR_NUM_POL];
+  int64_t v, r;
+} loop_copy_t;
+
+typedef struct {
+  int64_t w_hist[16], r_hist[16];
+  loop_copy_t loop[2];
+  int64_t ramp;
+  int previous_diagonal[PCR_NUM_POL], previous_outer[PCR_NUM_POL];
   long long beat;
+  int moved;
 } tracker_copy_t;
 
 static int copy_gear(long long beat, int gear_len) {
@@ -2130,92 +2163,136 @@ static int copy_gear(long long beat, int gear_len) {
   return gear;
 }
 
-static int64_t copy_beat(tracker_copy_t* t, const int* dphi, const int* zero, int64_t* u_out) {
-  int slot = (int)(t->beat % 8), next = (int)((t->beat + 1) % 8);
-  int64_t ref = wrap_bits(t->w_slot[slot] + 7 * t->r_slot[slot], 28);
-  int64_t ref_next = wrap_bits(t->w_slot[next] + 7 * t->r_slot[next], 28);
-  int64_t sum = 0, v_old = t->v, r_old = t->r;
-  int pairs = 0, pol, lane, gear, kw, kr;
+static void copy_gains(loop_copy_t* loop, uint32_t value, int apply) {
+  loop->acq_kw = (int)(value & 15);
+  loop->acq_kr = (int)((value >> 4) & 15);
+  loop->trk_kw = (int)((value >> 8) & 15);
+  loop->trk_kr = (int)((value >> 12) & (apply ? 31 : 15));
+  loop->gear_len = (int)(apply ? (value >> 20) & 0xFFF : (value >> 16) & 0xFFFF);
+}
 
-  *u_out = floor_shift(t->r_slot[slot], 10);
+/* W(n) = REF(n+1) + V(n) of the reference loop is kept for REF(n+13) */
+static int64_t copy_ref(const tracker_copy_t* t, long long beat) {
+  int slot = (int)((beat - 13) & 15);
+  return wrap_bits(t->w_hist[slot] + 12 * t->r_hist[slot], 28);
+}
+
+/* returns w(n) and leaves u(n) in *u_out; pairs of diagonal symbols only, as the copy's input */
+static int64_t copy_beat(tracker_copy_t* t, const int* dphi, const int* zero, const int* sat,
+                         const int* ring, int qam, int first_lane, int64_t* u_out) {
+  int64_t ref = copy_ref(t, t->beat), ref_next = copy_ref(t, t->beat + 1);
+  int64_t dref = wrap_bits(ref_next - ref, 28);
+  int64_t f[PCR_NUM_POL * LANES], sum = 0, mean = 0, eps = 0, applied = 0;
+  int weight[PCR_NUM_POL * LANES];
+  int total = 0, hi = 0, lo = 0, pol, lane, index, which;
+
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     for (lane = 0; lane < LANES; lane++) {
-      int now = !zero[pol * LANES + lane];
-      if (now && t->previous[pol]) {
-        int64_t value = ((int64_t)wrap_bits(dphi[pol * LANES + lane], 10) * 64) - floor_shift(ref, 12);
-        sum += wrap_bits(value, 14);
-        pairs++;
-      }
-      t->previous[pol] = now;
+      index = pol * LANES + lane;
+      int diagonal = lane >= first_lane && !zero[index] && !sat[index] &&
+                     (!qam || ring[index] != PCR_RING_MIDDLE);
+      int outer = qam && ring[index] == PCR_RING_OUTER;
+      weight[index] = 0;
+      if (diagonal && t->previous_diagonal[pol])
+        weight[index] = !qam ? 1 : outer && t->previous_outer[pol] ? 4
+                                 : outer || t->previous_outer[pol] ? 2 : 1;
+      f[index] = wrap_bits((int64_t)wrap_bits(dphi[index], 10) * 64 - floor_shift(ref, 12), 14);
+      sum += weight[index] * f[index];
+      total += weight[index];
+      t->previous_diagonal[pol] = diagonal;
+      t->previous_outer[pol] = outer;
     }
   }
-
-  gear = copy_gear(t->beat, t->gear_len);
-  kw = t->acq_kw + gear < t->trk_kw ? t->acq_kw + gear : t->trk_kw;
-  kr = t->acq_kr + 2 * gear < t->trk_kr ? t->acq_kr + 2 * gear : t->trk_kr;
-  t->v = wrap_bits(v_old - wrap_bits(ref_next - ref, 28) + r_old, 28);
-  if (pairs > 0) {
+  if (total > 0) {
     int s = 0, m;
-    int64_t eps;
-    while ((2 << s) <= pairs) s++;
+    while ((2 << s) <= total) s++;
     s += 4;
-    m = ((1 << (s + 1)) + pairs) / (2 * pairs);
-    eps = wrap_bits(sum * m * ((int64_t)1 << 12) / ((int64_t)1 << s), 28);
-    t->r = wrap_bits(r_old + floor_shift(eps, kr) - floor_shift(v_old, kr), 28);
-    t->v = wrap_bits(t->v + floor_shift(eps, kw) - floor_shift(v_old, kw), 28);
+    m = ((1 << (s + 1)) + total) / (2 * total);
+    mean = floor_shift(sum * m, s);
+    for (index = 0; index < PCR_NUM_POL * LANES; index++) {
+      if (weight[index] && f[index] - mean >= 8192) hi += weight[index];
+      if (weight[index] && f[index] - mean < -8192) lo += weight[index];
+    }
+    eps = wrap_bits(floor_shift((sum + 16384 * (int64_t)(lo - hi)) * m * 4096, s), 28);
   }
-  t->w_slot[slot] = wrap_bits(ref_next + t->v, 28);
-  t->r_slot[slot] = t->r;
+  t->moved = lo != hi;
+
+  for (which = 0; which < 2; which++) {
+    loop_copy_t* loop = &t->loop[which];
+    int gear = copy_gear(t->beat, loop->gear_len);
+    int kw = loop->acq_kw + gear < loop->trk_kw ? loop->acq_kw + gear : loop->trk_kw;
+    int kr = loop->acq_kr + 2 * gear < loop->trk_kr ? loop->acq_kr + 2 * gear : loop->trk_kr;
+    int64_t v_old = loop->v, r_old = loop->r, step = 0;
+    if (total > 0) {
+      step = floor_shift(eps, kw) - floor_shift(v_old, kw);
+      loop->r = wrap_bits(r_old + floor_shift(eps, kr) - floor_shift(v_old, kr), 28);
+    }
+    loop->v = wrap_bits(v_old - dref + r_old + step, 28);
+    if (which == 0) {
+      t->w_hist[t->beat & 15] = wrap_bits(ref_next + loop->v, 28);
+      t->r_hist[t->beat & 15] = loop->r;
+    } else {
+      applied = wrap_bits(ref + v_old + step, 28);
+      *u_out = floor_shift(loop->r, 10);
+    }
+  }
   t->beat++;
-  return floor_shift(ref, 4);
+  return floor_shift(applied, 4);
 }
 
 /* a noisy sweep through every gear, the copy and the model beat for beat */
 static void test_tracker_gears(void) {
-  static const int gains[][5] = {
-      {1, 3, 9, 15, 5}, {2, 6, 7, 15, 64}, {6, 10, 3, 5, 7}, {0, 0, 4, 9, 0}, {0, 1, 15, 15, 4}};
+  static const uint32_t gains[][2] = {{0x000593F1u, 0x0001F931u},
+                                      {0x0040F762u, 0x02011841u},
+                                      {0x00075A36u, 0x0070A5A3u},
+                                      {0x00009400u, 0x00013400u},
+                                      {0x0004FF10u, 0x0041F100u}};
   /* the last run passes beat 65535, where the saturating count holds gear 14 */
   static const int run_beats[] = {1400, 1400, 1400, 1400, 70000};
+  /* run 2 spreads the steps so far that the second fold moves pairs, run 3 starts bursts */
+  static const int noise_span[] = {61, 61, 241, 61, 61};
   static int phase[PCR_NUM_POL * LANES], dphi[PCR_NUM_POL * LANES];
   static int zero[PCR_NUM_POL * LANES], ring[PCR_NUM_POL * LANES], psi[PCR_NUM_POL * LANES];
   static int sat[PCR_NUM_POL * LANES];
-  char name[160];
+  char name[200];
   int run, index;
 
   for (run = 0; run < 5; run++) {
     void* h = pcr_cfo_model_new(LANES);
     tracker_copy_t t;
     double frequency = 0.03 - 0.02 * run, sweep = (run & 1) ? -2e-6 : 3e-6;
-    int bad_w = 0, bad_psi = 0, beat, w;
+    int qam = run == 1 || run == 2;
+    int bad_w = 0, bad_psi = 0, moved = 0, beat, w;
     memset(&t, 0, sizeof t);
-    t.acq_kw = gains[run][0];
-    t.acq_kr = gains[run][1];
-    t.trk_kw = gains[run][2];
-    t.trk_kr = gains[run][3];
-    t.gear_len = gains[run][4];
-    for (index = 0; index < 8; index++) t.w_slot[index] = 0;
-    pcr_cfo_model_clear(h, 0, 0, t.acq_kw, t.acq_kr, t.trk_kw, t.trk_kr, t.gear_len);
+    copy_gains(&t.loop[0], gains[run][0], 0);
+    copy_gains(&t.loop[1], gains[run][1], 1);
+    pcr_cfo_model_clear(h, 0, 0, gains[run][0], gains[run][1]);
     for (beat = 0; beat < run_beats[run]; beat++) {
-      int64_t expected_w, u;
+      int64_t expected_w, u = 0;
+      int first_lane = run == 3 && (rng() % 8) == 0 ? (int)(rng() % LANES) : 0;
       for (index = 0; index < PCR_NUM_POL * LANES; index++) {
-        int noise = (int)(rng() % 61) - 30;
+        int noise = (int)(rng() % noise_span[run]) - noise_span[run] / 2;
         dphi[index] = (int)(lround(frequency * 1024.0) + noise + 256 * (int)(rng() & 3)) & 1023;
         zero[index] = (rng() % 16) == 0;
-        ring[index] = PCR_RING_INNER;
+        sat[index] = (rng() % 32) == 0;
+        ring[index] = qam ? (int)(rng() % 3) : PCR_RING_INNER;
         phase[index] = (int)(rng() & 1023);
       }
       frequency += sweep * LANES;
-      expected_w = copy_beat(&t, dphi, zero, &u);
-      pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, psi, &w);
+      expected_w = copy_beat(&t, dphi, zero, sat, ring, qam, first_lane, &u);
+      moved += t.moved;
+      pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, qam ? PCR_MOD_QAM16 : PCR_MOD_QPSK,
+                         first_lane, psi, &w);
       bad_w += w != expected_w;
       bad_psi += ramp_mismatches(phase, psi, t.ramp, expected_w, u);
       t.ramp = wrap_bits(t.ramp + LANES * expected_w + 64 * u, 24);
     }
     snprintf(name, sizeof name,
-             "tracker gains (%d, %d) to (%d, %d), GEAR_LEN %d: %d w and %d psi mismatches over "
-             "%d beats",
-             t.acq_kw, t.acq_kr, t.trk_kw, t.trk_kr, t.gear_len, bad_w, bad_psi, run_beats[run]);
-    check(bad_w == 0 && bad_psi == 0, name);
+             "tracker %s, GAIN %#010x, APPLY_GAIN %#010x: %d w and %d psi mismatches over %d beats, "
+             "%d beats moved by the second fold",
+             qam ? "16-QAM" : "QPSK", (unsigned)gains[run][0], (unsigned)gains[run][1], bad_w,
+             bad_psi, run_beats[run], moved);
+    check(bad_w == 0 && bad_psi == 0 && (run != 2 || moved > 100), name);
     pcr_cfo_model_free(h);
   }
 

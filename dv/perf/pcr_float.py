@@ -161,11 +161,28 @@ def ring_of(magnitude, folded, modulation):
 MIDDLE_WINDOW = 3072 / 16384 * np.pi / 2
 
 
-def tracker(received, modulation, lanes=48, kw=(1, 5), kr=(5, 11), gear=64, w0=0.0, bypass=False,
-            middle=True, window=MIDDLE_WINDOW):
+def gear_gains(beat, gains):
+    """Gain pair (a, b) of a loop at a beat; gains = (acq_kw, acq_kr, trk_kw, trk_kr, gear_len)."""
+    acq_kw, acq_kr, trk_kw, trk_kr, gear_len = gains
+    gear = sum(1 for i in range(15) if min(beat, 65535) >= gear_len << i)
+    return 2.0 ** -min(acq_kw + gear, trk_kw), 2.0 ** -min(acq_kr + 2 * gear, trk_kr)
+
+
+# gains of the two loops after reset in the continuous build
+REFERENCE_GAINS = (2, 6, 7, 15, 64)
+APPLIED_GAINS = (1, 4, 8, 17, 16)
+TRACK_LAG = 13
+# weights of outer-outer and outer-inner 16-QAM pairs; inner-inner pairs weigh 1
+PAIR_WEIGHTS = (4, 2)
+
+
+def tracker(received, modulation, lanes=48, reference=REFERENCE_GAINS, applied=APPLIED_GAINS, w0=0.0,
+            bypass=False, middle=True, window=MIDDLE_WINDOW, lag=TRACK_LAG, refolds=1, weights=PAIR_WEIGHTS):
     """The block's frequency tracker in floating point; returns the derotated phases.
 
-    A beat without a diagonal pair measures on its middle-ring pairs instead, when middle is set.
+    The reference loop sets the fold reference from its state lag beats back, the applied loop on
+    the same measurement derotates each beat after taking that beat's own measurement. A beat
+    without a diagonal pair measures on its middle-ring pairs instead, when middle is set.
     """
     count = len(received) // lanes * lanes
     phase = np.angle(received[:count])
@@ -174,42 +191,58 @@ def tracker(received, modulation, lanes=48, kw=(1, 5), kr=(5, 11), gear=64, w0=0
         d = np.sqrt(1 / 10)
         tentative = np.where(magnitude < 2.288 * d, 0, np.where(magnitude >= 3.703 * d, 2, 1))
         diagonal = tentative != 1
+        outer = tentative == 2
     else:
         diagonal = np.ones(count, bool)
+        outer = np.zeros(count, bool)
     centre = ~diagonal & (magnitude > 0) if middle and modulation == "16qam" else np.zeros(count, bool)
     step = np.diff(phase, prepend=0.0)
-    pair = diagonal & np.concatenate(([False], diagonal[:-1]))
-    middle_pair = centre & np.concatenate(([False], centre[:-1]))
+    previous = lambda flags: np.concatenate(([False], flags[:-1]))
+    pair = diagonal & previous(diagonal)
+    middle_pair = centre & previous(centre)
+    outer_count = outer.astype(int) + previous(outer).astype(int)
+    pair_weight = np.where(outer_count == 2, weights[0], np.where(outer_count == 1, weights[1], 1))
     beats = count // lanes
     w_hist, r_hist = {}, {}
-    w_prev, r_prev = w0, 0.0
-    applied = np.zeros(beats)
+    state = {"reference": [w0, 0.0], "applied": [w0, 0.0]}
+    applied_frequency = np.zeros(beats)
+    applied_rate = np.zeros(beats)
     for n in range(beats):
-        ref = 0.0 if bypass else w_hist.get(n - 8, w0) + 7 * r_hist.get(n - 8, 0.0)
-        applied[n] = ref
         if bypass:
             continue
+        ref = w_hist.get(n - lag, w0) + (lag - 1) * r_hist.get(n - lag, 0.0)
         beat = slice(n * lanes, (n + 1) * lanes)
-        residual = fold(step[beat] - 2 * np.pi * ref)
         mask = pair[beat]
+        weight = pair_weight[beat]
         if not mask.any():
+            residual = fold(step[beat] - 2 * np.pi * ref)
             mask = middle_pair[beat] & (np.abs(residual) < window)
-        gain_w, gain_r = (kw[0], kr[0]) if n < gear else (kw[1], kr[1])
+            weight = np.ones(lanes)
+        measured = None
         if mask.any():
-            residual = residual[mask]
-            measured = ref + residual.mean() / (2 * np.pi)
-            innovation = measured - w_prev
-        else:
-            innovation = 0.0
-        r_new = r_prev + innovation / 2 ** gain_r
-        w_new = w_prev + r_prev + innovation / 2 ** gain_w
-        w_hist[n], r_hist[n] = w_new, r_new
-        w_prev, r_prev = w_new, r_new
+            residual = fold(step[beat][mask] - 2 * np.pi * ref)
+            weight = weight[mask]
+            mean = np.sum(weight * residual) / np.sum(weight)
+            for _ in range(refolds):
+                mean = mean + np.sum(weight * fold(residual - mean)) / np.sum(weight)
+            measured = ref + mean / (2 * np.pi)
+        for name, gains in (("reference", reference), ("applied", applied)):
+            w_prev, r_prev = state[name]
+            a, b = gear_gains(n, gains)
+            innovation = 0.0 if measured is None else measured - w_prev
+            if name == "applied":
+                applied_frequency[n] = w_prev + a * innovation
+                applied_rate[n] = r_prev + b * innovation
+            state[name] = [w_prev + r_prev + a * innovation, r_prev + b * innovation]
+        w_hist[n], r_hist[n] = state["reference"]
     ramp = np.zeros(count)
     base = 0.0
+    lane = np.arange(lanes)
     for n in range(beats):
-        ramp[n * lanes:(n + 1) * lanes] = base + np.arange(lanes) * applied[n]
-        base += lanes * applied[n]
+        # second-order ramp: the frequency applies at the centre of the beat's pairs
+        ramp[n * lanes:(n + 1) * lanes] = (base + lane * applied_frequency[n]
+                                           + applied_rate[n] * lane * (lane - lanes + 2) / (2 * lanes))
+        base += lanes * applied_frequency[n] + applied_rate[n]
     return np.angle(np.exp(1j * (phase - 2 * np.pi * ramp))), magnitude
 
 

@@ -15,7 +15,7 @@
 #define ADDR_GAIN 0x010
 #define ADDR_INIT_OFFSET 0x014
 #define ADDR_W_EST 0x01C
-#define GAIN_RESET 0x0040F762u
+#define ADDR_APPLY_GAIN 0x02C
 #define ADDR_GATE_OPEN 0x040
 #define ADDR_GATE_CLOSE 0x044
 #define ADDR_GATE_HOLD 0x048
@@ -50,6 +50,9 @@ typedef struct {
   long long run_from;
   int seed;
   unsigned gain;
+  unsigned apply_gain;
+  int gain_set;
+  int apply_gain_set;
   int burst;
   int bursts;
   int payload;
@@ -70,10 +73,11 @@ static void usage(void) {
   fprintf(stderr,
           "usage: pcr_perf [-m qam16|qpsk] [-l lsel] [-b] [-e esn0_db] [-f offset_rs]\n"
           "                [-i init_offset_rs] [-c chirp_hz_per_s] [-w linewidth_hz] [-p phase_deg]\n"
-          "                [-n beats] [-s skip_beats] [-r run_from_beat] [-g gain] [-S seed]\n"
+          "                [-n beats] [-s skip_beats] [-r run_from_beat] [-g gain] [-a apply_gain]\n"
+          "                [-S seed]\n"
           "       pcr_perf -B [-m qam16|qpsk] [-l lsel] [-e esn0_db] [-f offset_rs] [-d step_rs]\n"
           "                [-N bursts] [-P payload] [-G guard] [-c chirp_hz_per_s] [-w linewidth_hz]\n"
-          "                [-R] [-g gain] [-S seed]\n");
+          "                [-R] [-g gain] [-a apply_gain] [-S seed]\n");
   exit(2);
 }
 
@@ -93,7 +97,6 @@ static void parse(int argc, char** argv, options_t* opt) {
   opt->skip = 128;
   opt->run_from = 1;
   opt->seed = 1;
-  opt->gain = GAIN_RESET;
   opt->bursts = 64;
   opt->payload = 4096;
   opt->guard = 192;
@@ -156,6 +159,11 @@ static void parse(int argc, char** argv, options_t* opt) {
         break;
       case 'g':
         opt->gain = (unsigned)strtoul(value, NULL, 0);
+        opt->gain_set = 1;
+        break;
+      case 'a':
+        opt->apply_gain = (unsigned)strtoul(value, NULL, 0);
+        opt->apply_gain_set = 1;
         break;
       case 'S':
         opt->seed = (int)number(value);
@@ -254,21 +262,25 @@ static int run_burst(const options_t* opt) {
   /* settings, then enable */
   edge = 2;
   {
-    static const int addresses[] = {ADDR_GAIN,      ADDR_GATE_OPEN,   ADDR_GATE_CLOSE,
-                                    ADDR_GATE_HOLD, ADDR_PAYLOAD_LEN, ADDR_PREAMBLE_TH,
-                                    ADDR_SYNC_TH,   ADDR_SYNC_TIMEOUT};
-    unsigned values[8];
+    static const int addresses[] = {ADDR_GATE_OPEN,   ADDR_GATE_CLOSE,  ADDR_GATE_HOLD,
+                                    ADDR_PAYLOAD_LEN, ADDR_PREAMBLE_TH, ADDR_SYNC_TH,
+                                    ADDR_SYNC_TIMEOUT, ADDR_GAIN,       ADDR_APPLY_GAIN};
+    unsigned values[9];
+    int set[9] = {1, 1, 1, 1, 1, 1, 1, 0, 0};
     int index;
-    values[0] = opt->gain;
-    values[1] = GATE_OPEN;
-    values[2] = GATE_CLOSE;
-    values[3] = GATE_HOLD;
-    values[4] = (unsigned)opt->payload;
-    values[5] = PREAMBLE_TH;
-    values[6] = SYNC_TH;
-    values[7] = SYNC_TIMEOUT;
-    for (index = 0; index < 8; index++, edge += 2)
-      if (pcr_model_apb_write(model, edge, addresses[index], values[index], 0xF))
+    set[7] = opt->gain_set;
+    set[8] = opt->apply_gain_set;
+    values[7] = opt->gain;
+    values[8] = opt->apply_gain;
+    values[0] = GATE_OPEN;
+    values[1] = GATE_CLOSE;
+    values[2] = GATE_HOLD;
+    values[3] = (unsigned)opt->payload;
+    values[4] = PREAMBLE_TH;
+    values[5] = SYNC_TH;
+    values[6] = SYNC_TIMEOUT;
+    for (index = 0; index < 9; index++, edge += 2)
+      if (set[index] && pcr_model_apb_write(model, edge, addresses[index], values[index], 0xF))
         fail("register write failed");
   }
   ctrl = 1u | ((unsigned)opt->qpsk << 1) | ((unsigned)opt->lsel << 2) |
@@ -405,7 +417,11 @@ int main(int argc, char** argv) {
   init_code = (unsigned)llround(opt.init_offset_rs * 16777216.0) & 0xFFFFFFu;
   ctrl = 1u | ((unsigned)opt.qpsk << 1) | ((unsigned)opt.lsel << 2) | ((unsigned)opt.bypass << 4);
   edge = 2;
-  if (pcr_model_apb_write(model, edge, ADDR_GAIN, opt.gain, 0xF)) fail("GAIN write failed");
+  if (opt.gain_set && pcr_model_apb_write(model, edge, ADDR_GAIN, opt.gain, 0xF))
+    fail("GAIN write failed");
+  edge += 2;
+  if (opt.apply_gain_set && pcr_model_apb_write(model, edge, ADDR_APPLY_GAIN, opt.apply_gain, 0xF))
+    fail("APPLY_GAIN write failed");
   edge += 2;
   if (pcr_model_apb_write(model, edge, ADDR_INIT_OFFSET, init_code, 0xF))
     fail("INIT_OFFSET write failed");

@@ -44,7 +44,6 @@ SEED = 7
 # burst build: payload of every burst from its symbol 0, offsets in the cycle 0, +step, 0, -step
 BURST_PAYLOAD = 4096
 BURST_GUARD = 192
-BURST_GAIN = 0x0000F762
 ACQUISITION_BER = 2e-3
 ACQUISITION_STEP_RS = 0.2
 ACQUISITION_BURSTS = 128
@@ -92,7 +91,7 @@ def run_burst(driver, modulation, esn0_db, bursts, seed=SEED, offset=0.0, step=0
               chirp=0.0, linewidth=0.0, rate_seed=False):
     command = [driver, "-B", "-m", modulation, "-e", f"{esn0_db:.4f}", "-f", repr(offset), "-d", repr(step),
                "-N", str(bursts), "-P", str(payload), "-G", str(BURST_GUARD), "-c", repr(chirp), "-w",
-               repr(linewidth), "-g", hex(BURST_GAIN), "-S", str(seed)]
+               repr(linewidth), "-S", str(seed)]
     if rate_seed:
         command.append("-R")
     result = subprocess.run(command, capture_output=True, text=True)
@@ -366,9 +365,12 @@ def target_genie(driver):
 def target_review(driver):
     esn0 = snr_ref("qam16")
     fields = run_driver(driver, "qam16", esn0, POINT_BEATS["qam16"])
-    print(f"16-QAM, L = 8, zero offset, tracker on, {esn0:.2f} dB (SNR_ref), first {SKIP_BEATS} beats skipped")
-    print(f"{'BER':>10} {'target':>8} {'known carrier':>14} {'bits':>9}")
-    print(f"{fields['ber']:10.3e} {REVIEW_BER:8.1e} {fields['known_ber']:14.3e} {fields['bits']:9d}")
+    bypassed = run_driver(driver, "qam16", esn0, POINT_BEATS["qam16"], bypass=True)
+    print(f"16-QAM, L = 8, zero offset, tracker on, {esn0:.2f} dB (SNR_ref), first {SKIP_BEATS} beats skipped; "
+          f"the tracker's share is the BER over that of the bypassed block on the same symbols")
+    print(f"{'BER':>10} {'target':>8} {'bypassed':>9} {'share':>6} {'known carrier':>14} {'bits':>9}")
+    print(f"{fields['ber']:10.3e} {REVIEW_BER:8.1e} {bypassed['ber']:9.3e} {fields['ber'] / bypassed['ber']:6.3f} "
+          f"{fields['known_ber']:14.3e} {fields['bits']:9d}")
     if fields["ber"] > REVIEW_BER:
         return [f"16-QAM BER {fields['ber']:.3e} at SNR_ref is {fields['ber'] / REVIEW_BER:.2f} times the "
                 f"burst acquisition target {REVIEW_BER:.0e}"]
@@ -379,7 +381,7 @@ def target_acquisition(driver):
     misses = []
     print(f"burst payload BER from payload symbol 0 at SNR_ref, {ACQUISITION_BURSTS} bursts of {BURST_PAYLOAD} "
           f"symbols per seed, guard {BURST_GUARD}, offsets 0, +{ACQUISITION_STEP_RS}, 0, -{ACQUISITION_STEP_RS} Rs "
-          f"in turn, L = 8, GAIN {BURST_GAIN:#010x}")
+          f"in turn, L = 8, gains at their reset values")
     print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'BER':>10} {'first 1024':>11} {'limit':>8} {'missed':>6} "
           f"{'bits':>9}")
     for modulation in MODULATIONS:
@@ -420,7 +422,7 @@ def target_burst_chirp(driver):
     misses = []
     print(f"burst payload of {BURST_CHIRP_PAYLOAD} symbols under a sweep of {CHIRP_HZ_PER_S / 1e15:.0f} GHz/us from "
           f"the burst start, {CHIRP_LINEWIDTH_HZ / 1e3:.0f} kHz linewidth, rate seed on, L = 8, one burst per seed "
-          f"and direction, GAIN {BURST_GAIN:#010x}")
+          f"and direction, gains at their reset values")
     print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'sweep':>6} {'longest run':>12} {'at symbol':>10} "
           f"{'BER':>10} {'first 1024':>11} {'missed':>6} {'bits':>8}")
     for modulation in MODULATIONS:
