@@ -207,7 +207,7 @@ Gear
     kw = min(ACQ_KW + g(n), TRK_KW)
     kr = min(ACQ_KR + 2*g(n), TRK_KR)
 
-  Gear 0 is the acquisition pair for ``n < GEAR_LEN``, and every doubling of the beat index after that adds one to ``kw`` and two to ``kr``, which keeps the damping of the loop while the noise bandwidth halves. With ``GEAR_LEN`` = 0 the tracking pair applies from beat 0. A seed restarts ``n`` like a clear. The reset values of ``GAIN`` and ``APPLY_GAIN`` give the following pairs.
+  Gear 0 is the acquisition pair for ``n < GEAR_LEN``, and every doubling of the beat index after that adds one to ``kw`` and two to ``kr``, which keeps the damping of the loop while the noise bandwidth halves. With ``GEAR_LEN`` = 0 the tracking pair applies from beat 0. A seed restarts ``n`` like a clear. After a seed with ``CTRL.RATE_SEED`` clear, the applied loop runs its tracking pair from the seed on. Such a seed carries no rate, and the error of its frequency (a few 1e-4 Rs) is better left to the narrow pair than to an acquisition gear, whose noise at SNR_ref costs more than the error. With ``CTRL.RATE_SEED`` set, the gears absorb the noise of the rate seed. The reset values of ``GAIN`` and ``APPLY_GAIN`` give the following pairs.
 
   .. list-table::
      :header-rows: 1
@@ -220,13 +220,16 @@ Gear
        - (2, 6) from 0, (3, 8) from 64, (4, 10) from 128, (5, 12) from 256, (6, 14) from 512, (7, 15) from 1024
      * - continuous
        - applied
-       - (1, 4) from 0, (2, 6) from 32, (3, 8) from 64, (4, 10) from 128, (5, 12) from 256, (6, 14) from 512, (7, 16) from 1024, (8, 17) from 2048
+       - (1, 4) from 0, (2, 6) from 16, (3, 8) from 32, (4, 10) from 64, (5, 12) from 128, (6, 14) from 256, (7, 16) from 512, (8, 17) from 1024
      * - burst
        - reference
        - (7, 15) from the seed
-     * - burst
+     * - burst, ``CTRL.RATE_SEED`` set
        - applied
-       - (3, 6) from the seed, then (8, 17)
+       - (3, 7) from the seed, (4, 9) from 64, (5, 11) from 128, (6, 13) from 256, (7, 15) from 512, (8, 17) from 1024
+     * - burst, ``CTRL.RATE_SEED`` clear
+       - applied
+       - (8, 17) from the seed
 
 Ramp and derotation
   The ramp is of second order within a beat. ``w(n)`` applies to the middle of the beat's pairs and ``u(n)`` moves it by one beat of rate across the beat. ``B(0) = 0`` and::

@@ -81,7 +81,7 @@ Tracker seed
   The window holds 96 symbols so that it ends inside part A. Detection comes 41 to 60 symbols into part A for 16-QAM at SNR_ref, and 44 to about 110 for QPSK at SNR_ref, where the window reaches into part B in about 2 of 1000 bursts. The fit weights fall to zero at both ends of the window, so each of the last four steps, if it belongs to part B, moves ``w_seed`` by 0.001 to 0.0035 Rs.
 
 Seed binding
-  The seed is produced on symbol ``kd + 96`` unless the sync search has ended with the no-sync event before it. That symbol lies in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``. ``W0`` takes the fitted frequency one beat of rate beyond the end of the window, which is the centre of beat ``m + 1`` when the window ends on lane 23, and is off by at most 0.48 beats of rate otherwise. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
+  The seed is produced on symbol ``kd + 96`` unless the sync search has ended with the no-sync event before it. That symbol lies in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. ``W0`` takes the fitted frequency one beat of rate beyond the end of the window, which is the centre of beat ``m + 1`` when the window ends on lane 23, and is off by at most 0.48 beats of rate otherwise. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
 
 Sync search
   From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_sync >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when the pair ending at ``k`` is usable and ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
