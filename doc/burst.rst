@@ -61,27 +61,27 @@ Step sums
 
   Both polarizations share one laser, so a pair that cannot be measured takes the step of the other polarization at the same symbol.
 
-Sync estimate
-  The sync search uses the mean deviation over the 64 symbols ``kd+1 .. kd+64``::
+Seeds
+  The seed window is the 64 symbols ``kd+1 .. kd+64``. The sync search uses the mean deviation over it::
 
     w_sync = (zb << 14) + ((sum of t(i) for i = 1 .. 64) << 7)      (24 bit, wrapping)
 
-  ``w_sync`` is in ``w`` units and unambiguous over ±Rs/2, because ``z`` is a full-circle phase.
+  ``w_sync`` is in ``w`` units and unambiguous over ±Rs/2, because ``z`` is a full-circle phase. The rate seed comes from a least-squares fit of a quadratic to the accumulated phase ``Phi(j) = t(1) + .. + t(j)`` over ``j = 1 .. 64``, evaluated at the end of the window. In terms of the steps it is::
 
-Tracker seed
-  The seed comes from a least-squares fit of a quadratic to the accumulated phase ``Phi(t) = t(1) + .. + t(t)`` over the fit window ``t = 1 .. 96`` (the symbols ``kd+1 .. kd+96``), evaluated at the end of the window. In terms of the steps it is::
+    Nw = sum for i = 1 .. 64 of (i - 1) * (65 - i) * (105*i - 2783) * t(i)
+    Nr = sum for i = 1 .. 64 of (i - 1) * (i - 33) * (65 - i) * t(i)
 
-    Nw = sum for i = 1 .. 96 of (i - 1) * (97 - i) * (475*i - 18669) * t(i)
-    Nr = sum for i = 1 .. 96 of (i - 1) * (i - 49) * (97 - i) * t(i)
-    w_seed = (zb << 14) + ((Nw * 1619) >>> 27)                        (24 bit, wrapping)
-    r_seed = (Nr * 759) >>> 13                                       (28 bit, wrapping) when CTRL.RATE_SEED, else 0
+  With ``CTRL.RATE_SEED`` set the seeds are::
 
-  The sums are exact integers, and they can be formed by repeated accumulation of ``t`` with the window position as a polynomial weight, in any order and width that gives the exact value modulo 2^42. ``Nw / 679108640`` is the fitted frequency at the end of the window and ``Nr / 67910864`` its rate per symbol, both in deviation units of the two polarizations together. The constants 1619 / 2^27 and 759 / 2^13 scale them to ``w`` units and to ``R`` units per beat within 1e-4. For white phase noise the standard deviation of ``r_seed`` is about an eighth of that of the difference of two half-window means over 64 symbols, and that of ``w_seed`` at the end of the window about two thirds of that of a 64-symbol mean at its centre.
+    w_seed = (zb << 14) + ((Nw * 2307) >>> 23)                       (24 bit, wrapping)
+    r_seed = (Nr * 721) >>> 10                                       (28 bit, wrapping)
 
-  The window holds 96 symbols so that it ends inside part A. Detection comes 41 to 60 symbols into part A for 16-QAM at SNR_ref, and 44 to about 110 for QPSK at SNR_ref, where the window reaches into part B in about 2 of 1000 bursts. The fit weights fall to zero at both ends of the window, so each of the last four steps, if it belongs to part B, moves ``w_seed`` by 0.001 to 0.0035 Rs.
+  and with it clear ``w_seed = w_sync`` and ``r_seed = 0``. The sums are exact integers, and they can be formed by repeated accumulation of ``t`` with the window position as a polynomial weight, in any order and width that gives the exact value modulo 2^40. ``Nw / 29789760`` is the fitted frequency at the end of the window and ``Nr / 8936928`` its rate per symbol, both in deviation units of the two polarizations together. The constants 2307 / 2^23 and 721 / 2^10 scale them to ``w`` units and to ``R`` units per beat within 2e-4. For white phase noise the standard deviation of ``r_seed`` is about a third of that of the difference of two half-window means, which it replaces. The fitted frequency at the end of the window is noisier than the mean at its centre (0.00064 Rs against 0.00054 Rs for QPSK at SNR_ref), but only it follows a sweep, so it serves with the rate seed alone.
+
+  The window ends 64 symbols after detection so that it stays inside part A. A longer window, over the rest of part A, was tried with 96 symbols. In 128 QPSK bursts at SNR_ref with ``PREAMBLE_TH`` = 100, measured with an instrumented copy of the model that is not kept, detection came as late as burst symbol 128, and in 3 bursts the window reached into part B. In the ``acquisition`` run of seed 8 one such burst got a seed 0.064 Rs off and lost about a fifth of its payload bits. Such a step cannot be left out of the fit either, because the noise of its symbol would then stay in the accumulated phase as a phase jump.
 
 Seed binding
-  The seed is produced on symbol ``kd + 96`` unless the sync search has ended with the no-sync event before it. That symbol lies in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. ``W0`` takes the fitted frequency one beat of rate beyond the end of the window, which is the centre of beat ``m + 1`` when the window ends on lane 23, and is off by at most 0.48 beats of rate otherwise. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
+  The seeds are produced on symbol ``kd + 64``, which lies in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. With a rate seed, ``W0`` takes the fitted frequency one beat of rate beyond the end of the window, which is the centre of beat ``m + 1`` when the window ends on lane 23, and is off by at most 0.48 beats of rate otherwise. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
 
 Sync search
   From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_sync >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when the pair ending at ``k`` is usable and ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.

@@ -4,12 +4,10 @@
 #include "pcr_model_int.h"
 
 #define WINDOW 64
-/* symbols after detection in the fit of the tracker seed */
-#define FIT_LENGTH 96
-#define FIT_SCALE_W 1619
-#define FIT_SHIFT_W 27
-#define FIT_SCALE_R 759
-#define FIT_SHIFT_R 13
+#define FIT_SCALE_W 2307
+#define FIT_SHIFT_W 23
+#define FIT_SCALE_R 721
+#define FIT_SHIFT_R 10
 
 enum { SEARCH_DETECT, SEARCH_SEED, SEARCH_SYNC, SEARCH_DONE };
 
@@ -122,22 +120,24 @@ void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* 
     st->agree_sum += agree_now - st->agree[slot];
     st->agree[slot] = agree_now;
 
-    /* tracker seed: quadratic fit to the accumulated phase over the fit window */
+    /* seeds: mean step and quadratic fit to the accumulated phase over the seed window */
     if (st->fitting) {
       long long i = st->symbol - st->detect;
       int64_t sum;
       for (pol = 0; pol < PCR_NUM_POL; pol++)
         deviation[pol] = (int)pcr_wrap(z[pol] - st->zb, 10);
       sum = step_sum(deviation, usable);
-      st->fit_w += (i - 1) * (97 - i) * (475 * i - 18669) * sum;
-      st->fit_r += (i - 1) * (i - 49) * (97 - i) * sum;
-      if (i <= WINDOW) st->sum_sync += sum;
-      if (i == WINDOW) st->w_sync = (int)pcr_wrap(((int64_t)st->zb << 14) + (st->sum_sync << 7), 24);
-      if (i == FIT_LENGTH) {
+      st->sum_sync += sum;
+      st->fit_w += (i - 1) * (65 - i) * (105 * i - 2783) * sum;
+      st->fit_r += (i - 1) * (i - 33) * (65 - i) * sum;
+      if (i == WINDOW) {
         st->fitting = 0;
+        st->w_sync = (int)pcr_wrap(((int64_t)st->zb << 14) + (st->sum_sync << 7), 24);
         *seed = 1;
-        *w_seed = (int)pcr_wrap(((int64_t)st->zb << 14) + pcr_asr(st->fit_w * FIT_SCALE_W, FIT_SHIFT_W),
-                                24);
+        *w_seed = st->rate_seed ? (int)pcr_wrap(((int64_t)st->zb << 14) +
+                                                    pcr_asr(st->fit_w * FIT_SCALE_W, FIT_SHIFT_W),
+                                                24)
+                                : st->w_sync;
         *r_seed = st->rate_seed ? (int)pcr_wrap(pcr_asr(st->fit_r * FIT_SCALE_R, FIT_SHIFT_R), 28) : 0;
       }
     }
@@ -158,7 +158,6 @@ void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* 
           if (st->sync_timeout == 0) {
             *nosync = 1;
             st->mode = SEARCH_DONE;
-            st->fitting = 0;
           }
         }
         break;
@@ -177,7 +176,6 @@ void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* 
         } else if (st->symbol >= st->detect + WINDOW + st->sync_timeout) {
           *nosync = 1;
           st->mode = SEARCH_DONE;
-          st->fitting = 0;
         }
         break;
       }

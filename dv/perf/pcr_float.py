@@ -392,3 +392,70 @@ def serial_errors(esn0_db, modulation, length, count, rng, skip=48 * 80, detecto
     decided = detector(psi, magnitude, modulation, length)
     used = len(decided)
     return bit_errors(nibbles[skip:used], decided[skip:used]), (used - skip) * bits_per_symbol(modulation)
+
+
+def fold_bias(modulation, esn0_db, lag, folds, beats=3000, seed=5, lanes=48):
+    """Mean error in Rs of the tracker's beat measurement folded about a reference lag Rs away.
+
+    folds = 1 is the fold about the reference alone, 2 adds the fold about the beat's own first
+    mean. The pairs and weights are those of the tracker.
+    """
+    rng = np.random.default_rng(seed)
+    nibbles = rng.integers(0, 16 if modulation == "16qam" else 4, beats * lanes)
+    received = channel(nibbles, modulation, esn0_db, rng, offset=lag)
+    magnitude = np.abs(received)
+    if modulation == "16qam":
+        d = np.sqrt(1 / 10)
+        tentative = np.where(magnitude < 2.288 * d, 0, np.where(magnitude >= 3.703 * d, 2, 1))
+        diagonal = tentative != 1
+        outer = tentative == 2
+    else:
+        diagonal = np.ones(len(received), bool)
+        outer = np.zeros(len(received), bool)
+    step = np.diff(np.angle(received), prepend=0.0)
+    previous = lambda flags: np.concatenate(([False], flags[:-1]))
+    pair = diagonal & previous(diagonal)
+    outer_count = outer.astype(int) + previous(outer).astype(int)
+    weights = np.where(outer_count == 2, PAIR_WEIGHTS[0], np.where(outer_count == 1, PAIR_WEIGHTS[1], 1))
+    means = []
+    for n in range(1, beats):
+        beat = slice(n * lanes, (n + 1) * lanes)
+        mask = pair[beat]
+        residual = fold(step[beat][mask])
+        weight = weights[beat][mask]
+        mean = np.sum(weight * residual) / np.sum(weight)
+        for _ in range(folds - 1):
+            mean = mean + np.sum(weight * fold(residual - mean)) / np.sum(weight)
+        means.append(mean)
+    return np.mean(means) / (2 * np.pi) - lag
+
+
+def sweep_transient(rate_per_beat, reference=REFERENCE_GAINS, applied=APPLIED_GAINS, lag=TRACK_LAG,
+                    beats=3000, tolerance=0.008):
+    """Both loops on an exact measurement of a sweep from beat 0, from W0 = R0 = 0.
+
+    Returns the peak error of the applied frequency and its beat, the beats on which it exceeds
+    the tolerance, and the peak lag of the fold reference and its beat.
+    """
+    state = {"reference": [0.0, 0.0], "applied": [0.0, 0.0]}
+    history = {}
+    peak_applied, peak_reference, over = (0.0, 0), (0.0, 0), []
+    for n in range(beats):
+        measured = rate_per_beat * (n + 23 / 48)
+        w_old, r_old = history.get(n - lag, (0.0, 0.0))
+        ref = w_old + (lag - 1) * r_old
+        for name, gains in (("reference", reference), ("applied", applied)):
+            w_prev, r_prev = state[name]
+            a, b = gear_gains(n, gains)
+            innovation = measured - w_prev
+            if name == "applied":
+                error = abs(w_prev + a * innovation - measured)
+                if error > peak_applied[0]:
+                    peak_applied = (error, n)
+                if error > tolerance:
+                    over.append(n)
+            state[name] = [w_prev + r_prev + a * innovation, r_prev + b * innovation]
+        history[n] = tuple(state["reference"])
+        if abs(ref - measured) > peak_reference[0]:
+            peak_reference = (abs(ref - measured), n)
+    return peak_applied, over, peak_reference

@@ -488,8 +488,8 @@ int main(int argc, char** argv) {
     }
   }
 
-  /* final applied frequency, visible 16 clocks after the last beat */
-  edge += 20;
+  /* final applied frequency, visible 31 clocks after the last beat in the continuous build */
+  edge += 40;
   if (pcr_model_apb_read(model, edge, ADDR_W_EST, &w_est)) fail("W_EST read failed");
   w_code = (int)(w_est & 0xFFFFFFu);
   if (w_code & 0x800000) w_code -= 0x1000000;
