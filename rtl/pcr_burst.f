@@ -19,6 +19,7 @@ rtl/pcr_pream.sv
 rtl/pcr_delay.sv
 rtl/pcr_cfo_csa.sv
 rtl/pcr_cfo_detector.sv
+rtl/pcr_cfo_loop.sv
 rtl/pcr_cfo_tracker.sv
 rtl/pcr_cfo.sv
 rtl/pcr_msdd_norm.sv

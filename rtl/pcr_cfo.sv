@@ -96,14 +96,17 @@ module pcr_cfo
     return {{(RAMP_W - RAMP_RATE_W) {rate[RAMP_RATE_W-1]}}, rate};
   endfunction
 
-  // tracker
-  logic [W_W-1:0] w_now;
-  logic [W_W-1:0] w_kept;
-  logic [RAMP_RATE_W-1:0] u_now;
-  logic [RAMP_RATE_W-1:0] u_kept;
+  // tracker, clocks 0 to 10
+  localparam int unsigned COPIES = 8;
+  localparam int unsigned COPY_LANES = (LANES + COPIES - 1) / COPIES;
+
+  logic                                   track_valid;
+  logic [COPIES-1:0][        W_W-1:0]     w_copy;
+  logic [COPIES-1:0][RAMP_RATE_W-1:0]     u_copy;
 
   pcr_cfo_tracker #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .COPIES(COPIES)
   ) u_tracker (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -113,41 +116,61 @@ module pcr_cfo
       .modulation_i (sb_i.settings.modulation),
       .init_offset_i(sb_i.settings.init_offset),
       .gains_i      (sb_i.settings.gains),
+      .apply_gains_i(sb_i.settings.apply_gains),
+      .rate_seed_i  (sb_i.settings.rate_seed),
+      .open_lane_i  (sb_i.burst.open_lane),
       .seed_i       (sb_i.burst.seed),
       .w_seed_i     (sb_i.burst.w_seed),
       .r_seed_i     (sb_i.burst.r_seed),
       .polar_i      (polar_i),
       .dphi_i       (dphi_i),
-      .w_o          (w_now),
-      .w_kept_o     (w_kept),
-      .u_o          (u_now),
-      .u_kept_o     (u_kept)
+      .valid_o      (track_valid),
+      .w_o          (w_copy),
+      .u_o          (u_copy)
   );
 
-  // ramp B(n+1) = B(n) + LANES*w(n) + (u(n) << 6), formed for both values of sb.first so the
-  // flag only selects, and u is zero on a clear
+  // symbols and sideband wait for the frequency of their own beat
+  localparam int unsigned POLAR_W = $bits(polar_i);
+  localparam int unsigned LINE_W = POLAR_W + $bits(sideband_t);
+
+  logic                                  line_valid;
+  logic      [LINE_W-1:0]                line_data;
+  polar_t    [NUM_POL-1:0][LANES-1:0]    polar1;
+  sideband_t                             sb1;
+
+  pcr_delay #(
+      .WIDTH(LINE_W),
+      .DEPTH(LAT_TRACK)
+  ) u_line (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .data_i ({polar_i, sb_i}),
+      .valid_o(line_valid),
+      .data_o (line_data)
+  );
+
+  assign {polar1, sb1} = line_data;
+
+  // c1 ramp B(n+1) = B(n) + LANES*w(n) + (u(n) << 6), formed for both values of sb.first so
+  // the flag only selects
   localparam int unsigned LANE_TERMS = count_ones(LANES);
   localparam int unsigned RATE_STEP = 6;
 
   logic [    RAMP_W-1:0]             ramp_q;
   logic [    RAMP_W-1:0]             ramp_now;
-  logic [       W_W-1:0]             w_start;
   logic [LANE_TERMS+1:0][RAMP_W-1:0] ramp_operand;
-  logic [  LANE_TERMS:0][RAMP_W-1:0] start_operand;
   logic [    RAMP_W-1:0]             ramp_sum;
   logic [    RAMP_W-1:0]             ramp_carry;
   logic [    RAMP_W-1:0]             start_sum;
   logic [    RAMP_W-1:0]             start_carry;
 
-  assign ramp_now = sb_i.first ? '0 : ramp_q;
-  assign w_start = sb_i.settings.bypass ? '0 : sb_i.settings.init_offset;
+  assign ramp_now = sb1.first ? '0 : ramp_q;
   assign ramp_operand[0] = ramp_q;
-  assign ramp_operand[LANE_TERMS+1] = rate_extend(u_kept) << RATE_STEP;
-  assign start_operand[0] = '0;
+  assign ramp_operand[LANE_TERMS+1] = rate_extend(u_copy[COPIES-1]) << RATE_STEP;
 
   for (genvar term = 0; term < LANE_TERMS; term++) begin : g_ramp_term
-    assign ramp_operand[term+1]  = RAMP_W'(w_kept) << bit_position(LANES, term);
-    assign start_operand[term+1] = RAMP_W'(w_start) << bit_position(LANES, term);
+    assign ramp_operand[term+1] = RAMP_W'(w_copy[COPIES-1]) << bit_position(LANES, term);
   end
 
   pcr_cfo_csa #(
@@ -163,7 +186,7 @@ module pcr_cfo
       .OPERANDS(LANE_TERMS + 1),
       .WIDTH   (RAMP_W)
   ) u_start_tree (
-      .operand_i(start_operand),
+      .operand_i(ramp_operand[LANE_TERMS+1:1]),
       .sum_o    (start_sum),
       .carry_o  (start_carry)
   );
@@ -171,8 +194,8 @@ module pcr_cfo
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ramp_q <= '0;
-    end else if (valid_i) begin
-      ramp_q <= sb_i.first ? RAMP_W'(add_fast(start_sum, start_carry)) :
+    end else if (line_valid) begin
+      ramp_q <= sb1.first ? RAMP_W'(add_fast(start_sum, start_carry)) :
           RAMP_W'(add_fast(ramp_sum, ramp_carry));
     end
   end
@@ -181,78 +204,23 @@ module pcr_cfo
   logic signed [W_W-1:0] range_ref_q;
   logic signed [W_W-1:0] range_ref;
 
-  assign range_ref = sb_i.burst.seed ? sb_i.burst.w_seed
-      : sb_i.first ? sb_i.settings.init_offset : range_ref_q;
+  assign range_ref = sb1.burst.seed ? sb1.burst.w_seed
+      : sb1.first ? sb1.settings.init_offset : range_ref_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       range_ref_q <= '0;
-    end else if (valid_i) begin
+    end else if (line_valid) begin
       range_ref_q <= range_ref;
     end
   end
 
-  // c1 capture w(n), u(n) and B(n)
-  // The c2 trees read w and u from one copy per eighth of the lanes, which keeps the fan-out of
-  // each copy bit near 25 loads instead of 200. Four copies still left the rate bits behind two
-  // stages of buffers, and the low carry of the rotation missed the clock.
-  localparam int unsigned COPIES = 8;
-  localparam int unsigned COPY_LANES = (LANES + COPIES - 1) / COPIES;
-
-  logic                                       valid1_q;
-  polar_t      [NUM_POL-1:0][      LANES-1:0] polar1_q;
-  sideband_t                                  sb1_q;
-  logic        [    W_W-1:0]                  w1_q;
-  logic        [ COPIES-1:0][        W_W-1:0] w1_copy_q;
-  logic        [ COPIES-1:0][RAMP_RATE_W-1:0] u1_copy_q;
-  logic        [ RAMP_W-1:0]                  ramp1_q;
-  logic signed [    W_W-1:0]                  range_ref1_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w1_q      <= '0;
-      w1_copy_q <= '0;
-      u1_copy_q <= '0;
-      ramp1_q   <= '0;
-    end else if (valid_i) begin
-      w1_q      <= w_now;
-      w1_copy_q <= {COPIES{w_now}};
-      u1_copy_q <= {COPIES{u_now}};
-      ramp1_q   <= ramp_now;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      polar1_q     <= polar_i;
-      sb1_q        <= sb_i;
-      range_ref1_q <= range_ref;
-    end
-  end
-
-  // burst results of the beat, |w - w_seed| >= 2^21 taken without wrap
-  localparam int unsigned RANGE_BIT = 21;
-
-  logic signed [W_W:0] distance;
-  logic                out_of_range;
-  sideband_t           sb_result;
-
-  assign distance = (W_W + 1)'($signed(w1_q)) - (W_W + 1)'(range_ref1_q);
-  assign out_of_range = !(distance[W_W:RANGE_BIT] == '0
-                          || (distance[W_W:RANGE_BIT] == '1 && distance[RANGE_BIT-1:0] != '0));
-
-  always_comb begin
-    sb_result = sb1_q;
-    if (BURST) begin
-      sb_result.burst.w = w1_q;
-      sb_result.burst.out_of_range = out_of_range;
-    end
-  end
-
-  // c2 theta per lane, rounded to the rotation, with the upper bits left in carry-save form
+  // c1 theta per lane, rounded to the rotation, with the upper bits left in carry-save form
   logic                                 valid2_q;
   polar_t    [NUM_POL-1:0][  LANES-1:0] polar2_q;
   sideband_t                            sb2_q;
+  logic signed [W_W-1:0]                w2_q;
+  logic signed [W_W-1:0]                range_ref2_q;
   logic      [  LANES-1:0][PHASE_W-1:0] rot_sum;
   logic      [  LANES-1:0][PHASE_W-1:0] rot_carry;
   logic      [  LANES-1:0]              rot_low_carry;
@@ -278,17 +246,17 @@ module pcr_cfo
     logic [ ROT_SHIFT:0]             theta_low;
 
     // every complemented term needs a +1, added with the rounding constant
-    // one rotation unit is taken off here and given back by the complements in c3
-    assign operand[0] = ramp1_q;
+    // one rotation unit is taken off here and given back by the complements in c2
+    assign operand[0] = ramp_now;
     assign operand[1] = ROT_ROUND - ROT_UNIT + RAMP_W'(COMPLEMENTS);
 
     // j*w
     for (genvar term = 0; term < TERMS; term++) begin : g_term
       localparam int unsigned POSITION = bit_position(PLUS | MINUS, term);
       if (((MINUS >> POSITION) & 1) != 0) begin : g_minus
-        assign operand[term+2] = ~(RAMP_W'(w1_copy_q[COPY]) << POSITION);
+        assign operand[term+2] = ~(RAMP_W'(w_copy[COPY]) << POSITION);
       end else begin : g_plus
-        assign operand[term+2] = RAMP_W'(w1_copy_q[COPY]) << POSITION;
+        assign operand[term+2] = RAMP_W'(w_copy[COPY]) << POSITION;
       end
     end
 
@@ -296,9 +264,9 @@ module pcr_cfo
     for (genvar term = 0; term < RATE_TERMS; term++) begin : g_rate_term
       localparam int unsigned POSITION = bit_position(RATE_PLUS | RATE_MINUS, term);
       if (((RATE_MINUS >> POSITION) & 1) != 0) begin : g_minus
-        assign operand[TERMS+term+2] = ~(rate_extend(u1_copy_q[COPY]) << POSITION);
+        assign operand[TERMS+term+2] = ~(rate_extend(u_copy[COPY]) << POSITION);
       end else begin : g_plus
-        assign operand[TERMS+term+2] = rate_extend(u1_copy_q[COPY]) << POSITION;
+        assign operand[TERMS+term+2] = rate_extend(u_copy[COPY]) << POSITION;
       end
     end
 
@@ -320,16 +288,37 @@ module pcr_cfo
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid1_q) begin
-      polar2_q         <= polar1_q;
-      sb2_q            <= sb_result;
+    if (line_valid) begin
+      polar2_q         <= polar1;
+      sb2_q            <= sb1;
+      w2_q             <= w_copy[0];
+      range_ref2_q     <= range_ref;
       rot_sum2_q       <= rot_sum;
       rot_carry2_q     <= rot_carry;
       rot_low_carry2_q <= rot_low_carry;
     end
   end
 
-  // c3 derotate, psi = phase + ~sum + ~carry + !low_carry, which is phase - rot
+  // burst results of the beat, |w - w_seed| >= 2^21 taken without wrap
+  localparam int unsigned RANGE_BIT = 21;
+
+  logic signed [W_W:0] distance;
+  logic                out_of_range;
+  sideband_t           sb_result;
+
+  assign distance = (W_W + 1)'(w2_q) - (W_W + 1)'(range_ref2_q);
+  assign out_of_range = !(distance[W_W:RANGE_BIT] == '0
+                          || (distance[W_W:RANGE_BIT] == '1 && distance[RANGE_BIT-1:0] != '0));
+
+  always_comb begin
+    sb_result = sb2_q;
+    if (BURST) begin
+      sb_result.burst.w = w2_q;
+      sb_result.burst.out_of_range = out_of_range;
+    end
+  end
+
+  // c2 derotate, psi = phase + ~sum + ~carry + !low_carry, which is phase - rot
   polar_t [NUM_POL-1:0][LANES-1:0] derotated;
 
   for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
@@ -356,7 +345,7 @@ module pcr_cfo
   always_ff @(posedge clk_i) begin
     if (valid2_q) begin
       polar_o <= derotated;
-      sb_o    <= sb2_q;
+      sb_o    <= sb_result;
     end
   end
 
@@ -365,22 +354,21 @@ module pcr_cfo
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid1_q <= 1'b0;
       valid2_q <= 1'b0;
       valid_o  <= 1'b0;
       w_est_q  <= '0;
     end else begin
-      valid1_q <= valid_i;
-      valid2_q <= valid1_q;
+      valid2_q <= line_valid;
       valid_o  <= valid2_q;
-      if (valid1_q) w_est_q <= w1_q;
+      if (line_valid) w_est_q <= w_copy[0];
     end
   end
 
   assign w_est_o = w_est_q;
 
   // checks
-  `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid1_q, valid2_q, valid_o})
+  `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, line_valid, track_valid, valid2_q, valid_o})
+  `PCR_ASSERT(aligned_a, track_valid == line_valid)
 `ifndef SYNTHESIS
   logic ring_legal;
 
@@ -405,14 +393,14 @@ module pcr_cfo
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        keep_in[pol][lane]  = polar_i[pol][lane][KEEP_W-1:0];
+        keep_in[pol][lane]  = polar1[pol][lane][KEEP_W-1:0];
         keep_out[pol][lane] = polar_o[pol][lane][KEEP_W-1:0];
       end
     end
   end
 
-  `PCR_ASSERT(magnitude_kept_a, valid_i |-> ##(LAT_CFO) valid_o && keep_out == $past(keep_in,
-                                                                                     LAT_CFO))
+  // the delay line checks the beat up to c1
+  `PCR_ASSERT(magnitude_kept_a, line_valid |-> ##2 valid_o && keep_out == $past(keep_in, 2))
   // the burst build writes the tracker results into the sideband
   function automatic sideband_t without_results(input sideband_t sb);
     sideband_t kept;
@@ -424,13 +412,8 @@ module pcr_cfo
     return kept;
   endfunction
 
-  `PCR_ASSERT(first_kept_a, valid_i |-> ##(LAT_CFO) without_results(sb_o) == $past
-                            (without_results(sb_i), LAT_CFO))
-  `PCR_ASSERT(start_w_a, valid_i |-> w_now == (sb_i.first ? w_start : w_kept))
-  `PCR_ASSERT(
-      copies_a,
-      w1_copy_q == {COPIES{w1_copy_q[0]}} && u1_copy_q == {COPIES{u1_copy_q[0]}} && w1_copy_q[0] == w1_q)
-  `PCR_ASSERT(start_u_a, valid_i |-> u_now == (sb_i.first ? '0 : u_kept))
+  `PCR_ASSERT(first_kept_a, line_valid |-> ##2 without_results(sb_o) == $past
+                            (without_results(sb1), 2))
 
   // the ramp wraps modulo 2^24 and never saturates
   function automatic logic [RAMP_W-1:0] ramp_step(input logic [W_W-1:0] w,
@@ -441,9 +424,9 @@ module pcr_cfo
     return step;
   endfunction
 
-  `PCR_ASSERT(ramp_wrap_a, valid_i |=> ramp_q == $past(ramp_now + ramp_step(w_now, u_now)))
+  `PCR_ASSERT(ramp_wrap_a, line_valid |=> ramp_q == $past(ramp_now + ramp_step(w_copy[0], u_copy[0])))
   `PCR_ASSERT(latency_a, !valid_i |-> ##(LAT_CFO) !valid_o)
-  `PCR_ASSERT(result_w_a, valid_i |-> ##(LAT_CFO) !BURST || sb_o.burst.w == $past(w_now, LAT_CFO))
+  `PCR_ASSERT(result_w_a, line_valid |-> ##2 !BURST || sb_o.burst.w == $past(w_copy[0], 2))
 `endif
 
 endmodule

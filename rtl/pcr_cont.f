@@ -11,8 +11,10 @@ rtl/pcr_ingress_gate.sv
 rtl/pcr_ingress.sv
 rtl/pcr_cordic_lane.sv
 rtl/pcr_cordic.sv
+rtl/pcr_delay.sv
 rtl/pcr_cfo_csa.sv
 rtl/pcr_cfo_detector.sv
+rtl/pcr_cfo_loop.sv
 rtl/pcr_cfo_tracker.sv
 rtl/pcr_cfo.sv
 rtl/pcr_msdd_norm.sv

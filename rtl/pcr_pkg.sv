@@ -18,14 +18,15 @@ package pcr_pkg;
   // stage counts, input register to output register
   localparam int unsigned LAT_INGRESS = 5;
   localparam int unsigned LAT_CORDIC = 13;
-  localparam int unsigned LAT_CFO = 3;
+  localparam int unsigned LAT_TRACK = 11;
+  localparam int unsigned LAT_CFO = LAT_TRACK + 2;
   localparam int unsigned LAT_MSDD = 19;
   localparam int unsigned LAT_SLICE = 4;
   localparam int unsigned LAT_EGRESS = 1;
   localparam int unsigned LATENCY_CONT = LAT_INGRESS + LAT_CORDIC + LAT_CFO + LAT_MSDD + LAT_SLICE
                                          + LAT_EGRESS;
-  localparam int unsigned LAT_DELAY = 8;
-  localparam int unsigned PREAM_LAT = 8;
+  localparam int unsigned LAT_DELAY = 10;
+  localparam int unsigned PREAM_LAT = 10;
   localparam int unsigned LATENCY_BURST = LATENCY_CONT + LAT_DELAY;
   localparam int unsigned DRAIN_CLOCKS = LATENCY_CONT + 2;
 
@@ -40,11 +41,19 @@ package pcr_pkg;
   localparam int unsigned SAMPLE_W = 15;
 
   // tracker
-  localparam int unsigned TRACK_LAG = 8;
+  localparam int unsigned TRACK_LAG = 13;
+  localparam int unsigned SLOT_W = 4;
+  localparam int unsigned GAIN_SHIFT_W = 5;
   localparam int unsigned FOLD_W = 14;
   localparam int unsigned RAMP_RATE_SHIFT = 10;
   localparam int unsigned RAMP_RATE_W = FREQ_W - RAMP_RATE_SHIFT;
   localparam int signed MIDDLE_OFFSET = 76;
+
+  // a shift of up to 31 as two one-hot selects, by four and by one
+  typedef struct packed {
+    logic [7:0] coarse;
+    logic [3:0] fine;
+  } split_t;
 
   typedef enum logic [1:0] {
     RING_INNER  = 2'd0,
@@ -81,6 +90,14 @@ package pcr_pkg;
   } gains_t;
 
   typedef struct packed {
+    logic [3:0]  acq_kw;
+    logic [3:0]  acq_kr;
+    logic [3:0]  trk_kw;
+    logic [4:0]  trk_kr;
+    logic [11:0] gear_len;
+  } apply_gains_t;
+
+  typedef struct packed {
     mod_e                   modulation;
     logic [1:0]             lsel;
     logic                   bypass;
@@ -88,6 +105,7 @@ package pcr_pkg;
     logic [5:0]             delay0;
     logic [5:0]             delay1;
     gains_t                 gains;
+    apply_gains_t           apply_gains;
     logic signed [W_W-1:0]  init_offset;
     logic [19:0]            payload_len;
     logic [7:0]             preamble_th;
@@ -106,6 +124,7 @@ package pcr_pkg;
   typedef struct packed {
     logic                     gate_close;
     logic [5:0]               gate_close_lane;
+    logic [5:0]               open_lane;
     logic [15:0]              sat_count;
     logic                     seed;
     logic signed [W_W-1:0]    w_seed;
@@ -148,6 +167,7 @@ package pcr_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_BEAT_COUNT = 12'h020;
   localparam logic [APB_ADDR_W-1:0] ADDR_SAT_COUNT = 12'h024;
   localparam logic [APB_ADDR_W-1:0] ADDR_ZERO_COUNT = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_APPLY_GAIN = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] ADDR_GATE_OPEN = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_GATE_CLOSE = 12'h044;
   localparam logic [APB_ADDR_W-1:0] ADDR_GATE_HOLD = 12'h048;
@@ -169,6 +189,9 @@ package pcr_pkg;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5043_5201;
   localparam logic [APB_DATA_W-1:0] CTRL_RESET = 32'h0000_000C;
   localparam logic [APB_DATA_W-1:0] GAIN_RESET = 32'h0040_F762;
+  localparam logic [APB_DATA_W-1:0] GAIN_RESET_BURST = 32'h0000_F762;
+  localparam logic [APB_DATA_W-1:0] APPLY_GAIN_RESET_CONT = 32'h0101_1841;
+  localparam logic [APB_DATA_W-1:0] APPLY_GAIN_RESET_BURST = 32'h0401_1873;
 
   localparam int unsigned CTRL_ENABLE_BIT = 0;
   localparam int unsigned CTRL_MOD_BIT = 1;

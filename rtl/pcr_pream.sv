@@ -98,6 +98,10 @@ module pcr_pream
   );
 
   // sync search and timeout, stages 7 and 8
+  localparam int unsigned SYNC_LAT = 8;
+
+  burst_sb_t sync_event;
+
   pcr_pream_sync #(
       .LANES(LANES),
       .POS_W(POS_W)
@@ -115,8 +119,22 @@ module pcr_pream
       .offset_i  (seed_offset),
       .sync_th_i (seed_sync_th),
       .timeout_i (seed_timeout),
-      .event_o   (event_o)
+      .event_o   (sync_event)
   );
+
+  // the events wait for the seed fit, stages 9 and 10
+  burst_sb_t [PREAM_LAT:SYNC_LAT+1] event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+    end else begin
+      event_q[SYNC_LAT+1] <= sync_event;
+      for (int stage = SYNC_LAT + 2; stage <= PREAM_LAT; stage++) event_q[stage] <= event_q[stage-1];
+    end
+  end
+
+  assign event_o = event_q[PREAM_LAT];
 
   // checks
   logic [PREAM_LAT:1] valid_q;

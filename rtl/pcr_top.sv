@@ -175,21 +175,41 @@ module pcr_top
         .event_o(preamble_event)
     );
 
+    // the beat waits in the delay line for the preamble events of its own beat
+    localparam int unsigned LINE_W = $bits(cordic_polar) + $bits(cordic_dphi) + $bits(sideband_t);
+
+    logic      [LINE_W-1:0] line_data;
+    sideband_t              line_sb;
+
     pcr_delay #(
-        .LANES(LANES)
+        .WIDTH(LINE_W),
+        .DEPTH(LAT_DELAY)
     ) u_delay (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(cordic_valid),
-        .polar_i(cordic_polar),
-        .dphi_i (cordic_dphi),
-        .sb_i   (cordic_sb),
-        .event_i(preamble_event),
+        .data_i ({cordic_polar, cordic_dphi, cordic_sb}),
         .valid_o(track_valid),
-        .polar_o(track_polar),
-        .dphi_o (track_dphi),
-        .sb_o   (track_sb)
+        .data_o (line_data)
     );
+
+    assign {track_polar, track_dphi, line_sb} = line_data;
+
+    // the preamble unit owns these fields and leaves every other one zero
+    always_comb begin
+      track_sb                 = line_sb;
+      track_sb.burst.seed      = 1'b0;
+      track_sb.burst.w_seed    = '0;
+      track_sb.burst.r_seed    = '0;
+      track_sb.burst.sync      = 1'b0;
+      track_sb.burst.sync_lane = '0;
+      track_sb.burst.nosync    = 1'b0;
+      track_sb.burst           = track_sb.burst | preamble_event;
+    end
+
+    if (PREAM_LAT != LAT_DELAY) begin : g_latency_check
+      $error("the preamble events must meet their beat at the end of the delay line");
+    end
   end else begin : g_direct
     assign track_valid = cordic_valid;
     assign track_polar = cordic_polar;

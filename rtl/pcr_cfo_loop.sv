@@ -1,0 +1,219 @@
+`include "pcr_assert.svh"
+
+module pcr_cfo_loop
+  import pcr_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     valid_i,
+    input  logic                     restart_i,
+    input  logic                     measure_i,
+    input  logic        [FREQ_W-1:0] rate_i,
+    input  logic signed [FREQ_W-1:0] eps_i,
+    input  logic signed [FREQ_W-1:0] eps_coarse_i,
+    input  logic        [ GAIN_SHIFT_W-1:0] kr_i,
+    input  split_t                   kw_split_i,
+    input  split_t                   kr_split_i,
+    input  logic        [FREQ_W-1:0] ndref_i,
+    output logic        [FREQ_W-1:0] v_o,
+    output logic        [FREQ_W-1:0] r_o,
+    output logic        [FREQ_W-1:0] r_before_o
+);
+
+  // Wide sums take a Kogge-Stone carry network. Synthesis builds ripple chains from a plain sum
+  // wherever its layout estimate allows, and those miss the clock in the netlist report.
+  function automatic logic [FREQ_W-1:0] add_fast(input logic [FREQ_W-1:0] a,
+                                                 input logic [FREQ_W-1:0] b, input logic carry);
+    logic [FREQ_W-1:0] carry_generate;
+    logic [FREQ_W-1:0] carry_propagate;
+    carry_generate = a & b;
+    carry_propagate = a ^ b;
+    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry);
+    for (int span = 1; span < FREQ_W; span *= 2) begin
+      for (int position = FREQ_W - 1; position >= span; position--) begin
+        carry_generate[position] = carry_generate[position]
+            | (carry_propagate[position] & carry_generate[position-span]);
+        carry_propagate[position] = carry_propagate[position] & carry_propagate[position-span];
+      end
+    end
+    return a ^ b ^ {carry_generate[FREQ_W-2:0], carry};
+  endfunction
+
+  // arithmetic shift in two one-hot steps, by four and by one
+  function automatic logic [FREQ_W-1:0] shift_split(input logic signed [FREQ_W-1:0] value,
+                                                    input split_t split);
+    logic signed [FREQ_W-1:0] coarse;
+    logic signed [FREQ_W-1:0] fine;
+    logic signed [FREQ_W-1:0] moved;
+    coarse = '0;
+    for (int step = 0; step < $bits(split.coarse); step++) begin
+      moved = value >>> (4 * step);
+      if (split.coarse[step]) coarse |= moved;
+    end
+    fine = '0;
+    for (int step = 0; step < $bits(split.fine); step++) begin
+      moved = coarse >>> step;
+      if (split.fine[step]) fine |= moved;
+    end
+    return fine;
+  endfunction
+
+  // l8 the second shift step of eps, and eps >>> kr
+  logic signed [FREQ_W-1:0] eps_w;
+  logic signed [FREQ_W-1:0] eps_r;
+
+  always_comb begin
+    logic signed [FREQ_W-1:0] moved;
+    eps_w = '0;
+    for (int step = 0; step < $bits(kw_split_i.fine); step++) begin
+      moved = eps_coarse_i >>> step;
+      if (kw_split_i.fine[step]) eps_w |= moved;
+    end
+  end
+
+  assign eps_r = measure_i ? eps_i >>> kr_i : '0;
+
+  // loop state
+  logic signed [FREQ_W-1:0] v_q;
+  logic signed [FREQ_W-1:0] r_q;
+  logic        [FREQ_W-1:0] v_step_q;
+  logic        [FREQ_W-1:0] eps_r_q;
+  logic signed [FREQ_W-1:0] v_shift_w_q;
+  logic signed [FREQ_W-1:0] v_shift_r_q;
+  logic        [FREQ_W-1:0] v_sum;
+  logic        [FREQ_W-1:0] v_carry;
+  logic        [FREQ_W-1:0] r_sum;
+  logic        [FREQ_W-1:0] r_carry;
+  logic        [FREQ_W-1:0] v_next;
+  logic        [FREQ_W-1:0] r_next;
+
+  // V takes V + step - copy and R takes R + eps_r - copy. A clock without a beat at the loop
+  // holds zero in all three, so the same adders give the unchanged state.
+  pcr_cfo_csa #(
+      .OPERANDS(3),
+      .WIDTH   (FREQ_W)
+  ) u_v_tree (
+      .operand_i({~v_shift_w_q, v_step_q, v_q}),
+      .sum_o    (v_sum),
+      .carry_o  (v_carry)
+  );
+
+  pcr_cfo_csa #(
+      .OPERANDS(3),
+      .WIDTH   (FREQ_W)
+  ) u_r_tree (
+      .operand_i({~v_shift_r_q, eps_r_q, r_q}),
+      .sum_o    (r_sum),
+      .carry_o  (r_carry)
+  );
+
+  assign v_next = add_fast(v_sum, v_carry, 1'b1);
+  assign r_next = add_fast(r_sum, r_carry, 1'b1);
+
+  // step R(n-1) - dref(n) + (eps >>> kw) of the beat that reaches the loop next, with R(n-1)
+  // in the operands of the R adder so it never waits for the new R
+  logic [4:0][FREQ_W-1:0] step_operand;
+  logic [FREQ_W-1:0]      step_sum;
+  logic [FREQ_W-1:0]      step_carry;
+  logic [FREQ_W-1:0]      step_next;
+
+  assign step_operand[0] = eps_w;
+  assign step_operand[1] = ndref_i;
+  assign step_operand[2] = restart_i ? rate_i : r_q;
+  assign step_operand[3] = restart_i ? '0 : eps_r_q;
+  assign step_operand[4] = restart_i ? '1 : ~v_shift_r_q;
+
+  pcr_cfo_csa #(
+      .OPERANDS(5),
+      .WIDTH   (FREQ_W)
+  ) u_step_tree (
+      .operand_i(step_operand),
+      .sum_o    (step_sum),
+      .carry_o  (step_carry)
+  );
+
+  assign step_next = add_fast(step_sum, step_carry, 1'b1);
+
+  // A restart replaces the state instead of a shifted copy: the copies take the whole state
+  // and eps_r takes the restart rate, so the loop adders give V = step and R = R0 + eps_r.
+  logic [FREQ_W-1:0] restart_eps_r;
+
+  assign restart_eps_r = add_fast(rate_i, eps_r, 1'b0);
+
+  logic              valid9_q;
+  logic              restart9_q;
+  logic [FREQ_W-1:0] rate9_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid9_q    <= 1'b0;
+      v_step_q    <= '0;
+      eps_r_q     <= '0;
+      v_shift_w_q <= '0;
+      v_shift_r_q <= '0;
+    end else begin
+      valid9_q <= valid_i;
+      if (!valid_i) begin
+        v_step_q    <= '0;
+        eps_r_q     <= '0;
+        v_shift_w_q <= '0;
+        v_shift_r_q <= '0;
+      end else if (restart_i) begin
+        v_step_q    <= step_next;
+        eps_r_q     <= restart_eps_r;
+        v_shift_w_q <= v_next;
+        v_shift_r_q <= r_next;
+      end else begin
+        v_step_q    <= step_next;
+        eps_r_q     <= eps_r;
+        v_shift_w_q <= shift_split(v_next, kw_split_i);
+        v_shift_r_q <= shift_split(v_next, kr_split_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      restart9_q <= restart_i;
+      rate9_q    <= rate_i;
+    end
+  end
+
+  // l9 one beat per iteration, and the rate the beat found before its update
+  logic [FREQ_W-1:0] r_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v_q <= '0;
+      r_q <= '0;
+    end else if (valid9_q) begin
+      v_q <= v_next;
+      r_q <= r_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid9_q) r_before_q <= restart9_q ? rate9_q : r_q;
+  end
+
+  assign v_o        = v_q;
+  assign r_o        = r_q;
+  assign r_before_o = r_before_q;
+
+  // checks
+  `PCR_ASSERT_KNOWN(valid_known_a, valid9_q)
+  `PCR_ASSERT_KNOWN(state_known_a, {v_q, r_q})
+  `PCR_ASSERT(loop_hold_a, !valid9_q |=> $stable({v_q, r_q}))
+  `PCR_ASSERT(bubble_zero_a, !valid_i |=> v_step_q == '0 && eps_r_q == '0 && v_shift_w_q == '0
+                             && v_shift_r_q == '0)
+  `PCR_ASSERT(split_one_hot_a, valid_i |-> $onehot(kw_split_i.fine) && $onehot(kr_split_i.fine)
+                               && $onehot0(kw_split_i.coarse) && $onehot0(kr_split_i.coarse))
+  `PCR_ASSERT(eps_w_a, valid_i |-> eps_w == (measure_i ? shift_split(eps_i, kw_split_i) : '0))
+
+  // the state wraps modulo 2^28 and never saturates
+  `PCR_ASSERT(v_wrap_a, valid9_q |=> v_q == FREQ_W'($past(v_q + v_step_q - v_shift_w_q)))
+  `PCR_ASSERT(r_wrap_a, valid9_q |=> r_q == FREQ_W'($past(r_q + eps_r_q - v_shift_r_q)))
+  `PCR_ASSERT(restart_state_a, valid9_q && restart9_q |=> r_q == FREQ_W'($past(eps_r_q))
+                               && v_q == $past(v_step_q))
+
+endmodule
