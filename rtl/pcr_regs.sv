@@ -48,6 +48,9 @@ module pcr_regs
   localparam int unsigned GAIN_TRK_KW_LSB = 8;
   localparam int unsigned GAIN_TRK_KR_LSB = 12;
   localparam int unsigned GAIN_GEAR_LEN_LSB = 16;
+  localparam int unsigned APPLY_GEAR_LEN_LSB = 20;
+  // bits 19:17 of APPLY_GAIN are not implemented and read 0
+  localparam logic [APB_DATA_W-1:0] APPLY_GAIN_MASK = 32'hFFF1_FFFF;
   localparam int unsigned STATUS_ACTIVE_BIT = 0;
   localparam int unsigned STATUS_DRAINING_BIT = 1;
   localparam int unsigned STATUS_GATE_BIT = 2;
@@ -73,6 +76,7 @@ module pcr_regs
     logic [DELAY_W-1:0]    delay0;
     logic [DELAY_W-1:0]    delay1;
     logic [APB_DATA_W-1:0] gain;
+    logic [APB_DATA_W-1:0] apply_gain;
     logic [W_W-1:0]        init_offset;
   } config_reg_t;
 
@@ -118,6 +122,7 @@ module pcr_regs
     SEL_BEAT_COUNT,
     SEL_SAT_COUNT,
     SEL_ZERO_COUNT,
+    SEL_APPLY_GAIN,
     SEL_GATE_OPEN,
     SEL_GATE_CLOSE,
     SEL_GATE_HOLD,
@@ -238,6 +243,7 @@ module pcr_regs
       ADDR_BEAT_COUNT: select = SEL_BEAT_COUNT;
       ADDR_SAT_COUNT: select = SEL_SAT_COUNT;
       ADDR_ZERO_COUNT: select = SEL_ZERO_COUNT;
+      ADDR_APPLY_GAIN: select = SEL_APPLY_GAIN;
       ADDR_GATE_OPEN: select = SEL_GATE_OPEN;
       ADDR_GATE_CLOSE: select = SEL_GATE_CLOSE;
       ADDR_GATE_HOLD: select = SEL_GATE_HOLD;
@@ -260,7 +266,7 @@ module pcr_regs
   end
 
   // the continuous build answers the burst registers like unmapped offsets
-  assign burst_select = select > SEL_ZERO_COUNT && select != SEL_NONE;
+  assign burst_select = select > SEL_APPLY_GAIN && select != SEL_NONE;
   assign address_error = select == SEL_NONE || (!BURST && burst_select);
 
   // access phase, first clock then completion
@@ -279,7 +285,7 @@ module pcr_regs
     end
   end
 
-  assign access_error = access_select_q == SEL_NONE || (!BURST && access_select_q > SEL_ZERO_COUNT);
+  assign access_error = access_select_q == SEL_NONE || (!BURST && access_select_q > SEL_APPLY_GAIN);
 
   // read mux
   always_comb begin
@@ -296,6 +302,7 @@ module pcr_regs
         read_data[ALIGN_DELAY1_LSB+:DELAY_W] = config_q.delay1;
       end
       SEL_GAIN: read_data = config_q.gain;
+      SEL_APPLY_GAIN: read_data = config_q.apply_gain;
       SEL_INIT_OFFSET: read_data[W_W-1:0] = config_q.init_offset;
       // a beat is accepted whenever enable is set outside the drain, which includes the clock in
       // which the ingress is still idle after a drain
@@ -350,6 +357,10 @@ module pcr_regs
           if (pstrb_i[1]) config_d.delay1 = pwdata_i[ALIGN_DELAY1_LSB+:DELAY_W];
         end
         SEL_GAIN: config_d.gain = (config_q.gain & ~strobe_mask) | (pwdata_i & strobe_mask);
+        SEL_APPLY_GAIN: begin
+          config_d.apply_gain = ((config_q.apply_gain & ~strobe_mask) | (pwdata_i & strobe_mask))
+              & APPLY_GAIN_MASK;
+        end
         SEL_INIT_OFFSET: begin
           config_d.init_offset = (config_q.init_offset & ~strobe_mask[W_W-1:0])
               | (pwdata_i[W_W-1:0] & strobe_mask[W_W-1:0]);
@@ -413,7 +424,8 @@ module pcr_regs
       });
       config_q.delay0 <= '0;
       config_q.delay1 <= '0;
-      config_q.gain <= GAIN_RESET;
+      config_q.gain <= BURST ? GAIN_RESET_BURST : GAIN_RESET;
+      config_q.apply_gain <= BURST ? APPLY_GAIN_RESET_BURST : APPLY_GAIN_RESET_CONT;
       config_q.init_offset <= '0;
       counters_q <= '0;
       burst_q <= '0;
@@ -544,6 +556,11 @@ module pcr_regs
   assign settings_o.gains.trk_kw = config_q.gain[GAIN_TRK_KW_LSB+:4];
   assign settings_o.gains.trk_kr = config_q.gain[GAIN_TRK_KR_LSB+:4];
   assign settings_o.gains.gear_len = config_q.gain[GAIN_GEAR_LEN_LSB+:16];
+  assign settings_o.apply_gains.acq_kw = config_q.apply_gain[GAIN_ACQ_KW_LSB+:4];
+  assign settings_o.apply_gains.acq_kr = config_q.apply_gain[GAIN_ACQ_KR_LSB+:4];
+  assign settings_o.apply_gains.trk_kw = config_q.apply_gain[GAIN_TRK_KW_LSB+:4];
+  assign settings_o.apply_gains.trk_kr = config_q.apply_gain[GAIN_TRK_KR_LSB+:5];
+  assign settings_o.apply_gains.gear_len = config_q.apply_gain[APPLY_GEAR_LEN_LSB+:12];
   assign settings_o.init_offset = config_q.init_offset;
 
   // burst settings and the live gate controls
