@@ -418,6 +418,7 @@ module pcr_ingress
   logic burst_start_q;
   logic gate_close_q;
   logic [5:0] gate_close_lane_q;
+  logic [5:0] open_lane_q;
   logic gate_q;
   logic [BURST_SAT_W-1:0] burst_sat_q;
   settings_t burst_settings_q;
@@ -434,6 +435,8 @@ module pcr_ingress
     logic opening;
     logic closing;
     logic [5:0] closing_lane;
+    logic [5:0] opening_lane;
+    logic [5:0] open_lane;
 
     // settings and gate controls as they were when the beat was accepted
     always_ff @(posedge clk_i) begin
@@ -467,6 +470,7 @@ module pcr_ingress
         .open_o      (opening),
         .close_o     (closing),
         .close_lane_o(closing_lane),
+        .open_lane_o (opening_lane),
         .gate_open_o (gate_open)
     );
 
@@ -476,18 +480,21 @@ module pcr_ingress
       logic [LAST-1:GATE_STAGE+1] open_q;
       logic [LAST-1:GATE_STAGE+1] close_q;
       logic [5:0] close_lane_q[GATE_STAGE+1:LAST-1];
+      logic [5:0] open_lane_q[GATE_STAGE+1:LAST-1];
 
       always_ff @(posedge clk_i) begin
         if (valid_q[GATE_STAGE]) begin
           open_q[GATE_STAGE+1] <= opening;
           close_q[GATE_STAGE+1] <= closing;
           close_lane_q[GATE_STAGE+1] <= closing_lane;
+          open_lane_q[GATE_STAGE+1] <= opening_lane;
         end
         for (int stage = GATE_STAGE + 2; stage < LAST; stage++) begin
           if (valid_q[stage-1]) begin
             open_q[stage] <= open_q[stage-1];
             close_q[stage] <= close_q[stage-1];
             close_lane_q[stage] <= close_lane_q[stage-1];
+            open_lane_q[stage] <= open_lane_q[stage-1];
           end
         end
       end
@@ -495,10 +502,12 @@ module pcr_ingress
       assign burst_open = valid_q[LAST-1] && open_q[LAST-1];
       assign gate_close = valid_q[LAST-1] && close_q[LAST-1];
       assign gate_close_lane = close_lane_q[LAST-1];
+      assign open_lane = open_lane_q[LAST-1];
     end else begin : g_now
       assign burst_open = opening;
       assign gate_close = closing;
       assign gate_close_lane = closing_lane;
+      assign open_lane = opening_lane;
     end
 
     assign sat_total = (BURST_SAT_W + 1)'(burst_sat_q) + (BURST_SAT_W + 1)'(beat_sat_q[LAST-1]);
@@ -511,6 +520,7 @@ module pcr_ingress
         burst_start_q <= 1'b0;
         gate_close_q <= 1'b0;
         gate_close_lane_q <= '0;
+        open_lane_q <= '0;
         gate_q <= 1'b0;
         burst_sat_q <= '0;
         burst_settings_q <= '0;
@@ -519,6 +529,7 @@ module pcr_ingress
         burst_start_q <= opening;
         gate_close_q <= gate_close;
         gate_close_lane_q <= gate_close_lane;
+        open_lane_q <= burst_open ? open_lane : '0;
         gate_q <= gate_open;
         if (valid_q[LAST-1]) begin
           if (burst_open) begin
@@ -536,6 +547,7 @@ module pcr_ingress
     assign burst_start_q = 1'b0;
     assign gate_close_q = 1'b0;
     assign gate_close_lane_q = '0;
+    assign open_lane_q = '0;
     assign gate_q = 1'b0;
     assign burst_sat_q = '0;
     assign burst_settings_q = '0;
@@ -586,6 +598,7 @@ module pcr_ingress
       sb_o.settings.delay1 = active_q.delay1;
       sb_o.burst.gate_close = gate_close_q;
       sb_o.burst.gate_close_lane = gate_close_lane_q;
+      sb_o.burst.open_lane = open_lane_q;
       sb_o.burst.sat_count = burst_sat_q;
     end else begin
       sb_o.first = first_q[LAST];

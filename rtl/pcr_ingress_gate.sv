@@ -16,6 +16,7 @@ module pcr_ingress_gate
     output logic                                      open_o,
     output logic                                      close_o,
     output logic  [        5:0]                       close_lane_o,
+    output logic  [        5:0]                       open_lane_o,
     output logic                                      gate_open_o
 );
 
@@ -325,6 +326,9 @@ module pcr_ingress_gate
   logic [POSITION_W-1:0] trailing_8_q;
   logic armed_opens_q;
   logic [COUNT_W-1:0] reach_base_8_q;
+  logic [LANES-1:0][POSITION_W-1:0] next_loud_8_q;
+  logic [POSITION_W-1:0] window_next_8_q;
+  logic [POSITION_W-1:0] first_loud_8_q;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -354,13 +358,17 @@ module pcr_ingress_gate
       window_opens_q <= |(window_lane_d & opens_after_d);
       window_wait_count_q <= '0;
       window_close_count_q <= '0;
+      window_next_8_q <= NONE;
       for (int lane = 0; lane < LANES; lane++) begin
         if (window_lane_d[lane]) begin
+          window_next_8_q      <= next_loud_q[lane];
           window_wait_count_q  <= wait_count_d[lane];
           window_close_count_q <= close_count_d[lane];
         end
       end
       leading_8_q <= leading_q;
+      next_loud_8_q <= next_loud_q;
+      first_loud_8_q <= first_loud_q;
       window_8_q <= window_q;
       trailing_8_q <= trailing_q;
       reach_base_8_q <= reach_base_q;
@@ -441,6 +449,21 @@ module pcr_ingress_gate
   end
 
   assign reached = count_any ? count_lane : window_8_q;
+
+  // the opening lane, the first loud lane when armed and the first loud lane after the
+  // reached one when waiting
+  logic [POSITION_W-1:0] count_next;
+  logic [POSITION_W-1:0] opening_lane;
+
+  always_comb begin
+    count_next = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      count_next |= count_hit[lane] ? next_loud_8_q[lane] : '0;
+    end
+  end
+
+  assign opening_lane = mode == GATE_ARMED ? first_loud_8_q
+      : count_any ? count_next : window_next_8_q;
   assign open_now = valid_q[8] && opening;
   assign close_now = valid_q[8] && mode == GATE_OPEN && reached_any;
 
@@ -486,10 +509,12 @@ module pcr_ingress_gate
       open_o       <= 1'b0;
       close_o      <= 1'b0;
       close_lane_o <= '0;
+      open_lane_o  <= '0;
     end else begin
       open_o       <= open_now;
       close_o      <= close_now;
       close_lane_o <= close_now ? LANE_W'(reached) : '0;
+      open_lane_o  <= open_now ? LANE_W'(opening_lane) : '0;
       // a run restarts the wait with an empty count, set while its first beat is in stage 8,
       // which keeps the restart out of the loop; the drain before a run leaves no beat in stage 9
       if (restart_q[7]) begin
@@ -628,6 +653,7 @@ module pcr_ingress_gate
   `PCR_ASSERT(ClearWithoutBeat, clear_i |-> !valid_i && !valid_q[4])
   `PCR_ASSERT(StageOrder, valid_q[8] |-> $past(valid_q[7]))
   `PCR_ASSERT(MaskOpen, valid_q[8] |-> open_now == mask_open)
+  `PCR_ASSERT(MaskOpenLane, open_now |-> opening_lane == lowest(mask_opening))
   `PCR_ASSERT(MaskClose, valid_q[8] |-> close_now == mask_close)
   `PCR_ASSERT(MaskCloseLane, close_now |-> mask_before_reached == ~lanes_below(int'(reached) + 1))
   `PCR_ASSERT(
