@@ -1,7 +1,8 @@
 module pcr_cfo_check
   import pcr_pkg::*;
 #(
-    parameter int unsigned LANES = 48
+    parameter int unsigned LANES   = 48,
+    parameter int unsigned LATENCY = LAT_CFO
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -74,10 +75,10 @@ module pcr_cfo_check
     end
   end
 
-  // expected output beat, carried for LAT_CFO clocks
+  // expected output beat, carried for LATENCY clocks
   polar_t [NUM_POL-1:0][  LANES-1:0]            expected;
-  polar_t [LAT_CFO-1:0][NUM_POL-1:0][LANES-1:0] expected_q;
-  logic   [LAT_CFO-1:0]                         valid_q;
+  polar_t [LATENCY-1:0][NUM_POL-1:0][LANES-1:0] expected_q;
+  logic   [LATENCY-1:0]                         valid_q;
 
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
@@ -89,16 +90,16 @@ module pcr_cfo_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= '0;
-    else valid_q <= {valid_q[LAT_CFO-2:0], valid_i};
+    else valid_q <= {valid_q[LATENCY-2:0], valid_i};
   end
 
-  always_ff @(posedge clk_i) expected_q <= {expected_q[LAT_CFO-2:0], expected};
+  always_ff @(posedge clk_i) expected_q <= {expected_q[LATENCY-2:0], expected};
 
   // formal form, one expression per clock
   ramp_wraps :
   assert property (@(posedge clk_i) !rst_ni || !ramp_check_q || ramp_q == ramp_expected_q);
   output_in_step :
-  assert property (@(posedge clk_i) !rst_ni || valid_o == valid_q[LAT_CFO-1]);
+  assert property (@(posedge clk_i) !rst_ni || valid_o == valid_q[LATENCY-1]);
 
   // one assertion per lane, so that each can be proved apart
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -107,7 +108,7 @@ module pcr_cfo_check
 
     for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
       assign lane_out[pol] = polar_o[pol][lane];
-      assign lane_expected[pol] = expected_q[LAT_CFO-1][pol][lane];
+      assign lane_expected[pol] = expected_q[LATENCY-1][pol][lane];
     end
 
     derotation_wraps :
@@ -123,7 +124,7 @@ module pcr_cfo_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |=> ramp_q == ramp_expected_q);
   Derotation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i |-> ##LAT_CFO valid_o && polar_o == expected_q[LAT_CFO-1]);
+      valid_i |-> ##LATENCY valid_o && polar_o == expected_q[LATENCY-1]);
 `endif
 
 endmodule

@@ -37,16 +37,14 @@ module tb_pcr_cfo;
     input chandle handle,
     input int bypass,
     input int init_offset,
-    input int acq_kw,
-    input int acq_kr,
-    input int trk_kw,
-    input int trk_kr,
-    input int gear_len
+    input int gain,
+    input int apply_gain
   );
   import "DPI-C" function void pcr_cfo_model_seed(
     input chandle handle,
     input int w_seed,
-    input int r_seed
+    input int r_seed,
+    input int rate_seed
   );
   import "DPI-C" function void pcr_cfo_model_beat(
     input chandle handle,
@@ -56,6 +54,7 @@ module tb_pcr_cfo;
     input int sat[SYMBOLS],
     input int ring[SYMBOLS],
     input int modulation,
+    input int first_lane,
     output int psi[SYMBOLS],
     output int w
   );
@@ -144,6 +143,12 @@ module tb_pcr_cfo;
     settings.gains.trk_kw = GAIN_RESET[11:8];
     settings.gains.trk_kr = GAIN_RESET[15:12];
     settings.gains.gear_len = GAIN_RESET[31:16];
+    settings.apply_gains.acq_kw = APPLY_GAIN_RESET_CONT[3:0];
+    settings.apply_gains.acq_kr = APPLY_GAIN_RESET_CONT[7:4];
+    settings.apply_gains.trk_kw = APPLY_GAIN_RESET_CONT[11:8];
+    settings.apply_gains.trk_kr = APPLY_GAIN_RESET_CONT[16:12];
+    settings.apply_gains.gear_len = APPLY_GAIN_RESET_CONT[31:20];
+    settings.rate_seed = 1'(random_range(0, 1));
     return settings;
   endfunction
 
@@ -233,6 +238,7 @@ module tb_pcr_cfo;
     end
     sb = '0;
     sb.first = first;
+    if (first && random_percent(50)) sb.burst.open_lane = 6'(random_range(0, LANES - 1));
     sb.env[0] = ENV_W'(random_word());
     sb.env[1] = ENV_W'(random_word());
     sb.settings = run_settings;
@@ -329,6 +335,15 @@ module tb_pcr_cfo;
     frequency_window.push_back(reset_entry);
   endfunction
 
+  // register words as the model takes them
+  function automatic logic [31:0] gain_word(gains_t gains);
+    return {gains.gear_len, gains.trk_kr, gains.trk_kw, gains.acq_kr, gains.acq_kw};
+  endfunction
+
+  function automatic logic [31:0] apply_gain_word(apply_gains_t gains);
+    return {gains.gear_len, 3'b000, gains.trk_kr, gains.trk_kw, gains.acq_kr, gains.acq_kw};
+  endfunction
+
   function automatic void model_beat();
     int phase[SYMBOLS];
     int dphi[SYMBOLS];
@@ -343,9 +358,8 @@ module tb_pcr_cfo;
     if (sb_i.first) begin
       beat_count = 0;
       pcr_cfo_model_clear(model, int'(sb_i.settings.bypass), int'(sb_i.settings.init_offset),
-                          int'(sb_i.settings.gains.acq_kw), int'(sb_i.settings.gains.acq_kr),
-                          int'(sb_i.settings.gains.trk_kw), int'(sb_i.settings.gains.trk_kr),
-                          int'(sb_i.settings.gains.gear_len));
+                          int'(gain_word(sb_i.settings.gains)),
+                          int'(apply_gain_word(sb_i.settings.apply_gains)));
     end
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -356,9 +370,11 @@ module tb_pcr_cfo;
         ring[pol*LANES+lane]  = int'(polar_i[pol][lane].ring);
       end
     end
-    pcr_cfo_model_beat(model, phase, dphi, zero, sat, ring, int'(sb_i.settings.modulation), psi, w);
+    pcr_cfo_model_beat(model, phase, dphi, zero, sat, ring, int'(sb_i.settings.modulation),
+                       int'(sb_i.burst.open_lane), psi, w);
     if (sb_i.burst.seed) begin
-      pcr_cfo_model_seed(model, int'(sb_i.burst.w_seed), int'(sb_i.burst.r_seed));
+      pcr_cfo_model_seed(model, int'(sb_i.burst.w_seed), int'(sb_i.burst.r_seed),
+                         int'(sb_i.settings.rate_seed));
     end
 
     entry.due = cycle + LAT_CFO;
