@@ -62,26 +62,26 @@ Step sums
   Both polarizations share one laser, so a pair that cannot be measured takes the step of the other polarization at the same symbol.
 
 Seeds
-  The seed window is the 64 symbols ``kd+1 .. kd+64``. The sync search uses the mean deviation over it::
+  The sync search uses the mean deviation over the 64 symbols ``kd+1 .. kd+64``::
 
     w_sync = (zb << 14) + ((sum of t(i) for i = 1 .. 64) << 7)      (24 bit, wrapping)
 
-  ``w_sync`` is in ``w`` units and unambiguous over ±Rs/2, because ``z`` is a full-circle phase. The rate seed comes from a least-squares fit of a quadratic to the accumulated phase ``Phi(j) = t(1) + .. + t(j)`` over ``j = 1 .. 64``, evaluated at the end of the window. In terms of the steps it is::
+  ``w_sync`` is in ``w`` units and unambiguous over ±Rs/2, because ``z`` is a full-circle phase. The rate seed comes from a least-squares fit of a quadratic to the accumulated phase ``Phi(j) = t(1) + .. + t(j)`` over the fit window ``j = 1 .. 96`` (the symbols ``kd+1 .. kd+96``), evaluated at the end of the window. In terms of the steps it is::
 
-    Nw = sum for i = 1 .. 64 of (i - 1) * (65 - i) * (105*i - 2783) * t(i)
-    Nr = sum for i = 1 .. 64 of (i - 1) * (i - 33) * (65 - i) * t(i)
+    Nw = sum for i = 1 .. 96 of (i - 1) * (97 - i) * (475*i - 18669) * t(i)
+    Nr = sum for i = 1 .. 96 of (i - 1) * (i - 49) * (97 - i) * t(i)
 
   With ``CTRL.RATE_SEED`` set the seeds are::
 
-    w_seed = (zb << 14) + ((Nw * 2307) >>> 23)                       (24 bit, wrapping)
-    r_seed = (Nr * 721) >>> 10                                       (28 bit, wrapping)
+    w_seed = (zb << 14) + ((Nw * 1619) >>> 27)                       (24 bit, wrapping)
+    r_seed = (Nr * 759) >>> 13                                       (28 bit, wrapping)
 
-  and with it clear ``w_seed = w_sync`` and ``r_seed = 0``. The sums are exact integers, and they can be formed by repeated accumulation of ``t`` with the window position as a polynomial weight, in any order and width that gives the exact value modulo 2^40. ``Nw / 29789760`` is the fitted frequency at the end of the window and ``Nr / 8936928`` its rate per symbol, both in deviation units of the two polarizations together. The constants 2307 / 2^23 and 721 / 2^10 scale them to ``w`` units and to ``R`` units per beat within 2e-4. For white phase noise the standard deviation of ``r_seed`` is about a third of that of the difference of two half-window means, which it replaces. The fitted frequency at the end of the window is noisier than the mean at its centre (0.00064 Rs against 0.00054 Rs for QPSK at SNR_ref), but only it follows a sweep, so it serves with the rate seed alone.
+  and with it clear ``w_seed = w_sync`` and ``r_seed = 0``. The sums are exact integers, and they can be formed by repeated accumulation of ``t`` with the window position as a polynomial weight, in any order and width that gives the exact value modulo 2^42. ``Nw / 679108640`` is the fitted frequency at the end of the window and ``Nr / 67910864`` its rate per symbol, both in deviation units of the two polarizations together. The constants 1619 / 2^27 and 759 / 2^13 scale them to ``w`` units and to ``R`` units per beat within 1e-4. For white phase noise the standard deviation of ``r_seed`` is about an eighth of that of the difference of two half-window means over 64 symbols, which it replaces, and that of the fitted frequency at the end of the window about two thirds of that of ``w_sync`` at the centre of its window. A seed without a rate takes ``w_sync``, because a static offset is best estimated by the mean and ``w_sync`` never sees part B.
 
-  The window ends 64 symbols after detection so that it stays inside part A. A longer window, over the rest of part A, was tried with 96 symbols. In 128 QPSK bursts at SNR_ref with ``PREAMBLE_TH`` = 100, measured with an instrumented copy of the model that is not kept, detection came as late as burst symbol 128, and in 3 bursts the window reached into part B. In the ``acquisition`` run of seed 8 one such burst got a seed 0.064 Rs off and lost about a fifth of its payload bits. Such a step cannot be left out of the fit either, because the noise of its symbol would then stay in the accumulated phase as a phase jump.
+  The fit window holds 96 symbols, so it can reach into part B when detection comes late. In 128 QPSK bursts at SNR_ref with ``PREAMBLE_TH`` = 100, measured with an instrumented copy of the model that is not kept, detection came as late as burst symbol 128 and the fit window reached into part B in 3 bursts. A shorter fit window of 64 symbols keeps out of part B, but its rate seed was too noisy for QPSK in ``burst_chirp``, where the carrier was lost in 4 of 8 bursts. A step cannot simply be left out of the fit either, because the noise of its symbol would then stay in the accumulated phase as a phase jump. The risk is therefore taken with the rate seed alone, and it is listed as a known issue.
 
 Seed binding
-  The seeds are produced on symbol ``kd + 64``, which lies in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. With a rate seed, ``W0`` takes the fitted frequency one beat of rate beyond the end of the window, which is the centre of beat ``m + 1`` when the window ends on lane 23, and is off by at most 0.48 beats of rate otherwise. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
+  The seeds are produced on symbol ``kd + 96``, which lies in beat ``m``, unless the sync search has ended with the no-sync event before it. The sync search may find the sync word before that symbol only with a low ``SYNC_TH``, and the seeds still follow. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. With a rate seed, ``W0`` takes the fitted frequency one beat of rate beyond the end of the window, which is the centre of beat ``m + 1`` when the window ends on lane 23, and is off by at most 0.48 beats of rate otherwise. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
 
 Sync search
   From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_sync >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when the pair ending at ``k`` is usable and ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.

@@ -1,129 +1,179 @@
 Capture analysis
 ================
 
-This chapter derives the frequency range that the tracker pulls in without help, its poles in every gear, the legal gain settings, and the lag of the fold reference on a sweep. It is an analysis of the equations in the algorithm chapter. The figures below come from the recursion itself, evaluated numerically where stated, and not from the bit-exact model. The measured capture, chirp and penalty figures are in the performance chapter.
+This chapter derives the frequency range that the tracker pulls in without help, the poles of both loops in every gear, the legal gain settings, the lag of the fold reference and the bias that the fold draws from it, and the transient of the applied frequency on a sweep. It is an analysis of the equations in the algorithm chapter. The loop figures come from the recursions themselves, evaluated numerically with ``sweep_transient`` of the floating-point model (``dv/perf/pcr_float.py``). The fold bias comes from ``fold_bias`` of the same model, a Monte Carlo run of 3,000 beats per point at SNR_ref + 1 dB without phase noise. None of these figures comes from the bit-exact model. The measured capture, chirp and penalty figures are in the performance chapter.
 
 Blind pull-in
 -------------
 
-The detector folds every phase step modulo π/2 before it is averaged. A received sequence with offset ``f`` and one with offset ``f + Rs/4`` differ by π/2 per symbol, which is a quadrant step of the data, and the differential code makes every quadrant sequence legal. For any four-fold symmetric constellation the two sequences cannot be told apart, and no blind detector can resolve an offset beyond ±Rs/8 of its reference. The tracker's reference ``REF(n)`` sets that centre, so the continuous build captures offsets within ±Rs/8 of ``INIT_OFFSET``. Noise narrows this range, because a phase step whose error crosses ±π/4 folds to the wrong side and pulls the average towards the alias. Such pairs become more frequent as the residual approaches Rs/8, so the usable blind range is somewhat smaller than ±Rs/8. Once locked, ``w`` follows the offset anywhere and wraps through ±Rs/2 with the 28 bit state.
+The detector folds every phase step modulo π/2 before it is averaged. A received sequence with offset ``f`` and one with offset ``f + Rs/4`` differ by π/2 per symbol, which is a quadrant step of the data, and the differential code makes every quadrant sequence legal. For any four-fold symmetric constellation the two sequences cannot be told apart, and no blind detector can resolve an offset beyond ±Rs/8 of its reference. The fold reference ``REF(n)`` sets that centre, so the continuous build captures offsets within ±Rs/8 of ``INIT_OFFSET``. Noise narrows this range, because a phase step whose error crosses ±π/4 folds to the wrong side and pulls the mean towards the alias. The second fold about the beat's own mean returns most of these steps, but it cannot tell which side a step belongs to once the first mean has itself moved halfway to the alias, so the usable blind range stays somewhat smaller than ±Rs/8. Once locked, ``w`` follows the offset anywhere and wraps through ±Rs/2 with the 28 bit state.
 
-The burst build seeds ``w`` from the preamble with an estimate that is unambiguous over ±Rs/2, which gives the ±0.25 Rs capture of the requirements.
+The burst build seeds both loops from the preamble with an estimate that is unambiguous over ±Rs/2, which gives the ±0.25 Rs capture of the requirements.
 
-Loop and poles
---------------
+Loops and poles
+---------------
 
-With a measurement ``y(n) = REF(n) + eps(n)`` of the absolute frequency, ``a = 2^-kw`` and ``b = 2^-kr``, the update of the algorithm chapter is::
+With a measurement ``y(n) = REF(n) + eps(n)`` of the absolute frequency, ``a = 2^-kw`` and ``b = 2^-kr``, each loop of the algorithm chapter is::
 
     W(n) = W(n-1) + R(n-1) + a (y(n) - W(n-1))
     R(n) = R(n-1) + b (y(n) - W(n-1))
 
-The measurement is compared with ``W(n-1)``, not with the prediction ``W(n-1) + R(n-1)`` of the textbook alpha-beta tracker. ``W(n)`` is therefore the estimate of the frequency of beat ``n + 1``, and the characteristic polynomial of the loop is::
+``W(n-1)`` is the prediction of the frequency of beat ``n``. The applied frequency ``F(n) = W2(n-1) + a (y(n) - W2(n-1))`` is the applied loop's estimate after it has taken the measurement of beat ``n``, which equals ``W2(n) - R2(n-1)``. The characteristic polynomial of either loop is::
 
     z^2 - (2 - a) z + (1 - a + b)
 
-The loop is of type 2, so a linear sweep leaves no steady-state error once ``R`` has learned the rate. Its damping is ``a / (2 sqrt(b))``. When ``b = a^2 / 4`` the two poles meet at ``1 - a/2`` and the loop is critically damped.
-
-The stability conditions are ``b > 0``, ``1 - a + b < 1`` and ``4 - 2a + b > 0``. With ``a`` at most 1 only the second one binds, and the loop is stable exactly when ``b < a``, which is ``kr > kw``. With ``kr = kw`` the poles lie on the unit circle and the loop rings without decay, and with ``kr < kw`` it diverges.
-
-The gain pairs of the reset value of ``GAIN`` give the following poles. The time constant is ``-1 / ln |z|`` of the slower pole, in beats.
+The loop is of type 2, so a linear sweep leaves no steady-state error once ``R`` has learned the rate. Its damping is ``a / (2 sqrt(b))``. When ``b = a^2 / 4`` the two poles meet at ``1 - a/2`` and the loop is critically damped. The time constant is ``-1 / ln |z|`` of the slower pole, in beats.
 
 .. list-table::
    :header-rows: 1
 
-   * - gear
-     - beats
-     - kw
+   * - kw
      - kr
      - poles
-     - ``|z|``
      - time constant
      - damping
-   * - 0 (acquisition)
-     - 0 .. 63
-     - 2
+     - used in (reset gains)
+   * - 1
+     - 4
+     - 0.75 (double)
+     - 3.5 beats
+     - 1.00
+     - applied loop, continuous gear 0
+   * - 2
      - 6
      - 0.875 (double)
-     - 0.875
      - 7.5 beats
      - 1.00
-   * - 1
-     - 64 .. 127
-     - 3
+     - reference loop, continuous gear 0
+   * - 3
+     - 7
+     - 0.9375 ± 0.0625 j
+     - 16.0 beats
+     - 0.71
+     - applied loop, burst gear 0 with a rate seed
+   * - 3
      - 8
      - 0.9375 (double)
-     - 0.9375
      - 15.5 beats
      - 1.00
-   * - 2
-     - 128 .. 255
-     - 4
+     -
+   * - 4
      - 10
      - 0.96875 (double)
-     - 0.96875
      - 31.5 beats
      - 1.00
-   * - 3
-     - 256 .. 511
-     - 5
+     -
+   * - 5
      - 12
      - 0.984375 (double)
-     - 0.984375
      - 63.5 beats
      - 1.00
-   * - 4
-     - 512 .. 1023
-     - 6
+     -
+   * - 6
      - 14
      - 0.9921875 (double)
-     - 0.9921875
      - 127.5 beats
      - 1.00
-   * - 5 and above (tracking)
-     - from 1024
-     - 7
+     -
+   * - 7
      - 15
      - 0.99609 ± 0.00391 j
-     - 0.99610
      - 256 beats
      - 0.71
+     - reference loop, tracking
+   * - 7
+     - 16
+     - 0.99609 (double)
+     - 255.5 beats
+     - 1.00
+     -
+   * - 8
+     - 17
+     - 0.99805 ± 0.00195 j
+     - 512 beats
+     - 0.71
+     - applied loop, tracking
 
-Gears 0 to 4 are critically damped, because every step adds one to ``kw`` and two to ``kr``. The tracking pair is underdamped only because ``kr`` stops at 15.
+Every gear adds one to ``kw`` and two to ``kr``, so the gears between the acquisition and the tracking pair keep the damping of the acquisition pair. The burst gears of the applied loop, (3, 7) to (7, 15), keep a damping of 0.71.
+
+The standard deviation of ``F`` per unit of white measurement noise is 0.59 for (1, 4), 0.30 for (3, 7), 0.077 for (7, 15) and 0.054 for (8, 17). The applied loop's tracking pair (8, 17) thus carries 0.71 times the frequency noise of (7, 15), and it needs the fifth bit of ``APPLY_GAIN.TRK_KR``.
 
 Legal gain settings
 -------------------
 
-The gear rule takes ``kw`` from ``ACQ_KW`` towards ``TRK_KW`` and ``kr`` from ``ACQ_KR`` towards ``TRK_KR``, and ``kr`` never rises more slowly than ``kw``. Every gear therefore has ``kr > kw`` when both of these hold:
+The stability conditions are ``b > 0``, ``1 - a + b < 1`` and ``4 - 2a + b > 0``. With ``a`` at most 1 only the second one binds, and a loop is stable exactly when ``b < a``, which is ``kr > kw``. With ``kr = kw`` the poles lie on the unit circle and the loop rings without decay, and with ``kr < kw`` it diverges.
+
+The gear rule takes ``kw`` from ``ACQ_KW`` towards ``TRK_KW`` and ``kr`` from ``ACQ_KR`` towards ``TRK_KR``, and ``kr`` never rises more slowly than ``kw``. Every gear of a loop therefore has ``kr > kw`` when both of these hold for its register (``GAIN`` or ``APPLY_GAIN``):
 
 * ``ACQ_KR > ACQ_KW``
 * ``TRK_KR > TRK_KW``
 
-Any values of the 4 bit fields that meet these conditions are legal, and ``GEAR_LEN`` may take any value. A setting that breaks either condition makes the loop marginal or unstable in at least one gear, and its behaviour is not specified.
+Any values of the fields that meet these conditions are legal, and ``GEAR_LEN`` may take any value. A setting that breaks either condition makes a loop marginal or unstable in at least one gear, and its behaviour is not specified. A gear schedule is also slow enough only when each gear lasts several time constants of its pair. The acquisition gear holds for ``GEAR_LEN`` beats, which should be at least four time constants (16 beats for (1, 4), 32 for (2, 6)). Near the edge of the blind range the applied loop follows a measurement that the fold still biases while the reference loop pulls in, and there it needs more: with ``GEAR_LEN`` 16 the applied loop narrowed before the pull-in of 0.12 Rs ended and ``capture`` failed at ±0.12 Rs for 16-QAM, and 32 is the reset value. A shorter schedule hands a loop that has not settled to a narrower gear, which then carries the error for hundreds of beats.
 
-The normalization ``recip`` approximates ``1/N`` within about 6 %, so the measurement is ``g f + (1 - g) REF`` with ``g`` between 0.94 and 1.07, and the stale reference leaks in with a weight of at most 0.07. The conditions above still hold with this leak. The spectral radius of the loop with the eight-beat reference included and a constant ``g`` of 0.94, 1 or 1.07 stays below 1 for every legal pair, and is 1 for every pair with ``kr = kw``. On a linear sweep the extrapolated reference equals the true frequency in the steady state, so the leak leaves no steady-state error.
+The normalization ``recip`` approximates ``1/N`` within about 6 %, so the measurement is ``g f + (1 - g) REF`` with ``g`` between 0.94 and 1.07, and the stale reference leaks in with a weight of at most 0.07. The conditions above still hold with this leak. On a linear sweep the extrapolated reference equals the true frequency in the steady state, so the leak leaves no steady-state error.
 
-Fold reference latency
-----------------------
+Fold reference latency and bias
+-------------------------------
 
-The reference applied to beat ``n`` is ``REF(n) = W(n-8) + 7 R(n-8)``. It is formed from a state that is eight beats old and extrapolated over that lag by the rate, and it is exact on a linear sweep once ``R`` equals the sweep rate. The tracker's detector aliases when ``|f(n) - REF(n)|`` reaches Rs/8.
+The reference applied to beat ``n`` is ``REF(n) = W(n-13) + 12 R(n-13)`` of the reference loop. It is formed from a state that is 13 beats old and extrapolated over that lag by the rate, and it is exact on a linear sweep once ``R`` equals the sweep rate. The reference loop runs slow gains because a loop that reacts within the 13 beats of its own feedback latency rings through it. In runs of 400 beats of the floating-point ``tracker`` at SNR_ref + 1 dB with six noise seeds, a single loop with the gains (1, 4) from beat 0 in the fold path locked to a static offset 0.12 Rs from ``INIT_OFFSET`` in 1 or 2 of 6 runs of either modulation, where the reference loop with (2, 6) and ``GEAR_LEN`` 64 locked in 5 of 6 (16-QAM) and 6 of 6 (QPSK).
 
-A sweep of 80 GHz/µs at 28.8 GBd moves the frequency by 0.00463 Rs per beat. Before the rate is learned, the eight beats of latency alone give a residual of 8 times that step, 0.037 Rs. The loop then keeps lagging while ``R`` builds up, so the residual goes on rising after beat 8. Iterating the recursion above with an exact measurement (``y(n)`` equal to the frequency at the centre of beat ``n``), the pair (2, 6), and a sweep that starts at symbol 0 from ``W0 = R0 = 0`` gives a peak residual of 0.042 Rs in beat 11. This leaves 0.083 Rs of the Rs/8 margin for noise. The gears of the reset value of ``GAIN`` give the same peak, because the pair (2, 6) holds until beat 63.
+A sweep of 80 GHz/µs at 28.8 GBd moves the frequency by 0.00463 Rs per beat. For the 13 beats after a clear the reference holds ``W0``, and the reference loop then learns the rate. With an exact measurement, the continuous gains and a sweep that starts at symbol 0 from ``W0 = R0 = 0``, the lag ``|y(n) - REF(n)|`` peaks at 0.064 Rs in beat 15 and then decays to zero.
+
+A fold about a lagging reference pulls every measurement towards it long before the Rs/8 alias, because noise carries a growing share of the steps across ±π/4. The second fold about the beat's first mean returns most of them. The mean error of a beat's measurement at SNR_ref + 1 dB is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - lag of REF
+     - 16-QAM, one fold
+     - 16-QAM, two folds
+     - QPSK, one fold
+     - QPSK, two folds
+   * - 0.037 Rs
+     - -0.0036 Rs
+     - -0.0012 Rs
+     - -0.0057 Rs
+     - -0.0009 Rs
+   * - 0.064 Rs
+     - -0.0128 Rs
+     - -0.0030 Rs
+     - -0.0205 Rs
+     - -0.0031 Rs
+   * - 0.080 Rs
+     - -0.0231 Rs
+     - -0.0062 Rs
+     - -0.0378 Rs
+     - -0.0077 Rs
+   * - 0.100 Rs
+     - -0.0463 Rs
+     - -0.0154 Rs
+     - -0.0708 Rs
+     - -0.0308 Rs
+
+The sign is towards the reference. The bias slows the reference loop while it lags, which adds to the lag, and the tracking stays stable while the bias is a small fraction of the lag. At the sweep's peak lag of 0.064 Rs the two folds leave 0.003 Rs, about one twentieth of the lag, against 0.013 to 0.021 Rs with one fold. Between 0.08 and 0.10 Rs the bias grows to a third of the lag, so the capture margin on a sweep from the clear is about 0.02 to 0.035 Rs above the peak lag, not the 0.061 Rs that Rs/8 alone would suggest. The same bias limits the static pull-in to about ±0.12 Rs about ``INIT_OFFSET``.
+
+Applied frequency on a sweep
+----------------------------
+
+The applied frequency takes the measurement of its own beat, so on a sweep it errs only by the transient of the applied loop and by noise, never by the reference latency. With an exact measurement, the continuous gains and a sweep from symbol 0 from ``W0 = R0 = 0``, ``|F(n) - y(n)|`` peaks at 0.0039 Rs in beat 3 and never exceeds 0.008 Rs. The previous tracker, which applied ``W(n-8) + 7 R(n-8)``, lagged by 0.042 Rs in beat 11 and stayed above 0.008 Rs until beat 33.
+
+In the burst build the rate seed has a standard deviation of about 3.4e-4 Rs per beat at SNR_ref (white phase noise, both polarizations). The applied loop's gear (3, 7) removes such an error within about 20 beats, where the tracking pair (8, 17) would let it build up to several hundredths of Rs over a 4,096 symbol payload. A seed without a rate has no rate error, and the applied loop then runs its tracking pair from the seed on. The seed's frequency is extrapolated by one beat of rate from the end of its window to beat ``m + 1``, which is off by at most 0.48 beats of rate (0.0022 Rs at 80 GHz/µs).
 
 Detector tolerance
 ------------------
 
 The MSDD estimator is far less tolerant of a residual frequency than the tracker's detector. Its reference is a weighted mean of past symbols whose mean lag is about 4.5 symbols at L = 8, so a residual ``d`` (in Rs) turns it by about ``360° × 4.5 d``. The margin of the 16-QAM middle ring is about 13°, so the detector tolerates a residual of about 0.008 Rs at L = 8.
 
-The sweep's acquisition transient exceeds this tolerance from beat 2 on whatever the gains, because the residual of the eight-beat lag grows by 0.00463 Rs per beat and passes 0.008 Rs in beat 2 before any result reaches the reference. With the pair (2, 6) the residual stays above 0.008 Rs until beat 33. Wider pairs shorten this window and narrower ones lengthen it (the pair (3, 8) holds it until beat 70), but none can remove it. This is why the runs of symbol errors above 16 symbols on a sweep from symbol 0 occur in the first beats.
+The noise of the measurement sets the other limit. At SNR_ref + 1 dB the weighted mean of a 16-QAM beat has a standard deviation of about 0.005 Rs, computed from the phase noise of each ring, and the applied loop's acquisition pair (1, 4) passes 0.59 of it, so the first beats of a run see a residual near the detector's tolerance whatever the structure. QPSK measures about as precisely, but its detector has no middle ring and tolerates several times more.
 
 Gear change
 -----------
 
-The frequency noise of the applied ``w`` turns the MSDD reference in the same way as a residual, so it sets the tracker penalty. The noise bandwidth of the loop halves with every step of ``kw``, and it is the quantity to keep small. The acquisition pair pulls in the blind range and learns the sweep rate, but its frequency noise alone turns the reference by about as much as the middle-ring margin.
+The frequency noise of the applied ``w`` turns the MSDD reference in the same way as a residual, so it sets the tracker penalty. The noise bandwidth of a loop halves with every step of ``kw``, and it is the quantity to keep small. The acquisition pair pulls in and learns the sweep rate, but its frequency noise alone turns the reference by about as much as the middle-ring margin.
 
-A single switch from the acquisition pair to a narrow tracking pair leaves the rate ``R`` with the noise of the acquisition pair. A rate error ``dR`` moves ``W`` by about ``dR / a`` before the narrow loop corrects it over hundreds of beats, so the switch itself makes a long burst of errors. The gears avoid this. Each gear lasts as long as all gears before it, which is about four of its own time constants (8.5 for gear 0). Each state that a gear hands on then carries only that gear's noise before the next one halves the bandwidth again.
+A single switch from the acquisition pair to a narrow tracking pair leaves the rate ``R`` with the noise of the acquisition pair. A rate error ``dR`` moves ``W`` by about ``dR / a`` before the narrow loop corrects it over hundreds of beats, so the switch itself makes a long burst of errors. The gears avoid this. Each gear lasts as long as all gears before it, which is four or more of its own time constants with the reset gains. Each state that a gear hands on then carries only that gear's noise before the next one halves the bandwidth again.
 
 Ramp rate
 ---------
 
-The ramp adds ``G[j] u(n)`` within a beat, where ``u(n) = R(n-8) >>> 10`` is the rate of the same state that forms ``REF(n)``. Without it the ramp holds ``w`` across the 48 lanes while an 80 GHz/µs sweep moves the frequency by 0.0046 Rs, so the lanes at both ends of a beat see a residual of up to 0.0023 Rs and a reference turned by up to about 4°. With the rate term the residual within a beat is the error of ``R``, which the tracking pair keeps far below that. The reference and the ramp take their rate from the same register value, so the two cannot disagree, and after a seed both use ``r_seed`` until the first live result reaches the reference.
+The ramp adds ``G[j] u(n)`` within a beat, where ``u(n) = R2(n) >>> 10`` is the rate of the applied loop after beat ``n``, the same state that gives ``w(n)``. Without it the ramp holds ``w`` across the 48 lanes while an 80 GHz/µs sweep moves the frequency by 0.0046 Rs, so the lanes at both ends of a beat see a residual of up to 0.0023 Rs and a reference turned by up to about 4°. With the rate term the residual within a beat is the error of ``R2``, which the tracking pair keeps far below that.

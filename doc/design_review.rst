@@ -311,3 +311,38 @@ A read of the landed RTL, testbench and documents found the faults below. Each w
      - minor
      - The stand-in and its file list are removed.
      - ``make test``
+
+Review of the frequency redesign
+--------------------------------
+
+The redesign that applies to each beat a frequency measured on that beat was reviewed by one reviewer who saw only the requirements and the revised plan and worked cases with small NumPy checks, not with the bit-exact model. The cases below are the reviewer's, and the fix column says how the specification answers them. The runs named ``make ...`` were made on the bit-exact model of this design. The top-level tests named here compare the RTL with that model and pass only once the RTL follows the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - FR-1
+     - A window centred on beat ``n`` needs later beats, while the latency is fixed in clocks. Twenty beats back to back and the same beats with a bubble after each reach the derotator with different numbers of later beats measured, so the bits differ for the same valid beats.
+     - serious
+     - No estimate uses a beat after the one it derotates. The symbols wait in the tracker for the 13 clocks that their own beat's measurement, both loops and the ramp take, so beat ``n`` is derotated with ``w(n)``, which uses beats up to and including ``n``, and a bubble changes no output.
+     - ``bubbles``, ``burst_bubbles``, ``make formal`` (latency)
+   * - FR-2
+     - A fold about a lagging reference pulls each measurement towards it: 0.004 to 0.006 Rs at a lag of 0.037 Rs, and more than 0.02 Rs at 0.08 Rs, so the tolerance of the loop is nearer 0.045 Rs than Rs/8 and a window fed by the measurements inherits the bias.
+     - serious
+     - Each beat's pairs are folded again about the beat's own first mean, which leaves 0.001 Rs at a lag of 0.037 Rs and 0.003 Rs at the sweep's peak lag of 0.064 Rs (capture analysis). The reference loop keeps slow gains, and the capture margin is stated against the bias.
+     - ``make chirp``, ``make capture``, capture analysis (``fold_bias``)
+   * - FR-3
+     - Previous burst at 0, this one at +0.2 Rs. Part A beats ahead of the seed are folded about the cleared reference and read -0.05 Rs, so an estimator history filled from them is wrong by a quarter of Rs per aliased beat.
+     - serious
+     - The seed loads both loops and the 13 beats of reference history from the preamble's data-aided estimate, which is unambiguous over ±Rs/2, and no measurement of a beat ahead of the seed reaches the state after it.
+     - ``make acquisition`` (offsets 0, +0.2, 0 and -0.2 Rs in turn), model self-test (+0.2 Rs from ``INIT_OFFSET`` 0)
+   * - FR-4
+     - Minimum guard of 4 beats with a window of 8 later beats: the last beats of a burst would average guard and the next burst, and a single-copy isolation proof would be false by construction.
+     - serious
+     - No window reaches past the beat being derotated, and a burst start clears both loops, the reference history, the gears and the preamble sums. Lanes ahead of the gate-opening symbol and saturated symbols enter no tracker pair, preamble step or seed.
+     - ``burst_back_to_back``, ``burst_lane47``, ``make acquisition``

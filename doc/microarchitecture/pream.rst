@@ -1,9 +1,9 @@
 Preamble unit and delay line
 ============================
 
-``pcr_pream`` implements the preamble unit of the burst chapter bit for bit. It sits beside the delay line, takes every converter beat of both polarizations and returns the seed, sync and no-sync events of that beat exactly ``PREAM_LAT`` = 8 clocks after the beat entered. ``pcr_delay`` holds the same beats for ``LAT_DELAY`` = 8 clocks and writes the events into the sideband of their beat, so the seed rides beat ``m`` into the tracker. Both units exist only in the burst build.
+``pcr_pream`` sits beside the delay line, takes every converter beat of both polarizations and returns the seed, sync and no-sync events of that beat exactly ``PREAM_LAT`` = 10 clocks after the beat entered. Two delay lines of ``LAT_DELAY`` = 10 clocks in ``pcr_top`` hold the same beats, one for the symbols and phase steps and one for the sideband, and the events replace the seed, sync and no-sync fields of the sideband as the beat leaves, so the seed rides beat ``m`` into the tracker. The preamble unit and these delay lines exist only in the burst build.
 
-The unit has eight register stages, split over three submodules: ``pcr_pream_detect`` (stages 1 to 3), ``pcr_pream_seed`` (stages 4 to 7, the seeds alone in stage 7) and ``pcr_pream_sync`` (stages 7 and 8). ``pcr_pream_compress`` is the carry-save tree used for every multi-operand sum that stops at several words. The stages are clocked every cycle, as in the other units, and a bubble passes as a bubble. Every register that carries state from one beat to the next belongs to one stage and advances only when that stage holds a valid beat, so the events depend only on the sequence of valid beats. A beat with ``sb.first`` clears the state of each stage as it passes, and the clear applies to that beat.
+The unit has ten register stages, split over three submodules and two event registers: ``pcr_pream_detect`` (stages 1 to 3), ``pcr_pream_seed`` (stages 4 to 7, the seeds alone in stage 7), ``pcr_pream_sync`` (stages 7 and 8) and the event registers of stages 9 and 10. ``pcr_pream_compress`` is the carry-save tree used for every multi-operand sum that stops at several words. The stages are clocked every cycle, as in the other units, and a bubble passes as a bubble. Every register that carries state from one beat to the next belongs to one stage and advances only when that stage holds a valid beat, so the events depend only on the sequence of valid beats. A beat with ``sb.first`` clears the state of each stage as it passes, and the clear applies to that beat.
 
 Ports
 -----
@@ -38,7 +38,7 @@ Ports
    * - ``event_o``
      - out
      - ``burst_sb_t``
-     - ``seed``, ``w_seed``, ``r_seed``, ``sync``, ``sync_lane`` and ``nosync`` of the beat that entered 8 clocks earlier, all other fields zero
+     - ``seed``, ``w_seed``, ``r_seed``, ``sync``, ``sync_lane`` and ``nosync`` of the beat that entered 10 clocks earlier, all other fields zero
 
 ``event_o`` is zero in every clock that carries no event. ``w_seed`` and ``r_seed`` are zero unless ``seed`` is set, and ``sync_lane`` is zero unless ``sync`` is set.
 
@@ -112,7 +112,7 @@ The seed event of a burst never comes after its sync or no-sync event, and both 
 Delay line
 ----------
 
-``pcr_delay`` is eight register stages of the whole beat, polar data, phase steps and sideband, each loaded from the previous stage on a valid beat. The beat at depth ``PREAM_LAT`` meets the event of the preamble unit for the same beat, and the seed, sync and no-sync fields of its sideband are replaced by the event. ``PREAM_LAT`` equals ``LAT_DELAY``, so the merge happens at the output, where these fields are wired from the output register of the preamble unit and every output bit still comes from a register. With a smaller ``PREAM_LAT`` the merged sideband would be loaded into the next stage instead.
+``pcr_delay`` delays a beat by a number of clocks, counted in clocks so that bubbles change nothing, and the frequency tracker chapter describes it. In the burst build the line of symbols and phase steps holds 3,168 bits per beat at 48 lanes and goes through the memory wrapper, and the line of the sideband (294 bits) stays in registers. ``PREAM_LAT`` equals ``LAT_DELAY``, which an elaboration check enforces, so the events meet their beat at the output of the line. The fields that the preamble unit owns are cleared there and the event is ORed in, which is exact because the unit leaves every other field of the event zero.
 
 Checks
 ------
@@ -124,7 +124,7 @@ Checks
      - module
      - property
    * - ``event_on_beat_a``
-     - ``pcr_pream``, ``pcr_delay``
+     - ``pcr_pream``
      - an event is only present for a valid beat at depth ``PREAM_LAT``
    * - ``event_fields_a``
      - ``pcr_pream``
@@ -150,6 +150,6 @@ Checks
    * - ``earliest_one_a``
      - ``pcr_pream_detect``
      - at most one lane is marked as ``kd``
-   * - ``beat_kept_a``, ``first_kept_a``
+   * - ``valid_kept_a``, ``bubble_kept_a``, ``beat_kept_a``
      - ``pcr_delay``
-     - the beat leaves unchanged after 8 clocks apart from the merged fields
+     - a beat leaves exactly ``DEPTH`` clocks after it entered, unchanged, and a bubble as a bubble

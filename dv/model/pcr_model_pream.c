@@ -4,10 +4,12 @@
 #include "pcr_model_int.h"
 
 #define WINDOW 64
-#define FIT_SCALE_W 2307
-#define FIT_SHIFT_W 23
-#define FIT_SCALE_R 721
-#define FIT_SHIFT_R 10
+/* symbols after detection in the fit of the rate seed */
+#define FIT_LENGTH 96
+#define FIT_SCALE_W 1619
+#define FIT_SHIFT_W 27
+#define FIT_SCALE_R 759
+#define FIT_SHIFT_R 13
 
 enum { SEARCH_DETECT, SEARCH_SEED, SEARCH_SYNC, SEARCH_DONE };
 
@@ -127,12 +129,12 @@ void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* 
       for (pol = 0; pol < PCR_NUM_POL; pol++)
         deviation[pol] = (int)pcr_wrap(z[pol] - st->zb, 10);
       sum = step_sum(deviation, usable);
-      st->sum_sync += sum;
-      st->fit_w += (i - 1) * (65 - i) * (105 * i - 2783) * sum;
-      st->fit_r += (i - 1) * (i - 33) * (65 - i) * sum;
-      if (i == WINDOW) {
+      if (i <= WINDOW) st->sum_sync += sum;
+      st->fit_w += (i - 1) * (97 - i) * (475 * i - 18669) * sum;
+      st->fit_r += (i - 1) * (i - 49) * (97 - i) * sum;
+      if (i == WINDOW) st->w_sync = (int)pcr_wrap(((int64_t)st->zb << 14) + (st->sum_sync << 7), 24);
+      if (i == FIT_LENGTH) {
         st->fitting = 0;
-        st->w_sync = (int)pcr_wrap(((int64_t)st->zb << 14) + (st->sum_sync << 7), 24);
         *seed = 1;
         *w_seed = st->rate_seed ? (int)pcr_wrap(((int64_t)st->zb << 14) +
                                                     pcr_asr(st->fit_w * FIT_SCALE_W, FIT_SHIFT_W),
@@ -158,6 +160,7 @@ void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* 
           if (st->sync_timeout == 0) {
             *nosync = 1;
             st->mode = SEARCH_DONE;
+            st->fitting = 0;
           }
         }
         break;
@@ -176,6 +179,7 @@ void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* 
         } else if (st->symbol >= st->detect + WINDOW + st->sync_timeout) {
           *nosync = 1;
           st->mode = SEARCH_DONE;
+          st->fitting = 0;
         }
         break;
       }

@@ -676,7 +676,7 @@ static void test_registers(void) {
     unsigned value;
   } resets[] = {{0x000, 0x50435201u}, {0x004, 48u << 8}, {0x008, 0xCu}, {0x00C, 0},
                 {0x010, 0x0040F762u}, {0x014, 0},        {0x018, 0},    {0x01C, 0},
-                {0x020, 0},           {0x024, 0},        {0x028, 0},    {0x02C, 0x01011841u}};
+                {0x020, 0},           {0x024, 0},        {0x028, 0},    {0x02C, 0x02011841u}};
   static const int bad_addr[] = {0x001, 0x00A, 0x030, 0x03C, 0x040, 0x058, 0x074, 0x090, 0xFFC};
   size_t index;
   char name[96];
@@ -712,7 +712,7 @@ static void test_registers(void) {
   bench_write(&bench, 0x02C, 0xFFFFFFFFu, 0xF);
   bench_read(&bench, 0x02C, &data);
   check(data == 0xFFF1FFFFu, "APPLY_GAIN reads bits 19:17 as zero");
-  bench_write(&bench, 0x02C, 0x01011841u, 0xF);
+  bench_write(&bench, 0x02C, 0x02011841u, 0xF);
   bench_write(&bench, 0x008, 0xFFFFFFC0u, 0xF);
   bench_read(&bench, 0x008, &data);
   check(data == 0, "CTRL unlisted bits read zero");
@@ -1234,10 +1234,10 @@ static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
 
 /*
  * agree(k) needs the pairs ending at k and k - 1, so it starts at k = 2 and C(k) = 2 (k - 1):
- * part A is detected at k = 51 and the seed window ends at 115, in beat 2. the sync word ends
- * at symbol 255 (beat 5, lane 15), and a missing sync times out at 51 + 64 + 400 = 515.
+ * part A is detected at k = 51 and the seeds come at 147, in beat 3. the sync word ends at
+ * symbol 255 (beat 5, lane 15), and a missing sync times out at 51 + 64 + 400 = 515.
  * a step growing by exactly one LSB per symbol gives t(i) = 2i, whose accumulated phase is a
- * quadratic that the fit matches exactly: Nw = 2 * 64.5 * 29789760 and Nr = 2 * 8936928.
+ * quadratic that the fit matches exactly: Nw = 2 * 96.5 * 679108640 and Nr = 2 * 67910864.
  */
 static void test_pream_unit(void) {
   pream_result_t result;
@@ -1254,7 +1254,7 @@ static void test_pream_unit(void) {
            "sync %d in beat %d lane %d, no-sync %d",
            result.seeds, result.seed_beat, result.w_seed, result.r_seed, result.syncs,
            result.sync_beat, result.sync_lane, result.nosyncs);
-  check(result.seeds == 1 && result.seed_beat == 2 && result.w_seed == 37 << 14 &&
+  check(result.seeds == 1 && result.seed_beat == 3 && result.w_seed == 37 << 14 &&
             result.r_seed == 0 && result.syncs == 1 && result.sync_beat == 5 &&
             result.sync_lane == 15 && result.nosyncs == 0,
         name);
@@ -1269,11 +1269,11 @@ static void test_pream_unit(void) {
   snprintf(name, sizeof name, "preamble unit on a staircase ramp: r_seed %d, w_seed %d",
            result.r_seed, result.w_seed);
   check(result.seeds == 1 && abs(result.r_seed - (1 << 14) / 8 * LANES * 16) < 31457 &&
-            abs(result.w_seed - ((5 + 115 / 8) << 14)) <= (1 << 14) && result.syncs == 1,
+            abs(result.w_seed - ((5 + 147 / 8) << 14)) <= (1 << 14) && result.syncs == 1,
         name);
   {
-    int64_t w_expected = ((int64_t)(5 + 51) << 14) + ((int64_t)129 * 29789760 * 2307 >> 23);
-    int64_t r_expected = (int64_t)2 * 8936928 * 721 >> 10;
+    int64_t w_expected = ((int64_t)(5 + 51) << 14) + ((int64_t)193 * 679108640 * 1619 >> 27);
+    int64_t r_expected = (int64_t)2 * 67910864 * 759 >> 13;
     result = run_pream(1, 2, 0, 5);
     snprintf(name, sizeof name,
              "preamble unit on an exact ramp: w_seed %d against %lld, r_seed %d against %lld",
@@ -1281,7 +1281,11 @@ static void test_pream_unit(void) {
     check(result.seeds == 1 && result.w_seed == w_expected && result.r_seed == r_expected, name);
   }
   result = run_pream(0, 1, 0, 5);
-  check(result.seeds == 1 && result.r_seed == 0, "preamble unit without RATE_SEED gives r_seed 0");
+  snprintf(name, sizeof name, "preamble unit without RATE_SEED: r_seed %d, w_seed %d", result.r_seed,
+           result.w_seed);
+  check(result.seeds == 1 && result.r_seed == 0 &&
+            abs(result.w_seed - ((5 + 83 / 8) << 14)) <= (1 << 14),
+        name);
 
   result = run_pream(1, 0, 1, 0);
   snprintf(name, sizeof name, "preamble unit without sync word: no-sync %d in beat %d, sync %d",
@@ -1990,8 +1994,8 @@ static void test_burst_seed_hold(void) {
     burst_feed_from(&sc.bench, &sc.run, 0, 1LL << 40, w_hook, &trace);
     scenario_finish(&sc, delivering, 1);
 
-    /* zero guard: part A is detected at preamble symbol 51, the seed window ends 64 later */
-    seed_beat = (sc.place[0].preamble_start + 51 + 64) / LANES;
+    /* zero guard: part A is detected at preamble symbol 51, the seeds follow 96 symbols later */
+    seed_beat = (sc.place[0].preamble_start + 51 + 96) / LANES;
     last_beat = end_beat(&sc.place[0]);
     for (beat = seed_beat + 1; beat <= last_beat; beat++) {
       long long error = llabs((long long)trace.w[beat] - expected);
