@@ -220,7 +220,7 @@ Gear
        - (2, 6) from 0, (3, 8) from 64, (4, 10) from 128, (5, 12) from 256, (6, 14) from 512, (7, 15) from 1024
      * - continuous
        - applied
-       - (1, 4) from 0, (2, 6) from 32, (3, 8) from 64, (4, 10) from 128, (5, 12) from 256, (6, 14) from 512, (7, 16) from 1024, (8, 17) from 2048
+       - (1, 4) from 0, (2, 6) from 32, (3, 8) from 64, (4, 10) from 128, (5, 12) from 256, (6, 14) from 512, (7, 16) from 1024, (8, 18) from 2048, (9, 19) from 4096
      * - burst
        - reference
        - (7, 15) from the seed

@@ -92,11 +92,23 @@ The loop is of type 2, so a linear sweep leaves no steady-state error once ``R``
      - 0.99805 ± 0.00195 j
      - 512 beats
      - 0.71
-     - applied loop, tracking
+     - applied loop, burst tracking
+   * - 8
+     - 18
+     - 0.998047 (double)
+     - 511.5 beats
+     - 1.00
+     -
+   * - 9
+     - 19
+     - 0.99902 ± 0.00098 j
+     - 1024 beats
+     - 0.71
+     - applied loop, continuous tracking
 
 Every gear adds one to ``kw`` and two to ``kr``, so the gears between the acquisition and the tracking pair keep the damping of the acquisition pair. The burst gears of the applied loop, (3, 7) to (7, 15), keep a damping of 0.71.
 
-The standard deviation of ``F`` per unit of white measurement noise is 0.59 for (1, 4), 0.30 for (3, 7), 0.077 for (7, 15) and 0.054 for (8, 17). The applied loop's tracking pair (8, 17) thus carries 0.71 times the frequency noise of (7, 15), and it needs the fifth bit of ``APPLY_GAIN.TRK_KR``.
+The standard deviation of ``F`` per unit of white measurement noise is 0.59 for (1, 4), 0.30 for (3, 7), 0.077 for (7, 15), 0.054 for (8, 17) and 0.038 for (9, 19). The applied loop's tracking pairs thus carry 0.71 (burst) and 0.50 (continuous) times the frequency noise of (7, 15), and they need the fifth bit of ``APPLY_GAIN.TRK_KR``. The continuous gears reach (9, 19) at beat 4096. The burst build keeps (8, 17), because a seed's frequency error decays with the time constant of the tracking pair, 512 beats against 1024.
 
 Legal gain settings
 -------------------

@@ -3,7 +3,7 @@
 // the derotation of the beat that leaves the delay line with its own frequency
 bind pcr_cfo pcr_cfo_check #(
     .LANES  (LANES),
-    .LATENCY(LAT_CFO - LAT_TRACK)
+    .LATENCY(pcr_pkg::LAT_CFO - pcr_pkg::LAT_TRACK)
 ) u_cfo_check (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -36,7 +36,9 @@ bind pcr_cfo_tracker pcr_cfo_tracker_check u_tracker_check (
     .ref_next10_q(ref_next10_q),
     .reference_v (loop_v[0]),
     .reference_r (loop_r[0]),
-    .history_q   (history_q)
+    .history_q   (history_q),
+    .w_copy_q    (w_copy_q),
+    .u_copy_q    (u_copy_q)
 );
 
 bind pcr_cfo_loop pcr_cfo_loop_check u_loop_check (

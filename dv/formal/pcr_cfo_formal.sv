@@ -42,19 +42,4 @@ module pcr_cfo_formal
       .w_est_o(w_est)
   );
 
-  // induction lemma: the live REF stage holds the sum of the previous valid beat
-  logic seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) seen_q <= 1'b0;
-    else if (valid_i) seen_q <= 1'b1;
-  end
-
-  live_after_beat_lemma :
-  assert property (@(posedge clk_i) !rst_ni || seen_q || !u_cfo.u_tracker.w_live_q);
-  reference_stage_lemma :
-  assert property (@(posedge clk_i) !rst_ni || !seen_q
-      || FREQ_W'(u_cfo.u_tracker.ref_sum_q + u_cfo.u_tracker.ref_carry_q + 1'b1)
-      == u_cfo.u_tracker.u_tracker_check.ref_loop_q);
-
 endmodule

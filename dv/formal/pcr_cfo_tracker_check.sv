@@ -19,7 +19,9 @@ module pcr_cfo_tracker_check
     input logic        [FREQ_W-1:0] ref_next10_q,
     input logic        [FREQ_W-1:0] reference_v,
     input logic        [FREQ_W-1:0] reference_r,
-    input logic        [ (1 << SLOT_W)-1:0][FREQ_W-1:0] history_q
+    input logic        [ (1 << SLOT_W)-1:0][FREQ_W-1:0] history_q,
+    input logic        [7:0][W_W-1:0] w_copy_q,
+    input logic        [7:0][RAMP_RATE_W-1:0] u_copy_q
 );
 
   localparam int unsigned W0_SHIFT = FREQ_W - W_W;
@@ -76,6 +78,11 @@ module pcr_cfo_tracker_check
   seed_wraps :
   assert property (@(posedge clk_i) !rst_ni || !seed_check_q || seed_ref_q == seed_expected_q
       && seed_after_q == seed_after_expected_q);
+
+  // induction lemma: the copies of w and u for the ramp trees are loaded together
+  copies_lemma :
+  assert property (@(posedge clk_i)
+      !rst_ni || w_copy_q == {8{w_copy_q[0]}} && u_copy_q == {8{u_copy_q[0]}});
 
   // a positive rate carries the restart ramp from the top of the range to the bottom
   logic [FREQ_W-1:0] base_before_q;

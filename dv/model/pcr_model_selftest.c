@@ -676,7 +676,7 @@ static void test_registers(void) {
     unsigned value;
   } resets[] = {{0x000, 0x50435201u}, {0x004, 48u << 8}, {0x008, 0xCu}, {0x00C, 0},
                 {0x010, 0x0040F762u}, {0x014, 0},        {0x018, 0},    {0x01C, 0},
-                {0x020, 0},           {0x024, 0},        {0x028, 0},    {0x02C, 0x02011841u}};
+                {0x020, 0},           {0x024, 0},        {0x028, 0},    {0x02C, 0x02013941u}};
   static const int bad_addr[] = {0x001, 0x00A, 0x030, 0x03C, 0x040, 0x058, 0x074, 0x090, 0xFFC};
   size_t index;
   char name[96];
@@ -712,7 +712,7 @@ static void test_registers(void) {
   bench_write(&bench, 0x02C, 0xFFFFFFFFu, 0xF);
   bench_read(&bench, 0x02C, &data);
   check(data == 0xFFF1FFFFu, "APPLY_GAIN reads bits 19:17 as zero");
-  bench_write(&bench, 0x02C, 0x02011841u, 0xF);
+  bench_write(&bench, 0x02C, 0x02013941u, 0xF);
   bench_write(&bench, 0x008, 0xFFFFFFC0u, 0xF);
   bench_read(&bench, 0x008, &data);
   check(data == 0, "CTRL unlisted bits read zero");
