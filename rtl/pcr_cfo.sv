@@ -129,28 +129,36 @@ module pcr_cfo
       .u_o          (u_copy)
   );
 
-  // symbols and sideband wait for the frequency of their own beat
-  localparam int unsigned POLAR_W = $bits(polar_i);
-  localparam int unsigned LINE_W = POLAR_W + $bits(sideband_t);
-
-  logic                                  line_valid;
-  logic      [LINE_W-1:0]                line_data;
-  polar_t    [NUM_POL-1:0][LANES-1:0]    polar1;
-  sideband_t                             sb1;
+  // symbols and sideband wait for the frequency of their own beat, in two arrays so that the
+  // sideband stays in registers at every lane count
+  logic                               line_valid;
+  logic                               line_sb_valid;
+  polar_t    [NUM_POL-1:0][LANES-1:0] polar1;
+  sideband_t                          sb1;
 
   pcr_delay #(
-      .WIDTH(LINE_W),
+      .WIDTH($bits(polar_i)),
       .DEPTH(LAT_TRACK)
   ) u_line (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(valid_i),
-      .data_i ({polar_i, sb_i}),
+      .data_i (polar_i),
       .valid_o(line_valid),
-      .data_o (line_data)
+      .data_o (polar1)
   );
 
-  assign {polar1, sb1} = line_data;
+  pcr_delay #(
+      .WIDTH($bits(sideband_t)),
+      .DEPTH(LAT_TRACK)
+  ) u_sideband_line (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .data_i (sb_i),
+      .valid_o(line_sb_valid),
+      .data_o (sb1)
+  );
 
   // c1 ramp B(n+1) = B(n) + LANES*w(n) + (u(n) << 6), formed for both values of sb.first so
   // the flag only selects
@@ -368,7 +376,7 @@ module pcr_cfo
 
   // checks
   `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, line_valid, track_valid, valid2_q, valid_o})
-  `PCR_ASSERT(aligned_a, track_valid == line_valid)
+  `PCR_ASSERT(aligned_a, track_valid == line_valid && line_sb_valid == line_valid)
 `ifndef SYNTHESIS
   logic ring_legal;
 

@@ -706,6 +706,7 @@ module pcr_cfo_detector
   end
 
   // d8 eps = (e2*m) << (12 - s), and its first shift step by kw[4:2] for each loop
+  // Each shift is formed alone, since an unsigned operand beside it would make it logical.
   // The loops read eps >>> kw a clock ahead. The shift is cut in two one-hot steps, by four
   // here behind the adder and by one in front of the step tree, and the first step is cleared
   // for a beat without a live measurement.
@@ -737,7 +738,9 @@ module pcr_cfo_detector
       kr_split[loop].fine   = 4'(1) << kr7_q[loop][1:0];
       eps_coarse[loop] = '0;
       for (int step = 0; step < 8; step++) begin
-        if (kw_split[loop].coarse[step]) eps_coarse[loop] |= $signed(eps) >>> (4 * step);
+        logic signed [FREQ_W-1:0] moved;
+        moved = $signed(eps) >>> (4 * step);
+        if (kw_split[loop].coarse[step]) eps_coarse[loop] |= moved;
       end
     end
   end

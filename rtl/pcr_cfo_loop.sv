@@ -58,7 +58,7 @@ module pcr_cfo_loop
     return fine;
   endfunction
 
-  // l8 the second shift step of eps, and eps >>> kr
+  // l1 the second shift step of eps, and eps >>> kr
   logic signed [FREQ_W-1:0] eps_w;
   logic signed [FREQ_W-1:0] eps_r;
 
@@ -71,7 +71,11 @@ module pcr_cfo_loop
     end
   end
 
-  assign eps_r = measure_i ? eps_i >>> kr_i : '0;
+  // shifted alone, since the unsigned zero beside it would make the shift logical
+  logic signed [FREQ_W-1:0] eps_shifted;
+
+  assign eps_shifted = eps_i >>> kr_i;
+  assign eps_r = measure_i ? eps_shifted : '0;
 
   // loop state
   logic signed [FREQ_W-1:0] v_q;
@@ -179,7 +183,7 @@ module pcr_cfo_loop
     end
   end
 
-  // l9 one beat per iteration, and the rate the beat found before its update
+  // l2 one beat per iteration, and the rate the beat found before its update
   logic [FREQ_W-1:0] r_before_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

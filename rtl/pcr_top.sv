@@ -176,24 +176,35 @@ module pcr_top
     );
 
     // the beat waits in the delay line for the preamble events of its own beat
-    localparam int unsigned LINE_W = $bits(cordic_polar) + $bits(cordic_dphi) + $bits(sideband_t);
-
-    logic      [LINE_W-1:0] line_data;
-    sideband_t              line_sb;
+    logic      line_sb_valid;
+    sideband_t line_sb;
 
     pcr_delay #(
-        .WIDTH(LINE_W),
+        .WIDTH($bits(cordic_polar) + $bits(cordic_dphi)),
         .DEPTH(LAT_DELAY)
     ) u_delay (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(cordic_valid),
-        .data_i ({cordic_polar, cordic_dphi, cordic_sb}),
+        .data_i ({cordic_polar, cordic_dphi}),
         .valid_o(track_valid),
-        .data_o (line_data)
+        .data_o ({track_polar, track_dphi})
     );
 
-    assign {track_polar, track_dphi, line_sb} = line_data;
+    pcr_delay #(
+        .WIDTH($bits(sideband_t)),
+        .DEPTH(LAT_DELAY)
+    ) u_sideband_delay (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(cordic_valid),
+        .data_i (cordic_sb),
+        .valid_o(line_sb_valid),
+        .data_o (line_sb)
+    );
+
+    logic unused_line;
+    assign unused_line = line_sb_valid;
 
     // the preamble unit owns these fields and leaves every other one zero
     always_comb begin
