@@ -418,7 +418,7 @@ module pcr_ingress
   logic burst_start_q;
   logic gate_close_q;
   logic [5:0] gate_close_lane_q;
-  logic [5:0] open_lane_q;
+  logic [5:0] burst_open_lane_q;
   logic gate_q;
   logic [BURST_SAT_W-1:0] burst_sat_q;
   settings_t burst_settings_q;
@@ -520,7 +520,7 @@ module pcr_ingress
         burst_start_q <= 1'b0;
         gate_close_q <= 1'b0;
         gate_close_lane_q <= '0;
-        open_lane_q <= '0;
+        burst_open_lane_q <= '0;
         gate_q <= 1'b0;
         burst_sat_q <= '0;
         burst_settings_q <= '0;
@@ -529,7 +529,7 @@ module pcr_ingress
         burst_start_q <= opening;
         gate_close_q <= gate_close;
         gate_close_lane_q <= gate_close_lane;
-        open_lane_q <= burst_open ? open_lane : '0;
+        burst_open_lane_q <= burst_open ? open_lane : '0;
         gate_q <= gate_open;
         if (valid_q[LAST-1]) begin
           if (burst_open) begin
@@ -547,7 +547,7 @@ module pcr_ingress
     assign burst_start_q = 1'b0;
     assign gate_close_q = 1'b0;
     assign gate_close_lane_q = '0;
-    assign open_lane_q = '0;
+    assign burst_open_lane_q = '0;
     assign gate_q = 1'b0;
     assign burst_sat_q = '0;
     assign burst_settings_q = '0;
@@ -598,7 +598,7 @@ module pcr_ingress
       sb_o.settings.delay1 = active_q.delay1;
       sb_o.burst.gate_close = gate_close_q;
       sb_o.burst.gate_close_lane = gate_close_lane_q;
-      sb_o.burst.open_lane = open_lane_q;
+      sb_o.burst.open_lane = burst_open_lane_q;
       sb_o.burst.sat_count = burst_sat_q;
     end else begin
       sb_o.first = first_q[LAST];
