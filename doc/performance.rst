@@ -8,15 +8,15 @@ Every figure below was printed by the make target named beside it, in one run of
 Measurement
 -----------
 
-The channel adds white Gaussian noise at the stated Es/N0 per symbol, a static offset, a linear sweep and Wiener phase noise. Both polarizations share the offset and the laser phase. The amplitude is 100 input LSB per constellation unit for 16-QAM and 250 for QPSK, so the outer 16-QAM points lie at 424 LSB. The driver writes ``GAIN`` with its reset value (0x0040_F762), ``INIT_OFFSET`` and ``CTRL``, and then sends one beat on every clock. L is 8 unless a table says otherwise.
+The channel adds white Gaussian noise at the stated Es/N0 per symbol, a static offset, a linear sweep and Wiener phase noise. Both polarizations share the offset and the laser phase. The amplitude is 100 input LSB per constellation unit for 16-QAM and 250 for QPSK, so the outer 16-QAM points lie at 424 LSB. The driver leaves ``GAIN`` and ``APPLY_GAIN`` at their reset values, writes ``INIT_OFFSET`` and ``CTRL``, and then sends one beat on every clock. L is 8 unless a table says otherwise.
 
-A bit error is a differing bit of a compared nibble. Symbol 0 of the run is never compared, because it has no predecessor. The BER is counted from beat 128 on, which skips 6144 symbols per polarization (the acquisition gear of 64 beats and the first narrower gear). A run of symbol errors is counted on one polarization in symbol order, from beat 1 on, and a symbol is in error when any of its bits is.
+A bit error is a differing bit of a compared nibble. Symbol 0 of the run is never compared, because it has no predecessor. The BER is counted from beat 128 on, which skips 6144 symbols per polarization (the first two gears of the reference loop and the first three of the applied loop). A run of symbol errors is counted on one polarization in symbol order, from beat 1 on, and a symbol is in error when any of its bits is.
 
 The Es/N0 at BER 1e-3 is found by steps of 1 dB from a starting point until BER 1e-3 is bracketed, then two halvings of the bracket, and log-linear interpolation between the nearest points on either side. Every point of the bit-exact model counts about 3.1 million bits (8192 beats of 16-QAM or 16384 beats of QPSK). Every point of the serial model counts about one million bits (2^18 symbols of 16-QAM or 2^19 of QPSK).
 
 ``SNR_ref`` is the Es/N0 at which the known-carrier chain gives BER 1e-3. The theory gives 16.97 dB for 16-QAM and 10.345 dB for QPSK. ``make theory`` checks the theory against a Monte Carlo run of the floating-point chain and against the known-carrier decisions of the C channel model, which include the 10 bit quantization.
 
-``make perf`` runs all ten targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead`` and ``genie``. On the shared build machine under load, ``lookahead`` and ``chirp`` took about four minutes each, ``penalty`` and ``capture`` between two and three minutes, and every other target less than one minute.
+``make perf`` runs all ten targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead`` and ``genie``. On the shared build machine under load, ``lookahead`` took about four minutes, ``chirp`` 10 to 11 minutes, ``penalty`` 3 to 14 minutes and ``capture`` about three minutes in the runs behind this chapter, and every other target less than two minutes.
 
 Results
 -------
@@ -46,7 +46,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - tracker penalty at BER 1e-3, 16-QAM
      - 0.5 dB
-     - worst 0.08 dB (L = 8)
+     - worst 0.05 dB (L = 8)
      - ``penalty``
      - 3.1 M per point
      - met
@@ -58,22 +58,22 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - static offset within ±0.12 Rs of ``INIT_OFFSET``, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.13 times
+     - worst 1.10 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - static offset within ±0.12 Rs of ``INIT_OFFSET``, QPSK
      - 2 times the zero-offset BER
-     - worst 1.07 times
+     - worst 1.09 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - 80 GHz/µs sweep, 16-QAM
      - no run above 16 symbols
-     - longest run 20 symbols, 3 of 16 sweeps above 16
+     - longest run 19 symbols, 2 of 16 sweeps above 16, both in the first 6 beats
      - ``chirp``
      - 8.4 M per run
-     - missed by 4 symbols
+     - missed by 3 symbols
    * - 80 GHz/µs sweep, QPSK
      - no run above 16 symbols
      - longest run 5 symbols
@@ -82,46 +82,46 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3
-     - 2.505e-3
+     - 2.300e-3, 1.066 times the bypassed block
      - ``review``
      - 3.1 M
-     - missed by a factor of 1.25
+     - missed by a factor of 1.15
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
      - 2e-3
-     - 2.275e-3 and 2.363e-3 (seeds 7 and 8)
+     - 2.306e-3 and 2.294e-3 (seeds 7 and 8)
      - ``acquisition``
      - 4.2 M per seed
-     - missed by 14 % and 18 %
+     - missed by 15 %
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, QPSK
      - 2e-3
-     - 1.581e-3 and 1.578e-3 (seeds 7 and 8)
+     - 1.608e-3 and 1.641e-3 (seeds 7 and 8)
      - ``acquisition``
      - 2.1 M per seed
      - met
    * - burst static offsets across ±0.25 Rs, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.03 times
+     - worst 1.14 times
      - ``burst_capture``
      - 1.0 M per offset
      - met
    * - burst static offsets across ±0.25 Rs, QPSK
      - 2 times the zero-offset BER
-     - worst 1.16 times
+     - worst 1.14 times
      - ``burst_capture``
      - 0.5 M per offset
      - met
    * - 80 GHz/µs sweep over a burst payload, 16-QAM
      - no run above 16 symbols
-     - longest run 28 symbols in the 5 bursts that held the carrier, carrier lost in 3 of 8 bursts
+     - longest run 14 symbols, no carrier lost
      - ``burst_chirp``
      - 8.4 M per burst
-     - missed
+     - met
    * - 80 GHz/µs sweep over a burst payload, QPSK
      - no run above 16 symbols
-     - carrier lost in 7 of 8 bursts, longest run 4 symbols in the other
+     - longest run 4 symbols, no carrier lost
      - ``burst_chirp``
      - 4.2 M per burst
-     - missed
+     - met
    * - block look-ahead against the serial detector, L = 8
      - none stated
      - 0.26 dB for 16-QAM, -0.01 dB for QPSK
@@ -135,7 +135,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-Four targets are missed. ``chirp`` makes 16-QAM runs of up to 20 symbols against the limit of 16, in the tracker's acquisition. ``review`` gives 2.505e-3 against 2e-3, and ``acquisition`` gives 2.275e-3 and 2.363e-3 against 2e-3 for the 16-QAM burst payload. In ``burst_chirp`` the tracker loses the carrier in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK, and the 16-QAM bursts that hold it make runs of up to 28 symbols against the limit of 16. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+Three targets are missed. ``chirp`` makes 16-QAM runs of 19 symbols against the limit of 16 in 2 of 16 sweeps, both in the first 6 beats after the clear. ``review`` gives 2.300e-3 against 2e-3, and ``acquisition`` gives 2.306e-3 and 2.294e-3 against 2e-3 for the 16-QAM burst payload, where the bypassed block alone gives 2.158e-3. ``burst_chirp`` is met for both modulations. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -155,30 +155,30 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
    * - 16-QAM
      - 1
      - 24.22 dB
-     - 22.62 dB
      - 22.61 dB
-     - -0.01 dB
+     - 22.62 dB
+     - 0.01 dB
      - -1.60 dB
    * - 16-QAM
      - 2
      - 21.52 dB
      - 19.29 dB
-     - 19.31 dB
-     - 0.01 dB
+     - 19.29 dB
+     - 0.00 dB
      - -2.23 dB
    * - 16-QAM
      - 4
      - 18.52 dB
      - 18.00 dB
-     - 18.04 dB
-     - 0.05 dB
+     - 18.03 dB
+     - 0.03 dB
      - -0.52 dB
    * - 16-QAM
      - 8
      - 17.39 dB
      - 17.65 dB
-     - 17.73 dB
-     - 0.08 dB
+     - 17.70 dB
+     - 0.05 dB
      - 0.26 dB
    * - QPSK
      - 1
@@ -191,27 +191,27 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
      - 2
      - 11.55 dB
      - 11.29 dB
-     - 11.29 dB
-     - 0.00 dB
+     - 11.28 dB
+     - -0.00 dB
      - -0.27 dB
    * - QPSK
      - 4
      - 11.01 dB
      - 10.86 dB
      - 10.87 dB
-     - 0.00 dB
+     - 0.01 dB
      - -0.14 dB
    * - QPSK
      - 8
      - 10.69 dB
      - 10.69 dB
      - 10.69 dB
-     - 0.01 dB
+     - 0.00 dB
      - -0.01 dB
 
 The differences are taken before rounding, so a difference can disagree with the rounded columns by 0.01 dB.
 
-The tracker penalty is the frequency noise of the applied ``w``, which turns the MSDD reference. The gears bring the loop to the tracking pair of 2^-7 and 2^-15 by beat 1024, and the BER counted from beat 128 includes the gears from (4, 10) on. QPSK has no sub-point decision and pays almost nothing.
+The tracker penalty is the frequency noise of the applied ``w``, which turns the MSDD reference. The applied loop's gears reach (8, 18) at beat 2048 and the tracking pair (9, 19) at beat 4096, and the BER counted from beat 128 includes the gears from (3, 8) on. QPSK has no sub-point decision and pays almost nothing.
 
 Look-ahead penalty
 ~~~~~~~~~~~~~~~~~~
@@ -266,23 +266,23 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
      - 1.588e-3
      - ``penalty``, ``genie``
    * - tracking at zero offset
-     - frequency noise of the tracker, gears from (4, 10) on
-     - 17.73 dB
-     - 2.505e-3
+     - frequency noise of the applied loop, gears from (3, 8) on
+     - 17.70 dB
+     - 2.300e-3
      - 10.69 dB
-     - 1.590e-3
-     - ``penalty``, ``genie``
+     - not measured
+     - ``penalty``, ``review``
    * - burst payload after the preamble
      - seed error of each burst and frequency noise of the tracking pair, which applies from the seed
      - not measured
-     - 2.275e-3, 2.363e-3
+     - 2.306e-3, 2.294e-3
      - not measured
-     - 1.581e-3, 1.578e-3
+     - 1.608e-3, 1.641e-3
      - ``acquisition``
 
 The genie takes the quadrant step of symbol ``k`` against the true quadrant of symbol ``k-1``, while every decision-directed detector takes it against a decision, which doubles the quadrant errors as in the known-carrier chain. This is why the QPSK genie lies below the known-carrier chain, and it is the whole gap between the genie and the serial detector for QPSK, which has no sub-point to decide.
 
-The burst line is measured with other bursts, offsets and ``GAIN`` than the lines above it (see the burst section), so it gives the BER at ``SNR_ref`` alone. Its 16-QAM BER lies between the bypassed and the tracking lines, because its tracking pair applies from the seed while the continuous count from beat 128 includes wider gears.
+The burst line is measured with other bursts, offsets and ``GAIN`` than the lines above it (see the burst section), so it gives the BER at ``SNR_ref`` alone. Its 16-QAM BER is close to the tracking line, because its tracking pair applies from the seed while the continuous count from beat 128 includes wider gears.
 
 Detector variants
 ~~~~~~~~~~~~~~~~~
@@ -384,7 +384,7 @@ The long error runs come from the residual frequency, not from a single wrong ta
 Capture
 -------
 
-The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (7.08e-4 for 16-QAM and 3.72e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.13 (-0.08 Rs about 0), and the worst QPSK ratio is 1.07 (-0.04 Rs about 0). The acquisition pair of the reset value of ``GAIN`` is 2^-2 and 2^-6, because a pair of 2^-1 and 2^-5 slipped at -0.12 Rs to an alias 0.5 Rs away. The ±0.25 Rs capture of the specification needs the preamble seed of the burst build and is measured by ``burst_capture``.
+The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (6.91e-4 for 16-QAM and 3.70e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.10 (-0.08 Rs about 0), and the worst QPSK ratio is 1.09 (-0.04 Rs about 0). With the applied loop's first gear shortened to 16 beats, the offsets of ±0.12 Rs about 0 and -0.12 and +0.12 Rs about 0.3 failed for 16-QAM with ratios of 8.2 to 8.9, because the loop narrowed before the pull-in at the edge of the blind range ended. The reset value of 32 beats was chosen for this.
 
 Chirp
 -----
@@ -403,69 +403,69 @@ The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero off
      - BER from beat 128, down
    * - 16-QAM
      - 7
-     - 15 (14)
-     - 15 (10)
-     - 13 (10)
-     - 7.43e-04
-     - 6.84e-04
+     - 14 (14)
+     - 19 (11)
+     - 14 (10)
+     - 6.742e-04
+     - 6.475e-04
    * - 16-QAM
      - 8
-     - 12 (9)
-     - 15 (15)
-     - 15 (11)
-     - 6.93e-04
-     - 7.19e-04
+     - 19 (10)
+     - 14 (14)
+     - 19 (10)
+     - 6.411e-04
+     - 6.822e-04
    * - 16-QAM
      - 9
-     - 14 (14)
-     - 12 (9)
-     - 12 (10)
-     - 7.05e-04
-     - 7.09e-04
+     - 13 (13)
+     - 16 (10)
+     - 13 (10)
+     - 6.682e-04
+     - 6.751e-04
    * - 16-QAM
      - 10
      - 11 (11)
-     - 15 (12)
+     - 13 (13)
      - 15 (15)
-     - 6.84e-04
-     - 7.30e-04
+     - 6.297e-04
+     - 6.602e-04
    * - 16-QAM
      - 11
-     - 13 (13)
+     - 14 (13)
      - 15 (15)
-     - 15 (11)
-     - 7.15e-04
-     - 7.10e-04
+     - 11 (11)
+     - 6.780e-04
+     - 6.663e-04
    * - 16-QAM
      - 12
-     - 17 (14)
-     - 20 (11)
-     - 17 (12)
-     - 6.89e-04
-     - 6.95e-04
+     - 14 (14)
+     - 14 (10)
+     - 13 (12)
+     - 6.633e-04
+     - 6.240e-04
    * - 16-QAM
      - 13
-     - 15 (15)
-     - 13 (13)
      - 14 (14)
-     - 8.32e-04
-     - 7.76e-04
+     - 14 (14)
+     - 14 (14)
+     - 6.964e-04
+     - 7.105e-04
    * - 16-QAM
      - 14
-     - 14 (13)
-     - 15 (8)
-     - 19 (11)
-     - 7.10e-04
-     - 6.89e-04
+     - 12 (12)
+     - 14 (8)
+     - 11 (11)
+     - 6.459e-04
+     - 6.388e-04
 
-Every QPSK run stays at or below 5 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the first symbol of the last beat by 0.0016 to 0.0030 Rs, of which 0.0023 Rs is the sweep between that symbol and the centre of the beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 6.8e-4 and 8.3e-4 with the sweep and between 6.8e-4 and 7.5e-4 without it.
+Every QPSK run stays at or below 5 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the last symbol by 0.0018 to 0.0027 Rs, which is the sweep between that symbol and the centre of the last beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 6.2e-4 and 7.1e-4 with the sweep and between 6.4e-4 and 6.7e-4 without it.
 
-The 16-QAM target is missed in 3 of the 16 swept runs, with 20 symbols on seed 12 upwards, 17 on seed 12 downwards and 19 on seed 14 downwards. These runs end in beats 36, 20 and 40, and every run counted from beat 128 is 15 symbols or shorter. They fall in the acquisition transient of the sweep, in which the residual frequency exceeds the detector's tolerance of about 0.008 Rs from beat 2 to about beat 33 even with an exact measurement (see the capture analysis). The noise of the acquisition pair adds to that transient, and without the sweep seed 12 also makes a run of 17 symbols, ending in beat 40, which the target does not count.
+The 16-QAM target is missed in 2 of the 16 swept runs, with 19 symbols on seed 7 upwards and seed 8 downwards. These runs end in beats 2 and 6 after the clear, and every run counted from beat 128 is 15 symbols or shorter. Seed 8 makes a run of 19 symbols in beat 22 without the sweep as well, so the misses do not come from the sweep. The applied frequency takes the measurement of its own beat and errs on a sweep by at most 0.0039 Rs with an exact measurement (see the capture analysis), but in the first beats of a run its acquisition pair (1, 4) passes 0.59 of a 16-QAM measurement noise of about 0.005 Rs per beat, which is near the detector's tolerance of about 0.008 Rs. The previous tracker, which applied an estimate eight beats old, missed the target in 3 sweeps with runs of 17 to 20 symbols ending in beats 20 to 40.
 
 Burst build
 -----------
 
-The burst figures are measured on the model of the burst build, fed by the burst channel model (``dv/model/pcr_channel_burst.c``) with one beat on every clock. Each burst is the 256-symbol preamble and a payload, with its own carrier phase, and the laser phase restarts with every burst. Bursts are separated by guards of 192 symbols, the minimum, which carry noise of 3 LSB rms per component, and the run starts with 480 symbols of guard. The driver writes ``GATE_OPEN`` = 600, ``GATE_CLOSE`` = 400, ``GATE_HOLD`` = 47, ``PREAMBLE_TH`` = 100, ``SYNC_TH`` = 110, ``SYNC_TIMEOUT`` = 400, ``PAYLOAD_LEN`` and ``GAIN`` = 0x0000_F762. This ``GAIN`` sets ``GEAR_LEN`` to 0, so the tracking pair applies from the seed on. The seed is already close to the offset, and the noise of the wider gears would otherwise reach the payload, which follows the seed within four beats. ``CTRL.RATE_SEED`` is set for ``burst_chirp`` only. L is 8.
+The burst figures are measured on the model of the burst build, fed by the burst channel model (``dv/model/pcr_channel_burst.c``) with one beat on every clock. Each burst is the 256-symbol preamble and a payload, with its own carrier phase, and the laser phase restarts with every burst. Bursts are separated by guards of 192 symbols, the minimum, which carry noise of 3 LSB rms per component, and the run starts with 480 symbols of guard. The driver writes ``GATE_OPEN`` = 600, ``GATE_CLOSE`` = 400, ``GATE_HOLD`` = 47, ``PREAMBLE_TH`` = 100, ``SYNC_TH`` = 110, ``SYNC_TIMEOUT`` = 400, and ``PAYLOAD_LEN``, and leaves ``GAIN`` and ``APPLY_GAIN`` at the burst build's reset values. The reference loop then runs its tracking pair from the seed on. ``CTRL.RATE_SEED`` is set for ``burst_chirp`` only. Without it the applied loop also runs its tracking pair (8, 17) from the seed, and with it the gears from (3, 7), which absorb the noise of the rate seed. L is 8.
 
 Every payload symbol of both polarizations is compared from payload symbol 0 on, whatever its lane. A burst is found by the lane of its start marker. A burst that does not deliver its whole payload, or a payload symbol that belongs to no burst, fails the target whatever the BER. Runs of symbol errors are counted per polarization within each payload. Every burst of every burst target delivered its whole payload, and no payload symbol fell outside a burst.
 
@@ -481,30 +481,30 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - bits
    * - 16-QAM
      - 7
-     - 2.275e-3
-     - 2.294e-3
+     - 2.306e-3
+     - 2.439e-3
      - 4,194,304
    * - 16-QAM
      - 8
-     - 2.363e-3
-     - 2.375e-3
+     - 2.294e-3
+     - 2.345e-3
      - 4,194,304
    * - QPSK
      - 7
-     - 1.581e-3
-     - 1.589e-3
+     - 1.608e-3
+     - 1.593e-3
      - 2,097,152
    * - QPSK
      - 8
-     - 1.578e-3
-     - 1.631e-3
+     - 1.641e-3
+     - 1.745e-3
      - 2,097,152
 
-The BER of the first 1024 payload symbols is close to that of the whole payload, so the tracker adds little acquisition loss after the seed. The 16-QAM miss lies in the data path, which at the same Es/N0 misses the limit in the continuous build too (see the design review case below).
+The frequency seed of these bursts is the 64-symbol mean ``w_sync``, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. The 16-QAM miss lies in the data path, which at the same Es/N0 misses the limit in the continuous build too (see the design review case below).
 
-``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (7.36e-4 for 16-QAM and 3.74e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.03 for 16-QAM (-0.20 Rs) and 1.16 for QPSK (+0.05 Rs).
+``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (6.89e-4 for 16-QAM and 3.89e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.14 for 16-QAM (-0.15 Rs) and 1.14 for QPSK (+0.10 Rs).
 
-``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The tracker starts from ``w_seed`` and ``r_seed``. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
+``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The tracker starts from ``w_seed`` and ``r_seed`` of the 96-symbol fit. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
 
 .. list-table::
    :header-rows: 1
@@ -519,119 +519,119 @@ The BER of the first 1024 payload symbols is close to that of the whole payload,
    * - 16-QAM
      - 7
      - up
-     - 28
-     - 32,290
-     - 8.56e-03
-     - 3.60e-02
+     - 12
+     - 495,819
+     - 6.32e-04
+     - 1.59e-03
    * - 16-QAM
      - 7
      - down
-     - 27
-     - 30,855
-     - 7.97e-03
-     - 3.05e-02
+     - 10
+     - 396,149
+     - 6.94e-04
+     - 4.52e-03
    * - 16-QAM
      - 8
      - up
-     - 22
-     - 1,838
-     - 7.59e-03
-     - 4.02e-02
+     - 9
+     - 20,886
+     - 6.57e-04
+     - 4.27e-03
    * - 16-QAM
      - 8
      - down
-     - 23
-     - 33,285
-     - 1.02e-02
-     - 2.31e-01
+     - 12
+     - 241,715
+     - 6.66e-04
+     - 9.77e-04
    * - 16-QAM
      - 9
      - up
-     - 22,985
-     - 189,697
-     - 2.88e-01
-     - 1.70e-01
+     - 13
+     - 153,842
+     - 6.90e-04
+     - 1.12e-02
    * - 16-QAM
      - 9
      - down
-     - 540,396
-     - 1,048,574
-     - 4.63e-01
-     - 1.93e-01
+     - 14
+     - 647,258
+     - 7.29e-04
+     - 1.34e-03
    * - 16-QAM
      - 10
      - up
-     - 22
-     - 27,231
-     - 7.34e-03
-     - 2.29e-01
+     - 14
+     - 348,019
+     - 6.73e-04
+     - 1.60e-02
    * - 16-QAM
      - 10
      - down
-     - 23,439
-     - 903,937
-     - 3.02e-01
-     - 1.85e-01
+     - 10
+     - 784,785
+     - 6.52e-04
+     - 1.71e-03
    * - QPSK
      - 7
      - up
-     - 28,213
-     - 438,108
-     - 2.23e-01
-     - 3.98e-02
+     - 2
+     - 86
+     - 3.79e-04
+     - 1.71e-03
    * - QPSK
      - 7
      - down
-     - 860,124
-     - 1,048,574
-     - 8.99e-01
-     - 2.17e-02
+     - 2
+     - 1,851
+     - 3.96e-04
+     - 4.88e-04
    * - QPSK
      - 8
      - up
-     - 862,635
-     - 1,048,574
-     - 9.00e-01
-     - 3.66e-02
-   * - QPSK
-     - 8
-     - down
-     - 35,141
-     - 531,075
-     - 5.05e-01
-     - 2.42e-02
-   * - QPSK
-     - 9
-     - up
-     - 29,481
-     - 517,140
-     - 2.62e-01
-     - 3.78e-02
-   * - QPSK
-     - 9
-     - down
      - 4
-     - 29,382
-     - 1.96e-03
+     - 617,934
+     - 3.73e-04
+     - 0
+   * - QPSK
+     - 8
+     - down
+     - 3
+     - 438,616
+     - 3.65e-04
+     - 7.32e-04
+   * - QPSK
+     - 9
+     - up
+     - 3
+     - 650,197
+     - 3.83e-04
+     - 4.88e-04
+   * - QPSK
+     - 9
+     - down
+     - 3
+     - 286,334
+     - 3.92e-04
+     - 1.47e-03
+   * - QPSK
+     - 10
+     - up
+     - 3
+     - 842,118
+     - 3.74e-04
      - 9.77e-04
    * - QPSK
      - 10
-     - up
-     - 6,579
-     - 1,009,925
-     - 5.00e-01
-     - 8.86e-02
-   * - QPSK
-     - 10
      - down
-     - 922,832
-     - 1,048,574
-     - 9.29e-01
-     - 1.05e-02
+     - 2
+     - 763
+     - 3.90e-04
+     - 7.32e-04
 
-A run of thousands of symbols means that the tracker has lost the carrier, which happens in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK. The 16-QAM bursts that hold the carrier still make runs of 22 to 28 symbols, and their first 1024 payload symbols have a BER of 3.1e-2 to 2.3e-1. The tracking pair corrects an error of ``r_seed`` only over its time constant of 256 beats. ``r_seed`` is estimated from the difference of two 32-symbol means of the preamble, and its error is expected to scatter by a large part of the sweep rate, so the extrapolated reference can reach the alias limit of Rs/8 before the error is corrected. That scatter has not been measured by a make target. The wider gears of the reset value of ``GAIN`` would learn the rate within the burst, but their noise would then fall on the payload of every burst. The burst build therefore misses the sweep target with this setting.
+No burst loses the carrier, and the longest run is 14 symbols for 16-QAM and 4 for QPSK, so ``burst_chirp`` is met. The first 1024 payload symbols of some 16-QAM bursts have a BER of 1e-2 to 1.6e-2, while the gears from (3, 7) correct the error of ``r_seed``, and the whole payload stays between 6.3e-4 and 7.3e-4.
 
 Design review case
 ------------------
 
-For 16-QAM at L = 8 the continuous data path alone misses the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset, and the results table gives the miss. The loss budget gives its parts. The decision-directed serial detector is within the limit, and the block look-ahead takes the BER over it before the tracker adds its share. The burst build misses the same limit by less (``acquisition``), because its tracking pair applies from the seed.
+For 16-QAM at L = 8 the continuous data path alone misses the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset, and the results table gives the miss. The loss budget gives its parts. The decision-directed serial detector is within the limit, and the block look-ahead takes the BER over it before the tracker adds its share. The burst build misses the same limit by about as much (``acquisition``).

@@ -16,14 +16,15 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
  +--+-------+--+                                            |
     |       |  phase steps                       burst build only:
     |   +---v--------+  seeds, sync, timeout     preamble unit and
-    |   | pcr_pream  |---------+                 8-clock delay line
+    |   | pcr_pream  |---------+                 10-clock delay line
     |   +------------+         |                            |
  +--v----------+               |                            |
  | pcr_delay   |<--------------+                            |
  +------+------+                                            |
         |  phase, phase step, tentative ring                |
- +------v------+  pair detector, stepped type-2 tracker,    |
- | pcr_cfo     |  second-order 48-lane ramp, derotation     |
+ +------v------+  weighted pairs folded twice, reference    |
+ | pcr_cfo     |  and applied type-2 loops, symbol delay,   |
+ |             |  second-order 48-lane ramp, derotation     |
  +------+------+                                            |
         |                                                   |
  +------v------+  three-pass block look-ahead, one per polarization
@@ -43,9 +44,9 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
 
 ## Features
 
-- 48 lanes by 2 polarizations per clock, fixed latency of 45 clocks (53 in the burst build), bubbles pass as bubbles and never change the output.
+- 48 lanes by 2 polarizations per clock, fixed latency of 55 clocks (65 in the burst build), bubbles pass as bubbles and never change the output.
 - 16-QAM and QPSK with the differential precoding written in `doc/algorithm.rst`.
-- Frequency tracker of type 2 that measures on pairs of diagonal symbols, or on pairs of middle-ring symbols of one sub-point in a beat without a diagonal pair, and whose gains narrow in steps from an acquisition pair to a tracking pair, 24-bit wrapping phase ramp with the rate term inside the beat, bypass and programmed initial offset.
+- Frequency tracker that measures each beat on weighted pairs of diagonal symbols (or of middle-ring symbols of one sub-point in a beat without a diagonal pair), folded about a reference and again about the beat's own mean. A slow type-2 loop forms the fold reference, and a second type-2 loop on the same measurement derotates every beat with a frequency that includes that beat's own measurement, while the symbols wait for it in a delay of fixed length. The gains of both loops narrow in steps from an acquisition pair to a tracking pair. 24-bit wrapping phase ramp with the rate term inside the beat, bypass and programmed initial offset. In the burst build the preamble seeds the frequency and, on request, the rate from a quadratic fit to the part-A phase.
 - MSDD of length 1, 2, 4 or 8 with a three-pass look-ahead: tentative decisions on a 16-symbol window, then two refinements that fold each decided tap about the symbol's own estimate, weights 1, 5 and 9, and taps that disagree with their class or lie far from the estimate left out.
 - Ring thresholds from an envelope that starts from a sample refined inside its beat by two ring-weighted steps, so that any two rings set the amplitude, and then follows the slicer's decided rings. Saturated and zero-magnitude symbols are kept out of the samples, and saturated symbols get reliability 0.
 - APB4 registers with counters, a live frequency readback and a C header (`sw/pcr_regs.h`).
@@ -84,13 +85,13 @@ Every figure below was produced by the make target named beside it. The performa
 | `SNR_ref`, 16-QAM / QPSK | | 16.97 dB / 10.35 dB | `theory` |
 | genie-aided serial detector at L = 8, Es/N0 at BER 1e-3, 16-QAM / QPSK | | 17.18 dB / 10.10 dB | `genie` |
 | block look-ahead against the serial detector at BER 1e-3, L = 8, 16-QAM / QPSK | stated, no limit | 0.26 dB / -0.01 dB | `lookahead` |
-| estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.08 dB / 0.01 dB | `penalty` |
-| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.11 / 1.07 times | `capture` |
-| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.06 / 1.16 times | `burst_capture` |
-| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 21 (3 of 16 sweeps above 16) / 5 | `chirp` |
-| 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | carrier lost in 3 / 7 of 8 bursts | `burst_chirp` |
-| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 2.29e-3 and 2.36e-3 / 1.58e-3 | `acquisition` |
-| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 2.49e-3 | `review` |
+| estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.05 dB / 0.01 dB | `penalty` |
+| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.10 / 1.09 times | `capture` |
+| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.14 / 1.14 times | `burst_capture` |
+| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 19 (2 of 16 sweeps above 16, both within 6 beats of the clear) / 5 | `chirp` |
+| 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | 14 / 4, no carrier lost | `burst_chirp` |
+| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 2.31e-3 and 2.29e-3 / 1.61e-3 and 1.64e-3 | `acquisition` |
+| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 2.30e-3 (bypassed block 2.16e-3, tracker's share 1.07) | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +48.5 ps / -46.5 ps in the netlist report (0 / 30 failing endpoints), met with 67 ps / 64 ps to spare by the layout estimate | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2 | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 9 proof files passed | `formal` |
@@ -103,10 +104,10 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 
 | issue | reason |
 | --- | --- |
-| 16-QAM burst acquisition target missed (`acquisition`, `review`) | 2.29e-3 against 2e-3. The known-carrier chain reaches 2e-3 at 16.36 dB, so the target leaves 0.61 dB, and the serial L = 8 detector alone loses about that. Two redesigns (weights and ring rule of the taps, then the three-pass look-ahead with tap limits) took `review` from 7.4e-3 to 2.49e-3 |
-| 16-QAM chirp target missed (`chirp`) | longest run 21 in 3 of 16 sweeps, all while the tracker acquires. Before the rate is learned, the 8-beat lag alone leaves up to 0.04 Rs of residual, against a detector tolerance of about 0.008 Rs. A frequency-aided detector or a shorter lag is needed |
-| burst chirp target missed (`burst_chirp`) | the rate seed from two half-window means of part A is too noisy for the tracking gains, so the tracker loses the carrier in 3 of 8 16-QAM and 7 of 8 QPSK bursts. A fit of the rate to the unwrapped part-A phase is the likely cure and is not built |
-| burst build needs a `GAIN` write for its targets | the burst targets write `GAIN` = 0x0000_F762 (tracking gains from the seed). With the reset value the wide gears' noise falls on the whole short payload |
+| 16-QAM burst acquisition target missed (`acquisition`, `review`) | 2.31e-3 and 2.29e-3 against 2e-3, and `review` 2.30e-3. The bypassed block alone gives 2.16e-3, and the tracker adds 1.07 times. The known-carrier chain reaches 2e-3 at 16.36 dB, so the target leaves 0.61 dB, and the serial L = 8 detector alone loses about that. Two redesigns of the detector took `review` from 7.4e-3 to 2.49e-3, and the zero-lag tracker from 2.49e-3 to 2.30e-3 |
+| 16-QAM chirp target missed (`chirp`) | longest run 19 in 2 of 16 sweeps, ending in beats 2 and 6 after the clear, and 19 also in one run without the sweep. The applied frequency no longer lags (at most 0.004 Rs on a sweep with an exact measurement), but in the first beats the acquisition pair passes 0.59 of a 16-QAM measurement noise of about 0.005 Rs per beat, near the detector's tolerance of 0.008 Rs. From beat 128 on every run is 16 or shorter |
+| rate seed window can reach part B | with `CTRL.RATE_SEED` set the rate is fitted over the 96 symbols after part-A detection. For QPSK at `SNR_ref` with `PREAMBLE_TH` = 100, detection came late enough for the window to reach part B in 3 of 128 bursts of a model run, which can move the seed by several hundredths of Rs. A 64-symbol window avoids this but lost the carrier in 4 of 8 QPSK bursts of `burst_chirp`. Without a rate seed the frequency seed is the 64-symbol mean, which stays in part A |
+| RTL of the zero-lag tracker | the specification and the model carry the applied loop, the second fold, the pair weights, the quadratic rate seed and the latencies of 55 and 65 clocks, while the RTL of the tracker, the delay line and the preamble unit follows in its own change. Until then the top-level tests compare the old RTL with the new model |
 | tests `middle_only`, `ring_mix_lead` | in a run of middle-ring symbols alone the tracker now holds the rate on pairs of one sub-point, but pass 1 keeps the anchor of the last diagonal symbol while the carrier phase drifts, until the sub-point decisions flip. The middle pairs hold only a rate that is already acquired (their window is left beyond about 0.047 Rs), and at `SNR_ref` the float model loses middle-only tracking. Outputs match the model |
 | test `ring_mix_start` (run 5) | middle and outer symbols alone from the start of a continuous run leave the refined envelope sample 12 to 16 % high, so outer symbols are taken for middle ones. Inner alone and outer alone cannot be told apart from a run start at all. Outputs match the model |
 | test `burst_short_payload` | the last two symbols of one 24-symbol payload (16-QAM, L = 2, -0.05 Rs) decode wrongly, noise-free. The cause is not found. Outputs match the model |
@@ -114,8 +115,8 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
 | setup slack of the burst build not met at full size (`synth`) | -46.5 ps in the netlist report after two rounds of retiming, 30 endpoints: the burst gate's count loop (-46.5 ps), the rate seed into the ramp (-35 ps), the preamble seed into the sync search (-25 ps), the report counters (-17 ps) and the envelope refinement (-11 ps). The continuous build meets the clock (+48.5 ps). Slack varies by up to about 50 ps between runs |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
-| clipped QPSK symbols and clipped middle-ring taps of passes 2 and 3 | they still enter the tracker's pairs and the detector's refinement taps |
-| a burst starting on lane 47 | lanes 0 to 46 of its first beat carry guard noise into the first taps, tracker beat and envelope sample |
+| clipped middle-ring taps of passes 2 and 3 | they still enter the detector's refinement taps. Saturated symbols are kept out of every tracker pair, preamble step and seed |
+| a burst starting on lane 47 | lanes 0 to 46 of its first beat carry guard noise into the detector's first taps and the envelope sample. They are kept out of the tracker's pairs and the preamble's steps and seeds |
 | noise-free decoding away from `INIT_OFFSET` | the specification gives no start symbol for exact decoding when the offset is not the programmed one. The tests start their decode check at beat 96 there |
 | decode check of the scoreboard | it checks 16-QAM from L + 1 symbols after the first diagonal symbol, while the specification promises L + 9, so a test that started its check at the first beat could fail on behaviour that the specification allows |
 | `GAIN` with `kr` not above `kw` | the recursion is unstable there. `doc/capture.rst` leaves the behaviour unspecified, and no test writes such a value |
