@@ -397,7 +397,7 @@ Fields
      - ``W``
      - applied frequency ``w`` of the most recent beat derotated, sign extended to 32 bits
 
-The two builds reset ``GAIN`` and ``APPLY_GAIN`` to different values, because every burst starts from the preamble's seed and needs no wide acquisition gear, while a continuous run starts from ``INIT_OFFSET`` alone. Legal gain settings are given in the capture analysis.
+The two builds reset ``GAIN`` and ``APPLY_GAIN`` to different values, because every burst starts from the preamble's seed and needs no wide acquisition gear, while a continuous run starts from ``INIT_OFFSET`` alone. Legal gain settings are given in the capture analysis, and every rule for ``GAIN`` fields whose ``kr`` is not above ``kw`` applies to ``APPLY_GAIN`` in the same way.
 
 Unlisted bits read as zero and ignore writes. The burst-build fields, the report FIFO and the interrupt of the burst build are defined in the burst chapter.
 
