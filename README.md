@@ -107,7 +107,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | 16-QAM burst acquisition target missed (`acquisition`, `review`) | 2.31e-3 and 2.29e-3 against 2e-3, and `review` 2.30e-3. The bypassed block alone gives 2.16e-3, and the tracker adds 1.07 times. The known-carrier chain reaches 2e-3 at 16.36 dB, so the target leaves 0.61 dB, and the serial L = 8 detector alone loses about that. Two redesigns of the detector took `review` from 7.4e-3 to 2.49e-3, and the zero-lag tracker from 2.49e-3 to 2.30e-3 |
 | 16-QAM chirp target missed (`chirp`) | longest run 19 in 2 of 16 sweeps, ending in beats 2 and 6 after the clear, and 19 also in one run without the sweep. The applied frequency no longer lags (at most 0.004 Rs on a sweep with an exact measurement), but in the first beats the acquisition pair passes 0.59 of a 16-QAM measurement noise of about 0.005 Rs per beat, near the detector's tolerance of 0.008 Rs. From beat 128 on every run is 16 or shorter |
 | rate seed window can reach part B | with `CTRL.RATE_SEED` set the rate is fitted over the 96 symbols after part-A detection. For QPSK at `SNR_ref` with `PREAMBLE_TH` = 100, detection came late enough for the window to reach part B in 3 of 128 bursts of a model run, which can move the seed by several hundredths of Rs. A 64-symbol window avoids this but lost the carrier in 4 of 8 QPSK bursts of `burst_chirp`. Without a rate seed the frequency seed is the 64-symbol mean, which stays in part A |
-| RTL of the zero-lag tracker | the specification and the model carry the applied loop, the second fold, the pair weights, the quadratic rate seed and the latencies of 55 and 65 clocks, while the RTL of the tracker, the delay line and the preamble unit follows in its own change. Until then the top-level tests compare the old RTL with the new model |
+| preamble seeds of the burst build in the RTL | the specification and the model take the seeds from usable pairs only, with the 64-symbol mean and the 96-symbol quadratic fit, while the RTL of the preamble unit still forms the two half-window means. Until it follows, every seeded burst of the burst build differs from the model |
 | tests `middle_only`, `ring_mix_lead` | in a run of middle-ring symbols alone the tracker now holds the rate on pairs of one sub-point, but pass 1 keeps the anchor of the last diagonal symbol while the carrier phase drifts, until the sub-point decisions flip. The middle pairs hold only a rate that is already acquired (their window is left beyond about 0.047 Rs), and at `SNR_ref` the float model loses middle-only tracking. Outputs match the model |
 | test `ring_mix_start` (run 5) | middle and outer symbols alone from the start of a continuous run leave the refined envelope sample 12 to 16 % high, so outer symbols are taken for middle ones. Inner alone and outer alone cannot be told apart from a run start at all. Outputs match the model |
 | test `burst_short_payload` | the last two symbols of one 24-symbol payload (16-QAM, L = 2, -0.05 Rs) decode wrongly, noise-free. The cause is not found. Outputs match the model |
