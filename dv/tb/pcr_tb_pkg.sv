@@ -1251,12 +1251,15 @@ package pcr_tb_pkg;
       expect_read(ADDR_BEAT_COUNT, 0, "reset");
       expect_read(ADDR_SAT_COUNT, 0, "reset");
       expect_read(ADDR_ZERO_COUNT, 0, "reset");
+      expect_read(ADDR_APPLY_GAIN, APPLY_GAIN_RESET_CONT, "reset");
 
       // writable masks, without the enable bit
       env.write(ADDR_ALIGN, 32'hFFFF_FFFF, 4'hF, err);
       expect_read(ADDR_ALIGN, 32'h0000_3F3F, "mask");
       env.write(ADDR_GAIN, 32'hFFFF_FFFF, 4'hF, err);
       expect_read(ADDR_GAIN, 32'hFFFF_FFFF, "mask");
+      env.write(ADDR_APPLY_GAIN, 32'hFFFF_FFFF, 4'hF, err);
+      expect_read(ADDR_APPLY_GAIN, 32'hFFF1_FFFF, "mask");
       env.write(ADDR_INIT_OFFSET, 32'hFFFF_FFFF, 4'hF, err);
       expect_read(ADDR_INIT_OFFSET, 32'h00FF_FFFF, "mask");
       env.write(ADDR_CTRL, 32'hFFFF_FFDE, 4'hF, err);
@@ -1280,7 +1283,6 @@ package pcr_tb_pkg;
           12'h002,
           12'h009,
           12'h013,
-          12'h02C,
           12'h030,
           12'h03C,
           12'h05C,
