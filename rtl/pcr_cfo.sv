@@ -166,6 +166,8 @@ module pcr_cfo
   localparam int unsigned RATE_STEP = 6;
 
   logic [    RAMP_W-1:0]             ramp_q;
+  logic [    RAMP_W-1:0]             ramp_lanes_q;
+  logic [    RAMP_W-1:0]             ramp_next;
   logic [    RAMP_W-1:0]             ramp_now;
   logic [LANE_TERMS+1:0][RAMP_W-1:0] ramp_operand;
   logic [    RAMP_W-1:0]             ramp_sum;
@@ -173,7 +175,8 @@ module pcr_cfo
   logic [    RAMP_W-1:0]             start_sum;
   logic [    RAMP_W-1:0]             start_carry;
 
-  assign ramp_now = sb1.first ? '0 : ramp_q;
+  // the lane trees read a copy, which keeps their fan-out off the one-beat recursion
+  assign ramp_now = sb1.first ? '0 : ramp_lanes_q;
   assign ramp_operand[0] = ramp_q;
   assign ramp_operand[LANE_TERMS+1] = rate_extend(u_copy[COPIES-1]) << RATE_STEP;
 
@@ -199,12 +202,16 @@ module pcr_cfo
       .carry_o  (start_carry)
   );
 
+  assign ramp_next = sb1.first ? RAMP_W'(add_fast(start_sum, start_carry)) :
+      RAMP_W'(add_fast(ramp_sum, ramp_carry));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ramp_q <= '0;
+      ramp_q       <= '0;
+      ramp_lanes_q <= '0;
     end else if (line_valid) begin
-      ramp_q <= sb1.first ? RAMP_W'(add_fast(start_sum, start_carry)) :
-          RAMP_W'(add_fast(ramp_sum, ramp_carry));
+      ramp_q       <= ramp_next;
+      ramp_lanes_q <= ramp_next;
     end
   end
 
@@ -432,6 +439,7 @@ module pcr_cfo
     return step;
   endfunction
 
+  `PCR_ASSERT(ramp_copy_a, ramp_lanes_q == ramp_q)
   `PCR_ASSERT(ramp_wrap_a, line_valid |=> ramp_q == $past(ramp_now + ramp_step(w_copy[0], u_copy[0])))
   `PCR_ASSERT(latency_a, !valid_i |-> ##(LAT_CFO) !valid_o)
   `PCR_ASSERT(result_w_a, line_valid |-> ##2 !BURST || sb_o.burst.w == $past(w_copy[0], 2))

@@ -42,4 +42,8 @@ module pcr_cfo_formal
       .w_est_o(w_est)
   );
 
+  // induction lemma: the ramp copy of the lane trees is loaded with the ramp register
+  ramp_copy_lemma :
+  assert property (@(posedge clk_i) !rst_ni || u_cfo.ramp_lanes_q == u_cfo.ramp_q);
+
 endmodule
