@@ -1593,7 +1593,8 @@ package pcr_tb_pkg;
       env.scoreboard.decode_mode = 1;
       env.scoreboard.decode_from_beat = 8;
       env.start_run();
-      env.stream.send(env.channel, 150, 10);
+      // the reset drops every beat in flight, so the second run makes up the beats it took
+      env.stream.send(env.channel, 150 + LATENCY_CONT, 10);
       env.wait_quiet();
       env.stop_run();
     endtask
