@@ -145,7 +145,7 @@ Ramp and derotation
 
 Stage c1 forms the ramp of every lane from ``B(n)``, the eight copies of ``w(n)`` and ``u(n)`` and a constant operand. Each lane index ``j`` and each weight ``G[j]`` is written in non-adjacent form, so a lane sums at most ten operands. Negative terms enter complemented, and their +1 corrections, the rounding constant 8192 and -2^14 form the constant operand. The tree and a full 24 bit adder do not fit in one clock, so c1 adds only the 14 low bits of sum and carry and registers their carry with the upper 10 bits of both vectors, which makes the registered bits add up to ``rot - 1``. c2 forms ``phase + ~sum + ~carry`` with the inverted low carry in the free carry bit of its 3:2 level, which is ``phase - rot``. The rotation depends on the lane alone, so both polarizations share it.
 
-The ramp register is loaded in c1 with ``B(n) + LANES*w(n) + (u(n) << 6)``, formed once with the ramp register and once without it, and ``sb.first`` only selects between the two sums. Every carry-propagate adder of the unit is written with a Kogge-Stone carry network, because synthesis builds ripple adders where its own estimate of the layout shows slack and the report of the netlist then finds them short of the clock.
+The ramp register is loaded in c1 with ``B(n) + LANES*w(n) + (u(n) << 6)``, formed once with the ramp register and once without it, and ``sb.first`` only selects between the two sums. A second register loaded with the same value feeds the 48 lane trees, so the fan-out of the lanes stays off the one-beat recursion of the ramp. Every carry-propagate adder of the unit is written with a Kogge-Stone carry network, because synthesis builds ripple adders where its own estimate of the layout shows slack and the report of the netlist then finds them short of the clock.
 
 ``w_est_o`` is loaded from the copies of stage a when the beat leaves stage a, so it shows ``w(n)`` from clock 12 after beat ``n`` was at the input until the next valid beat replaces it. It is reset to zero.
 
@@ -177,9 +177,9 @@ Checks
    * - ``result_w_a``
      - ``pcr_cfo``
      - in the burst build ``burst.w`` is the ``w`` applied to the beat
-   * - ``ramp_wrap_a``
+   * - ``ramp_wrap_a``, ``ramp_copy_a``
      - ``pcr_cfo``
-     - the ramp register advances by ``LANES`` additions of ``w`` and by ``u << 6`` modulo 2^24
+     - the ramp register advances by ``LANES`` additions of ``w`` and by ``u << 6`` modulo 2^24, and its copy for the lanes agrees with it
    * - ``valid_kept_a``, ``bubble_kept_a``, ``beat_kept_a``
      - ``pcr_delay``
      - a beat leaves exactly ``DEPTH`` clocks after it entered, unchanged, and a bubble as a bubble
