@@ -47,47 +47,29 @@ Every setting that a burst depends on is copied into the active copy on the burs
 Preamble unit
 -------------
 
-The preamble unit takes the converter output of both polarizations. For symbol ``k`` of polarization ``p`` the step deviation is ``z(k) = wrap10(dphi(k) - 512)``. A pair is usable when both of its symbols are measurable in the sense of the algorithm chapter: neither zero magnitude nor saturated, and not ahead of the gate-opening symbol in the burst-start beat. Symbols of earlier beats are never part of the burst.
+The preamble unit takes the converter output of both polarizations. For symbol ``k`` of polarization ``p`` the step deviation is ``z(k) = wrap10(dphi(k) - 512)``. A pair is usable when neither symbol has zero magnitude.
 
 Part A detection
   ``agree(k)`` is 1 when the pairs ending at ``k`` and ``k-1`` are usable and ``|wrap10(z(k) - z(k-1))| < 128``. ``C(k)`` is the sum of ``agree`` over both polarizations and the 64 symbols ``k-63 .. k``, so it ranges from 0 to 128, and symbols before the burst-start beat count as 0. Part A is detected at the first symbol ``kd`` of the burst with ``C(kd) >= PREAMBLE_TH``. On random data and on noise ``agree`` is 1 with a probability of about 1/4, and on part A it is 1 with a probability close to 1.
 
-Step sums
-  The deviations are taken about ``zb``, which is ``z(kd)`` of polarization 0 when its pair at ``kd`` is usable, otherwise that of polarization 1 when usable, and 0 otherwise. For the symbol ``kd + i`` (``i >= 1``) with ``d_p = wrap10(z_p(kd + i) - zb)``::
+Offset seed
+  The seed window is the 64 symbols ``kd+1 .. kd+64`` on both polarizations. With ``zb = z(kd)`` of polarization 0::
 
-    t(i) = d_0 + d_1     when both pairs are usable
-    t(i) = 2*d_p         when only the pair of polarization p is usable
-    t(i) = 0             when neither is
+    S1 = sum over both polarizations and kd+1 .. kd+32 of wrap10(z - zb)
+    S2 = sum over both polarizations and kd+33 .. kd+64 of wrap10(z - zb)
+    w_seed = (zb << 14) + ((S1 + S2) << 7)                     (24 bit, wrapping)
+    r_seed = ((S2 - S1) << 12) + ((S2 - S1) << 11)             (modulo 2^28) when CTRL.RATE_SEED, else 0
 
-  Both polarizations share one laser, so a pair that cannot be measured takes the step of the other polarization at the same symbol.
-
-Seeds
-  The sync search uses the mean deviation over the 64 symbols ``kd+1 .. kd+64``::
-
-    w_sync = (zb << 14) + ((sum of t(i) for i = 1 .. 64) << 7)      (24 bit, wrapping)
-
-  ``w_sync`` is in ``w`` units and unambiguous over ±Rs/2, because ``z`` is a full-circle phase. The rate seed comes from a least-squares fit of a quadratic to the accumulated phase ``Phi(j) = t(1) + .. + t(j)`` over the fit window ``j = 1 .. 96`` (the symbols ``kd+1 .. kd+96``), evaluated at the end of the window. In terms of the steps it is::
-
-    Nw = sum for i = 1 .. 96 of (i - 1) * (97 - i) * (475*i - 18669) * t(i)
-    Nr = sum for i = 1 .. 96 of (i - 1) * (i - 49) * (97 - i) * t(i)
-
-  With ``CTRL.RATE_SEED`` set the seeds are::
-
-    w_seed = (zb << 14) + ((Nw * 1619) >>> 27)                       (24 bit, wrapping)
-    r_seed = (Nr * 759) >>> 13                                       (28 bit, wrapping)
-
-  and with it clear ``w_seed = w_sync`` and ``r_seed = 0``. The sums are exact integers, and they can be formed by repeated accumulation of ``t`` with the window position as a polynomial weight, in any order and width that gives the exact value modulo 2^42. ``Nw / 679108640`` is the fitted frequency at the end of the window and ``Nr / 67910864`` its rate per symbol, both in deviation units of the two polarizations together. The constants 1619 / 2^27 and 759 / 2^13 scale them to ``w`` units and to ``R`` units per beat within 1e-4. For white phase noise the standard deviation of ``r_seed`` is about an eighth of that of the difference of two half-window means over 64 symbols, which it replaces, and that of the fitted frequency at the end of the window about two thirds of that of ``w_sync`` at the centre of its window. A seed without a rate takes ``w_sync``, because a static offset is best estimated by the mean and ``w_sync`` never sees part B.
-
-  The fit window holds 96 symbols, so it can reach into part B when detection comes late. In 128 QPSK bursts at SNR_ref with ``PREAMBLE_TH`` = 100, measured with an instrumented copy of the model that is not kept, detection came as late as burst symbol 128 and the fit window reached into part B in 3 bursts. A shorter fit window of 64 symbols keeps out of part B, but its rate seed was too noisy for QPSK in ``burst_chirp``, where the carrier was lost in 4 of 8 bursts. A step cannot simply be left out of the fit either, because the noise of its symbol would then stay in the accumulated phase as a phase jump. The risk is therefore taken with the rate seed alone, and it is listed as a known issue.
+  ``w_seed`` is the mean step deviation in ``w`` units, which is unambiguous over ±Rs/2 because ``z`` is a full-circle phase. ``r_seed`` is the difference of the two half means per 32 symbols, scaled to a beat of 48 symbols and to the units of ``R``.
 
 Seed binding
-  The seeds are produced on symbol ``kd + 96``, which lies in beat ``m``, unless the sync search has ended with the no-sync event before it. The sync search may find the sync word before that symbol only with a low ``SYNC_TH``, and the seeds still follow. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. With a rate seed, ``W0`` takes the fitted frequency one beat of rate beyond the end of the window, which is the centre of beat ``m + 1`` when the window ends on lane 23, and is off by at most 0.48 beats of rate otherwise. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
+  The seed window ends in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. The fold stage therefore never compares a beat on or after the seed with a reference formed before it, and the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
 
 Sync search
-  From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_sync >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when the pair ending at ``k`` is usable and ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
+  From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_seed >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
 
 Timeout
-  The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on symbol ``kd + 64`` when ``SYNC_TIMEOUT`` is 0). If no sync is found there, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
+  The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on beat ``m`` when ``SYNC_TIMEOUT`` is 0). If no sync is found there, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
 
 The delay line between the converters and the tracker holds ``LAT_DELAY`` = 10 clocks, so the seed, formed within 10 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 10 clocks from an input beat to its output beat, with the value given in the interface chapter.
 

@@ -169,7 +169,7 @@ Applied frequency on a sweep
 
 The applied frequency takes the measurement of its own beat, so on a sweep it errs only by the transient of the applied loop and by noise, never by the reference latency. With an exact measurement, the continuous gains and a sweep from symbol 0 from ``W0 = R0 = 0``, ``|F(n) - y(n)|`` peaks at 0.0039 Rs in beat 3 and never exceeds 0.008 Rs. The previous tracker, which applied ``W(n-8) + 7 R(n-8)``, lagged by 0.042 Rs in beat 11 and stayed above 0.008 Rs until beat 33.
 
-In the burst build the rate seed has a standard deviation of about 3.4e-4 Rs per beat at SNR_ref (white phase noise, both polarizations). The applied loop's gear (3, 7) removes such an error within about 20 beats, where the tracking pair (8, 17) would let it build up to several hundredths of Rs over a 4,096 symbol payload. A seed without a rate has no rate error, and the applied loop then runs its tracking pair from the seed on. The seed's frequency is extrapolated by one beat of rate from the end of its window to beat ``m + 1``, which is off by at most 0.48 beats of rate (0.0022 Rs at 80 GHz/µs).
+In the burst build the rate seed, the difference of two 32-symbol means of part A, has a standard deviation of about 2.8e-3 Rs per beat for QPSK at SNR_ref (white phase noise, both polarizations), more than half of the sweep rate of 80 GHz/µs. The applied loop's gear (3, 7) removes such an error within about 20 beats, where the tracking pair (8, 17) would let it build up to several hundredths of Rs over a 4,096 symbol payload. A seed without a rate has no rate error, and the applied loop then runs its tracking pair from the seed on. A least-squares fit of a quadratic to the accumulated part-A phase over 96 symbols would give a rate seed with an eighth of that standard deviation, but it is not built.
 
 Detector tolerance
 ------------------

@@ -344,5 +344,5 @@ The redesign that applies to each beat a frequency measured on that beat was rev
    * - FR-4
      - Minimum guard of 4 beats with a window of 8 later beats: the last beats of a burst would average guard and the next burst, and a single-copy isolation proof would be false by construction.
      - serious
-     - No window reaches past the beat being derotated, and a burst start clears both loops, the reference history, the gears and the preamble sums. Lanes ahead of the gate-opening symbol and saturated symbols enter no tracker pair, preamble step or seed.
+     - No window reaches past the beat being derotated, and a burst start clears both loops, the reference history, the gears and the preamble sums. Lanes ahead of the gate-opening symbol and saturated symbols enter no tracker pair. The preamble unit still keeps only zero-magnitude symbols out of its steps, which is listed as a known issue.
      - ``burst_back_to_back``, ``burst_lane47``, ``make acquisition``

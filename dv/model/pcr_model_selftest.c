@@ -1188,7 +1188,6 @@ typedef struct {
   int nosyncs, nosync_beat;
 } pream_result_t;
 
-/* chirp 1: the step grows by 1/8 LSB per symbol in whole LSB, 2: by exactly 1 LSB per symbol */
 static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
   void* pream = pcr_pream_model_new(LANES);
   int dphi[PCR_NUM_POL * LANES], zero[PCR_NUM_POL * LANES], sat[PCR_NUM_POL * LANES];
@@ -1205,7 +1204,7 @@ static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
                                                        : (int)(rng() & 3);
       if (broken && k >= PART_A_LEN) step = 2;
       for (pol = 0; pol < PCR_NUM_POL; pol++) {
-        dphi[pol * LANES + lane] = step * 256 + z0 + (chirp == 2 ? k : chirp ? k / 8 : 0);
+        dphi[pol * LANES + lane] = step * 256 + z0 + (chirp ? k / 8 : 0);
         zero[pol * LANES + lane] = 0;
         sat[pol * LANES + lane] = 0;
       }
@@ -1234,10 +1233,8 @@ static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
 
 /*
  * agree(k) needs the pairs ending at k and k - 1, so it starts at k = 2 and C(k) = 2 (k - 1):
- * part A is detected at k = 51 and the seeds come at 147, in beat 3. the sync word ends at
- * symbol 255 (beat 5, lane 15), and a missing sync times out at 51 + 64 + 400 = 515.
- * a step growing by exactly one LSB per symbol gives t(i) = 2i, whose accumulated phase is a
- * quadratic that the fit matches exactly: Nw = 2 * 96.5 * 679108640 and Nr = 2 * 67910864.
+ * part A is detected at k = 51 and the seed window ends at 115, in beat 2. the sync word ends
+ * at symbol 255 (beat 5, lane 15), and a missing sync times out at 51 + 64 + 400 = 515.
  */
 static void test_pream_unit(void) {
   pream_result_t result;
@@ -1254,7 +1251,7 @@ static void test_pream_unit(void) {
            "sync %d in beat %d lane %d, no-sync %d",
            result.seeds, result.seed_beat, result.w_seed, result.r_seed, result.syncs,
            result.sync_beat, result.sync_lane, result.nosyncs);
-  check(result.seeds == 1 && result.seed_beat == 3 && result.w_seed == 37 << 14 &&
+  check(result.seeds == 1 && result.seed_beat == 2 && result.w_seed == 37 << 14 &&
             result.r_seed == 0 && result.syncs == 1 && result.sync_beat == 5 &&
             result.sync_lane == 15 && result.nosyncs == 0,
         name);
@@ -1264,28 +1261,15 @@ static void test_pream_unit(void) {
             result.sync_beat == 5 && result.sync_lane == 15,
         "preamble unit at -300 LSB per symbol, seed and sync");
 
-  /* 1/8 LSB per symbol per symbol is 2^14 / 8 * 48 * 16 in R units, the staircase costs 2 % */
+  /* 1/8 LSB per symbol per symbol is 2^14 / 8 * 48 * 16 in R units */
   result = run_pream(1, 1, 0, 5);
-  snprintf(name, sizeof name, "preamble unit on a staircase ramp: r_seed %d, w_seed %d",
+  snprintf(name, sizeof name, "preamble unit on a frequency ramp: r_seed %d, w_seed %d",
            result.r_seed, result.w_seed);
-  check(result.seeds == 1 && abs(result.r_seed - (1 << 14) / 8 * LANES * 16) < 31457 &&
-            abs(result.w_seed - ((5 + 147 / 8) << 14)) <= (1 << 14) && result.syncs == 1,
+  check(result.seeds == 1 && result.r_seed == (1 << 14) / 8 * LANES * 16 &&
+            abs(result.w_seed - ((5 + 83 / 8) << 14)) <= (1 << 14) && result.syncs == 1,
         name);
-  {
-    int64_t w_expected = ((int64_t)(5 + 51) << 14) + ((int64_t)193 * 679108640 * 1619 >> 27);
-    int64_t r_expected = (int64_t)2 * 67910864 * 759 >> 13;
-    result = run_pream(1, 2, 0, 5);
-    snprintf(name, sizeof name,
-             "preamble unit on an exact ramp: w_seed %d against %lld, r_seed %d against %lld",
-             result.w_seed, (long long)w_expected, result.r_seed, (long long)r_expected);
-    check(result.seeds == 1 && result.w_seed == w_expected && result.r_seed == r_expected, name);
-  }
   result = run_pream(0, 1, 0, 5);
-  snprintf(name, sizeof name, "preamble unit without RATE_SEED: r_seed %d, w_seed %d", result.r_seed,
-           result.w_seed);
-  check(result.seeds == 1 && result.r_seed == 0 &&
-            abs(result.w_seed - ((5 + 83 / 8) << 14)) <= (1 << 14),
-        name);
+  check(result.seeds == 1 && result.r_seed == 0, "preamble unit without RATE_SEED gives r_seed 0");
 
   result = run_pream(1, 0, 1, 0);
   snprintf(name, sizeof name, "preamble unit without sync word: no-sync %d in beat %d, sync %d",
@@ -1994,8 +1978,8 @@ static void test_burst_seed_hold(void) {
     burst_feed_from(&sc.bench, &sc.run, 0, 1LL << 40, w_hook, &trace);
     scenario_finish(&sc, delivering, 1);
 
-    /* zero guard: part A is detected at preamble symbol 51, the seeds follow 96 symbols later */
-    seed_beat = (sc.place[0].preamble_start + 51 + 96) / LANES;
+    /* zero guard: part A is detected at preamble symbol 51, the seed window ends 64 later */
+    seed_beat = (sc.place[0].preamble_start + 51 + 64) / LANES;
     last_beat = end_beat(&sc.place[0]);
     for (beat = seed_beat + 1; beat <= last_beat; beat++) {
       long long error = llabs((long long)trace.w[beat] - expected);
