@@ -67,7 +67,7 @@ Offset seed
   ``w_seed`` is the mean step deviation in ``w`` units, which is unambiguous over ±Rs/2 because ``z`` is a full-circle phase. ``r_seed`` is the difference of the two half means per 32 symbols, scaled to a beat of 48 symbols and to the units of ``R``.
 
 Seed binding
-  The seed window ends in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat the tracker behaves as after a clear whose initial state is the seed: ``REF(n) = (w_seed << 4) + (n - m - 1) r_seed`` and ``u(n) = r_seed >>> 10`` for ``m + 1 <= n <= m + 8``, every measurement of a beat before ``m + 1`` that is still in flight is discarded, ``V`` is 0, ``R`` is ``r_seed``, and the acquisition gains restart at beat ``m + 1``. The fold stage therefore never compares a beat on or after the seed with a reference formed before it, and the stale folds that would pull the tracker to an alias Rs/4 away cannot occur. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
+  The seed window ends in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. The fold stage therefore never compares a beat on or after the seed with a reference formed before it, and the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
 
 Sync search
   From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_seed >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
@@ -75,7 +75,7 @@ Sync search
 Timeout
   The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on beat ``m`` when ``SYNC_TIMEOUT`` is 0). If no sync is found there, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
 
-The delay line between the converters and the tracker holds ``LAT_DELAY`` = 8 clocks, so the seed, formed within 8 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 8 clocks from an input beat to its output beat, with the value given in the interface chapter.
+The delay line between the converters and the tracker holds ``LAT_DELAY`` = 10 clocks, so the seed, formed within 10 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 10 clocks from an input beat to its output beat, with the value given in the interface chapter.
 
 Payload and end of burst
 ------------------------
@@ -145,7 +145,7 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
      - 4
      - reports were lost between the previous stored report and this one
 
-The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 10, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 12, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 11. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 29. The tracker has no defined state before the first burst-start beat after reset, so ``W_EST`` keeps its reset value of 0 until that beat has passed the tracker. From then on every accepted beat updates it, guard beats included, with ``w`` of the tracker that the latest burst start cleared and the latest seed set.
+The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 10, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 12, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 11. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 41. The tracker has no defined state before the first burst-start beat after reset, so ``W_EST`` keeps its reset value of 0 until that beat has passed the tracker. From then on every accepted beat updates it, guard beats included, with ``w`` of the tracker that the latest burst start cleared and the latest seed set.
 
 The FIFO holds 16 reports. ``REPORT_*`` read the oldest report, and read as zero when the FIFO is empty. A write of any value to ``REPORT_POP`` removes the oldest report, and does nothing when the FIFO is empty. A report that arrives while the FIFO is full is dropped, ``LOST_COUNT`` counts it, and the next stored report carries the lost flag. A pop and a push in the same clock are both carried out, the pop first, so a push into a full FIFO that meets a pop is stored.
 

@@ -8,15 +8,15 @@ Every figure below was printed by the make target named beside it, in one run of
 Measurement
 -----------
 
-The channel adds white Gaussian noise at the stated Es/N0 per symbol, a static offset, a linear sweep and Wiener phase noise. Both polarizations share the offset and the laser phase. The amplitude is 100 input LSB per constellation unit for 16-QAM and 250 for QPSK, so the outer 16-QAM points lie at 424 LSB. The driver writes ``GAIN`` with its reset value (0x0040_F762), ``INIT_OFFSET`` and ``CTRL``, and then sends one beat on every clock. L is 8 unless a table says otherwise.
+The channel adds white Gaussian noise at the stated Es/N0 per symbol, a static offset, a linear sweep and Wiener phase noise. Both polarizations share the offset and the laser phase. The amplitude is 100 input LSB per constellation unit for 16-QAM and 250 for QPSK, so the outer 16-QAM points lie at 424 LSB. The driver leaves ``GAIN`` and ``APPLY_GAIN`` at their reset values, writes ``INIT_OFFSET`` and ``CTRL``, and then sends one beat on every clock. L is 8 unless a table says otherwise.
 
-A bit error is a differing bit of a compared nibble. Symbol 0 of the run is never compared, because it has no predecessor. The BER is counted from beat 128 on, which skips 6144 symbols per polarization (the acquisition gear of 64 beats and the first narrower gear). A run of symbol errors is counted on one polarization in symbol order, from beat 1 on, and a symbol is in error when any of its bits is.
+A bit error is a differing bit of a compared nibble. Symbol 0 of the run is never compared, because it has no predecessor. The BER is counted from beat 128 on, which skips 6144 symbols per polarization (the first two gears of the reference loop and the first three of the applied loop). A run of symbol errors is counted on one polarization in symbol order, from beat 1 on, and a symbol is in error when any of its bits is.
 
 The Es/N0 at BER 1e-3 is found by steps of 1 dB from a starting point until BER 1e-3 is bracketed, then two halvings of the bracket, and log-linear interpolation between the nearest points on either side. Every point of the bit-exact model counts about 3.1 million bits (8192 beats of 16-QAM or 16384 beats of QPSK). Every point of the serial model counts about one million bits (2^18 symbols of 16-QAM or 2^19 of QPSK).
 
 ``SNR_ref`` is the Es/N0 at which the known-carrier chain gives BER 1e-3. The theory gives 16.97 dB for 16-QAM and 10.345 dB for QPSK. ``make theory`` checks the theory against a Monte Carlo run of the floating-point chain and against the known-carrier decisions of the C channel model, which include the 10 bit quantization.
 
-``make perf`` runs all ten targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead`` and ``genie``. On the shared build machine under load, ``lookahead`` and ``chirp`` took about four minutes each, ``penalty`` and ``capture`` between two and three minutes, and every other target less than one minute.
+``make perf`` runs all ten targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead`` and ``genie``. On the shared build machine under load, ``lookahead`` took about four minutes, ``chirp`` 10 to 11 minutes, ``penalty`` 3 to 14 minutes and ``capture`` about three minutes in the runs behind this chapter, and every other target less than two minutes.
 
 Results
 -------
@@ -46,7 +46,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - tracker penalty at BER 1e-3, 16-QAM
      - 0.5 dB
-     - worst 0.07 dB (L = 8)
+     - worst 0.05 dB (L = 8)
      - ``penalty``
      - 3.1 M per point
      - met
@@ -58,22 +58,22 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - static offset within ±0.12 Rs of ``INIT_OFFSET``, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.13 times
+     - worst 1.10 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - static offset within ±0.12 Rs of ``INIT_OFFSET``, QPSK
      - 2 times the zero-offset BER
-     - worst 1.08 times
+     - worst 1.09 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - 80 GHz/µs sweep, 16-QAM
      - no run above 16 symbols
-     - longest run 26 symbols, 9 of 16 sweeps above 16
+     - longest run 19 symbols, 2 of 16 sweeps above 16, both in the first 6 beats
      - ``chirp``
      - 8.4 M per run
-     - missed by 10 symbols
+     - missed by 3 symbols
    * - 80 GHz/µs sweep, QPSK
      - no run above 16 symbols
      - longest run 5 symbols
@@ -82,46 +82,46 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3
-     - 1.964e-3
+     - 2.300e-3, 1.066 times the bypassed block
      - ``review``
      - 3.1 M
-     - met
+     - missed by a factor of 1.15
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
      - 2e-3
-     - 1.745e-3 and 1.791e-3 (seeds 7 and 8)
+     - 2.306e-3 and 2.294e-3 (seeds 7 and 8)
      - ``acquisition``
      - 4.2 M per seed
-     - met
+     - missed by 15 %
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, QPSK
      - 2e-3
-     - 1.510e-3 and 1.471e-3 (seeds 7 and 8)
+     - 1.608e-3 and 1.641e-3 (seeds 7 and 8)
      - ``acquisition``
      - 2.1 M per seed
      - met
    * - burst static offsets across ±0.25 Rs, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.07 times
+     - worst 1.14 times
      - ``burst_capture``
      - 1.0 M per offset
      - met
    * - burst static offsets across ±0.25 Rs, QPSK
      - 2 times the zero-offset BER
-     - worst 1.13 times
+     - worst 1.14 times
      - ``burst_capture``
      - 0.5 M per offset
      - met
    * - 80 GHz/µs sweep over a burst payload, 16-QAM
      - no run above 16 symbols
-     - longest run 26 symbols in the 5 bursts that held the carrier, carrier lost in 3 of 8 bursts
+     - longest run 14 symbols, no carrier lost
      - ``burst_chirp``
      - 8.4 M per burst
-     - missed
+     - met
    * - 80 GHz/µs sweep over a burst payload, QPSK
      - no run above 16 symbols
-     - carrier lost in 7 of 8 bursts, longest run 5 symbols in the other
+     - longest run 4 symbols, no carrier lost
      - ``burst_chirp``
      - 4.2 M per burst
-     - missed
+     - met
    * - block look-ahead against the serial detector, L = 8
      - none stated
      - 0.10 dB for 16-QAM, -0.06 dB for QPSK
@@ -135,7 +135,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-Two targets are missed. ``chirp`` makes 16-QAM runs of up to 26 symbols against the limit of 16, in the tracker's acquisition. In ``burst_chirp`` the tracker loses the carrier in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK, and the 16-QAM bursts that hold it make runs of up to 26 symbols against the limit of 16. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+Three targets are missed. ``chirp`` makes 16-QAM runs of 19 symbols against the limit of 16 in 2 of 16 sweeps, both in the first 6 beats after the clear. ``review`` gives 2.300e-3 against 2e-3, and ``acquisition`` gives 2.306e-3 and 2.294e-3 against 2e-3 for the 16-QAM burst payload, where the bypassed block alone gives 2.158e-3. ``burst_chirp`` is met for both modulations. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -211,7 +211,7 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
 
 The differences are taken before rounding, so a difference can disagree with the rounded columns by 0.01 dB.
 
-The tracker penalty is the frequency noise of the applied ``w``, which turns the MSDD reference. The gears bring the loop to the tracking pair of 2^-7 and 2^-15 by beat 1024, and the BER counted from beat 128 includes the gears from (4, 10) on. QPSK has no sub-point decision and pays almost nothing.
+The tracker penalty is the frequency noise of the applied ``w``, which turns the MSDD reference. The applied loop's gears reach (8, 18) at beat 2048 and the tracking pair (9, 19) at beat 4096, and the BER counted from beat 128 includes the gears from (3, 8) on. QPSK has no sub-point decision and pays almost nothing.
 
 Look-ahead penalty
 ~~~~~~~~~~~~~~~~~~
@@ -266,18 +266,18 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
      - 1.480e-3
      - ``penalty``, ``genie``
    * - tracking at zero offset
-     - frequency noise of the tracker, gears from (4, 10) on
-     - 17.56 dB
-     - 1.964e-3
-     - 10.64 dB
-     - 1.485e-3
-     - ``penalty``, ``genie``
+     - frequency noise of the applied loop, gears from (3, 8) on
+     - 17.70 dB
+     - 2.300e-3
+     - 10.69 dB
+     - not measured
+     - ``penalty``, ``review``
    * - burst payload after the preamble
      - seed error of each burst and frequency noise of the tracking pair, which applies from the seed
      - not measured
-     - 1.745e-3, 1.791e-3
+     - 2.306e-3, 2.294e-3
      - not measured
-     - 1.510e-3, 1.471e-3
+     - 1.608e-3, 1.641e-3
      - ``acquisition``
 
 The genie takes the quadrant step of symbol ``k`` against the true quadrant of symbol ``k-1``, while every decision-directed detector takes it against a decision, which doubles the quadrant errors as in the known-carrier chain. This is why the QPSK genie lies below the known-carrier chain, and it is the whole gap between the genie and the serial detector for QPSK, which has no sub-point to decide.
@@ -376,7 +376,7 @@ The specified detector still makes runs above 16 symbols in the sweep with the t
 Capture
 -------
 
-The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.56e-4 for 16-QAM and 3.45e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.13 (-0.08 Rs about 0), and the worst QPSK ratio is 1.08 (-0.04 Rs about 0). The acquisition pair of the reset value of ``GAIN`` is 2^-2 and 2^-6, because a pair of 2^-1 and 2^-5 slipped at -0.12 Rs to an alias 0.5 Rs away. The ±0.25 Rs capture of the specification needs the preamble seed of the burst build and is measured by ``burst_capture``.
+The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (6.91e-4 for 16-QAM and 3.70e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.10 (-0.08 Rs about 0), and the worst QPSK ratio is 1.09 (-0.04 Rs about 0). With the applied loop's first gear shortened to 16 beats, the offsets of ±0.12 Rs about 0 and -0.12 and +0.12 Rs about 0.3 failed for 16-QAM with ratios of 8.2 to 8.9, because the loop narrowed before the pull-in at the edge of the blind range ended. The reset value of 32 beats was chosen for this.
 
 Chirp
 -----
@@ -395,69 +395,69 @@ The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero off
      - BER from beat 128, down
    * - 16-QAM
      - 7
-     - 6 (4)
-     - 25 (7)
-     - 18 (18)
-     - 5.69e-04
-     - 5.53e-04
+     - 14 (14)
+     - 19 (11)
+     - 14 (10)
+     - 6.742e-04
+     - 6.475e-04
    * - 16-QAM
      - 8
-     - 17 (9)
-     - 16 (5)
-     - 16 (12)
-     - 5.50e-04
-     - 5.70e-04
+     - 19 (10)
+     - 14 (14)
+     - 19 (10)
+     - 6.411e-04
+     - 6.822e-04
    * - 16-QAM
      - 9
-     - 21 (12)
-     - 14 (5)
-     - 13 (5)
-     - 5.51e-04
-     - 5.43e-04
+     - 13 (13)
+     - 16 (10)
+     - 13 (10)
+     - 6.682e-04
+     - 6.751e-04
    * - 16-QAM
      - 10
-     - 6 (5)
-     - 22 (7)
-     - 13 (11)
-     - 5.29e-04
-     - 5.61e-04
+     - 11 (11)
+     - 13 (13)
+     - 15 (15)
+     - 6.297e-04
+     - 6.602e-04
    * - 16-QAM
      - 11
-     - 11 (8)
-     - 13 (11)
-     - 26 (6)
-     - 5.74e-04
-     - 5.52e-04
+     - 14 (13)
+     - 15 (15)
+     - 11 (11)
+     - 6.780e-04
+     - 6.663e-04
    * - 16-QAM
      - 12
-     - 14 (9)
-     - 19 (10)
-     - 19 (14)
-     - 5.51e-04
-     - 5.42e-04
+     - 14 (14)
+     - 14 (10)
+     - 13 (12)
+     - 6.633e-04
+     - 6.240e-04
    * - 16-QAM
      - 13
-     - 17 (9)
-     - 18 (18)
-     - 17 (14)
-     - 6.43e-04
-     - 6.02e-04
+     - 14 (14)
+     - 14 (14)
+     - 14 (14)
+     - 6.964e-04
+     - 7.105e-04
    * - 16-QAM
      - 14
-     - 16 (9)
-     - 15 (4)
-     - 17 (12)
-     - 5.62e-04
-     - 5.27e-04
+     - 12 (12)
+     - 14 (8)
+     - 11 (11)
+     - 6.459e-04
+     - 6.388e-04
 
-Every QPSK run stays at or below 5 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the first symbol of the last beat by 0.0017 to 0.0030 Rs, of which 0.0023 Rs is the sweep between that symbol and the centre of the beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 5.3e-4 and 6.4e-4 with the sweep and between 5.5e-4 and 5.8e-4 without it.
+Every QPSK run stays at or below 5 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the last symbol by 0.0018 to 0.0027 Rs, which is the sweep between that symbol and the centre of the last beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 6.2e-4 and 7.1e-4 with the sweep and between 6.4e-4 and 6.7e-4 without it.
 
-The 16-QAM target is missed in 9 of the 16 swept runs, by up to 10 symbols (26 on seed 11 downwards). Seven of those runs end by beat 40, in the acquisition transient of the sweep, and two of 18 symbols end in beats 147 and 646. In that transient the residual frequency exceeds the detector's tolerance from beat 2 to about beat 33 even with an exact measurement (see the capture analysis). Without the sweep, seeds 8, 9 and 13 also make runs of 17 to 21 symbols in the first 68 beats, which the target does not count. The three-pass detector of the previous specification missed the target in 3 of the 16 swept runs with the same tracker, by up to 4 symbols. The four-pass detector tolerates a static residual better (see the detector variants), but its decision-directed passes follow a residual above that tolerance for longer, so the target rests on a tracker whose applied frequency does not lag the sweep.
+The 16-QAM target is missed in 2 of the 16 swept runs, with 19 symbols on seed 7 upwards and seed 8 downwards. These runs end in beats 2 and 6 after the clear, and every run counted from beat 128 is 15 symbols or shorter. Seed 8 makes a run of 19 symbols in beat 22 without the sweep as well, so the misses do not come from the sweep. The applied frequency takes the measurement of its own beat and errs on a sweep by at most 0.0039 Rs with an exact measurement (see the capture analysis), but in the first beats of a run its acquisition pair (1, 4) passes 0.59 of a 16-QAM measurement noise of about 0.005 Rs per beat, which is near the detector's tolerance of about 0.008 Rs. The previous tracker, which applied an estimate eight beats old, missed the target in 3 sweeps with runs of 17 to 20 symbols ending in beats 20 to 40.
 
 Burst build
 -----------
 
-The burst figures are measured on the model of the burst build, fed by the burst channel model (``dv/model/pcr_channel_burst.c``) with one beat on every clock. Each burst is the 256-symbol preamble and a payload, with its own carrier phase, and the laser phase restarts with every burst. Bursts are separated by guards of 192 symbols, the minimum, which carry noise of 3 LSB rms per component, and the run starts with 480 symbols of guard. The driver writes ``GATE_OPEN`` = 600, ``GATE_CLOSE`` = 400, ``GATE_HOLD`` = 47, ``PREAMBLE_TH`` = 100, ``SYNC_TH`` = 110, ``SYNC_TIMEOUT`` = 400, ``PAYLOAD_LEN`` and ``GAIN`` = 0x0000_F762. This ``GAIN`` sets ``GEAR_LEN`` to 0, so the tracking pair applies from the seed on. The seed is already close to the offset, and the noise of the wider gears would otherwise reach the payload, which follows the seed within four beats. ``CTRL.RATE_SEED`` is set for ``burst_chirp`` only. L is 8.
+The burst figures are measured on the model of the burst build, fed by the burst channel model (``dv/model/pcr_channel_burst.c``) with one beat on every clock. Each burst is the 256-symbol preamble and a payload, with its own carrier phase, and the laser phase restarts with every burst. Bursts are separated by guards of 192 symbols, the minimum, which carry noise of 3 LSB rms per component, and the run starts with 480 symbols of guard. The driver writes ``GATE_OPEN`` = 600, ``GATE_CLOSE`` = 400, ``GATE_HOLD`` = 47, ``PREAMBLE_TH`` = 100, ``SYNC_TH`` = 110, ``SYNC_TIMEOUT`` = 400, and ``PAYLOAD_LEN``, and leaves ``GAIN`` and ``APPLY_GAIN`` at the burst build's reset values. The reference loop then runs its tracking pair from the seed on. ``CTRL.RATE_SEED`` is set for ``burst_chirp`` only. Without it the applied loop also runs its tracking pair (8, 17) from the seed, and with it the gears from (3, 7), which absorb the noise of the rate seed. L is 8.
 
 Every payload symbol of both polarizations is compared from payload symbol 0 on, whatever its lane. A burst is found by the lane of its start marker. A burst that does not deliver its whole payload, or a payload symbol that belongs to no burst, fails the target whatever the BER. Runs of symbol errors are counted per polarization within each payload. Every burst of every burst target delivered its whole payload, and no payload symbol fell outside a burst.
 
@@ -473,30 +473,30 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - bits
    * - 16-QAM
      - 7
-     - 1.745e-3
-     - 1.714e-3
+     - 2.306e-3
+     - 2.439e-3
      - 4,194,304
    * - 16-QAM
      - 8
-     - 1.791e-3
-     - 1.828e-3
+     - 2.294e-3
+     - 2.345e-3
      - 4,194,304
    * - QPSK
      - 7
-     - 1.510e-3
-     - 1.530e-3
+     - 1.608e-3
+     - 1.593e-3
      - 2,097,152
    * - QPSK
      - 8
-     - 1.471e-3
-     - 1.518e-3
+     - 1.641e-3
+     - 1.745e-3
      - 2,097,152
 
-The BER of the first 1024 payload symbols is close to that of the whole payload, so the tracker adds little acquisition loss after the seed. The 16-QAM payload lies at least 10 % below the limit, against 1.8 % for the continuous build at the same Es/N0 (see the design review case below).
+The frequency seed of these bursts is the 64-symbol mean ``w_sync``, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. The 16-QAM miss lies in the data path, which at the same Es/N0 misses the limit in the continuous build too (see the design review case below).
 
-``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (5.50e-4 for 16-QAM and 3.59e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.07 for 16-QAM (-0.20 Rs) and 1.13 for QPSK (+0.05 Rs).
+``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (6.89e-4 for 16-QAM and 3.89e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.14 for 16-QAM (-0.15 Rs) and 1.14 for QPSK (+0.10 Rs).
 
-``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The tracker starts from ``w_seed`` and ``r_seed``. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
+``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The tracker starts from ``w_seed`` and ``r_seed`` of the 96-symbol fit. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
 
 .. list-table::
    :header-rows: 1
@@ -511,117 +511,117 @@ The BER of the first 1024 payload symbols is close to that of the whole payload,
    * - 16-QAM
      - 7
      - up
-     - 26
-     - 32,135
-     - 8.24e-03
-     - 1.67e-02
+     - 12
+     - 495,819
+     - 6.32e-04
+     - 1.59e-03
    * - 16-QAM
      - 7
      - down
-     - 24
-     - 29,105
-     - 7.67e-03
-     - 2.54e-02
+     - 10
+     - 396,149
+     - 6.94e-04
+     - 4.52e-03
    * - 16-QAM
      - 8
      - up
-     - 24
-     - 28,118
-     - 7.30e-03
-     - 2.94e-02
+     - 9
+     - 20,886
+     - 6.57e-04
+     - 4.27e-03
    * - 16-QAM
      - 8
      - down
-     - 22
-     - 32,257
-     - 9.24e-03
-     - 2.42e-01
+     - 12
+     - 241,715
+     - 6.66e-04
+     - 9.77e-04
    * - 16-QAM
      - 9
      - up
-     - 29,262
-     - 948,097
-     - 2.88e-01
-     - 1.65e-01
+     - 13
+     - 153,842
+     - 6.90e-04
+     - 1.12e-02
    * - 16-QAM
      - 9
      - down
-     - 540,382
-     - 1,048,574
-     - 4.62e-01
-     - 2.05e-01
+     - 14
+     - 647,258
+     - 7.29e-04
+     - 1.34e-03
    * - 16-QAM
      - 10
      - up
-     - 21
-     - 27,243
-     - 7.21e-03
-     - 2.31e-01
+     - 14
+     - 348,019
+     - 6.73e-04
+     - 1.60e-02
    * - 16-QAM
      - 10
      - down
-     - 29,937
-     - 574,481
-     - 2.99e-01
-     - 1.90e-01
+     - 10
+     - 784,785
+     - 6.52e-04
+     - 1.71e-03
    * - QPSK
      - 7
      - up
-     - 28,213
-     - 438,108
-     - 2.23e-01
-     - 4.42e-02
+     - 2
+     - 86
+     - 3.79e-04
+     - 1.71e-03
    * - QPSK
      - 7
      - down
-     - 858,801
-     - 1,048,574
-     - 8.99e-01
-     - 2.10e-02
+     - 2
+     - 1,851
+     - 3.96e-04
+     - 4.88e-04
    * - QPSK
      - 8
      - up
-     - 862,635
-     - 1,048,574
-     - 9.00e-01
-     - 3.64e-02
+     - 4
+     - 617,934
+     - 3.73e-04
+     - 0
    * - QPSK
      - 8
      - down
-     - 35,141
-     - 531,075
-     - 5.05e-01
-     - 2.71e-02
+     - 3
+     - 438,616
+     - 3.65e-04
+     - 7.32e-04
    * - QPSK
      - 9
      - up
-     - 27,243
-     - 515,884
-     - 2.62e-01
-     - 4.47e-02
+     - 3
+     - 650,197
+     - 3.83e-04
+     - 4.88e-04
    * - QPSK
      - 9
      - down
-     - 5
-     - 29,383
-     - 2.05e-03
+     - 3
+     - 286,334
+     - 3.92e-04
+     - 1.47e-03
+   * - QPSK
+     - 10
+     - up
+     - 3
+     - 842,118
+     - 3.74e-04
      - 9.77e-04
    * - QPSK
      - 10
-     - up
-     - 6,447
-     - 954,678
-     - 5.00e-01
-     - 9.47e-02
-   * - QPSK
-     - 10
      - down
-     - 922,750
-     - 1,048,574
-     - 9.29e-01
-     - 1.10e-02
+     - 2
+     - 763
+     - 3.90e-04
+     - 7.32e-04
 
-A run of thousands of symbols means that the tracker has lost the carrier, which happens in 3 of 8 bursts for 16-QAM and 7 of 8 for QPSK. The 16-QAM bursts that hold the carrier still make runs of 21 to 26 symbols, and their first 1024 payload symbols have a BER of 1.7e-2 to 2.4e-1. The tracking pair corrects an error of ``r_seed`` only over its time constant of 256 beats. ``r_seed`` is estimated from the difference of two 32-symbol means of the preamble, and its error is expected to scatter by a large part of the sweep rate, so the extrapolated reference can reach the alias limit of Rs/8 before the error is corrected. That scatter has not been measured by a make target. The wider gears of the reset value of ``GAIN`` would learn the rate within the burst, but their noise would then fall on the payload of every burst. The burst build therefore misses the sweep target with this setting.
+No burst loses the carrier, and the longest run is 14 symbols for 16-QAM and 4 for QPSK, so ``burst_chirp`` is met. The first 1024 payload symbols of some 16-QAM bursts have a BER of 1e-2 to 1.6e-2, while the gears from (3, 7) correct the error of ``r_seed``, and the whole payload stays between 6.3e-4 and 7.3e-4.
 
 Design review case
 ------------------

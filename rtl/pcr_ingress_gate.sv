@@ -16,6 +16,7 @@ module pcr_ingress_gate
     output logic                                      open_o,
     output logic                                      close_o,
     output logic  [        5:0]                       close_lane_o,
+    output logic  [        5:0]                       open_lane_o,
     output logic                                      gate_open_o
 );
 
@@ -324,6 +325,10 @@ module pcr_ingress_gate
   logic armed_opens_q;
   logic [COUNT_W-1:0] reach_base_8_q;
   logic [HIGH_W-1:0] high_less_8_q;
+  logic [LANES-1:0][POSITION_W-1:0] next_loud_8_q;
+  logic [POSITION_W-1:0] window_next_8_q;
+  logic [POSITION_W-1:0] first_loud_8_q;
+  logic [POSITION_W-1:0] window_next_d;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -336,6 +341,13 @@ module pcr_ingress_gate
 
   assign armed_count_d = first_loud_q == NONE ? '0 : quiet_after(first_loud_q, trailing_q);
 
+  always_comb begin
+    window_next_d = NONE;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (window_lane_d[lane]) window_next_d = next_loud_q[lane];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (valid_q[7]) begin
       window_lane_q <= window_lane_d;
@@ -347,10 +359,15 @@ module pcr_ingress_gate
       window_close_count_q <= quiet_after(window_q, trailing_q);
       limit_q <= leading_q < window_q ? leading_q : window_q;
       leading_8_q <= leading_q;
+      next_loud_8_q <= next_loud_q;
+      first_loud_8_q <= first_loud_q;
       window_8_q <= window_q;
       trailing_8_q <= trailing_q;
       reach_base_8_q <= reach_base_q;
       high_less_8_q <= high_less_q;
+      next_loud_8_q <= next_loud_q;
+      window_next_8_q <= window_next_d;
+      first_loud_8_q <= first_loud_q;
     end
   end
 
@@ -494,6 +511,21 @@ module pcr_ingress_gate
   assign opening = mode == GATE_ARMED ? armed_opens_q : count_any ? hit_opens :
       mode == GATE_WAIT && window_opens;
   assign reached = count_any ? POSITION_W'(gap_lane & {LANE_W{!at_start}}) : window_8_q;
+
+  // the opening lane, the first loud lane when armed and the first loud lane after the
+  // reached one when waiting
+  logic [POSITION_W-1:0] count_next;
+  logic [POSITION_W-1:0] opening_lane;
+
+  always_comb begin
+    count_next = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      count_next |= gap_onehot[lane] ? next_loud_8_q[lane] : '0;
+    end
+  end
+
+  assign opening_lane = mode == GATE_ARMED ? first_loud_8_q
+      : count_any ? count_next : window_next_8_q;
   assign open_now = valid_q[8] && opening;
   assign close_now = valid_q[8] && mode == GATE_OPEN && reached_any;
 
@@ -528,10 +560,12 @@ module pcr_ingress_gate
       open_o       <= 1'b0;
       close_o      <= 1'b0;
       close_lane_o <= '0;
+      open_lane_o  <= '0;
     end else begin
       open_o       <= open_now;
       close_o      <= close_now;
       close_lane_o <= close_now ? LANE_W'(reached) : '0;
+      open_lane_o  <= open_now ? LANE_W'(opening_lane) : '0;
       // a run restarts the wait with an empty count, set while its first beat is in stage 8,
       // which keeps the restart out of the loop; the drain before a run leaves no beat in stage 9
       if (restart_q[7]) begin
@@ -685,6 +719,7 @@ module pcr_ingress_gate
   `PCR_ASSERT(ClearWithoutBeat, clear_i |-> !valid_i && !valid_q[4])
   `PCR_ASSERT(StageOrder, valid_q[8] |-> $past(valid_q[7]))
   `PCR_ASSERT(MaskOpen, valid_q[8] |-> open_now == mask_open)
+  `PCR_ASSERT(MaskOpenLane, open_now |-> opening_lane == lowest(mask_opening))
   `PCR_ASSERT(MaskClose, valid_q[8] |-> close_now == mask_close)
   `PCR_ASSERT(MaskCloseLane, close_now |-> mask_before_reached == ~lanes_below(int'(reached) + 1))
   `PCR_ASSERT(

@@ -77,12 +77,16 @@ static int sync_statistic(const pcr_pream_model_t* st) {
   return total;
 }
 
-void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, int* seed, int* w_seed,
-                          int* r_seed, int* sync, int* sync_lane, int* nosync) {
+/* the preamble unit keeps only zero-magnitude symbols out of its pairs */
+void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* sat,
+                          int first_lane, int* seed, int* w_seed, int* r_seed, int* sync,
+                          int* sync_lane, int* nosync) {
   pcr_pream_model_t* st = (pcr_pream_model_t*)h;
   int lanes = st->lanes;
   int lane, pol;
 
+  (void)sat;
+  (void)first_lane;
   *seed = *w_seed = *r_seed = *sync = *sync_lane = *nosync = 0;
 
   for (lane = 0; lane < lanes; lane++) {

@@ -16,14 +16,15 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
  +--+-------+--+                                            |
     |       |  phase steps                       burst build only:
     |   +---v--------+  seeds, sync, timeout     preamble unit and
-    |   | pcr_pream  |---------+                 8-clock delay line
+    |   | pcr_pream  |---------+                 10-clock delay line
     |   +------------+         |                            |
  +--v----------+               |                            |
  | pcr_delay   |<--------------+                            |
  +------+------+                                            |
         |  phase, phase step, tentative ring                |
- +------v------+  pair detector, stepped type-2 tracker,    |
- | pcr_cfo     |  second-order 48-lane ramp, derotation     |
+ +------v------+  weighted pairs folded twice, reference    |
+ | pcr_cfo     |  and applied type-2 loops, symbol delay,   |
+ |             |  second-order 48-lane ramp, derotation     |
  +------+------+                                            |
         |                                                   |
  +------v------+  three-pass block look-ahead, one per polarization
@@ -43,7 +44,7 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
 
 ## Features
 
-- 48 lanes by 2 polarizations per clock, fixed latency of 45 clocks (53 in the burst build), bubbles pass as bubbles and never change the output.
+- 48 lanes by 2 polarizations per clock, fixed latency of 55 clocks (65 in the burst build), bubbles pass as bubbles and never change the output.
 - 16-QAM and QPSK with the differential precoding written in `doc/algorithm.rst`.
 - Frequency tracker of type 2 that measures on pairs of diagonal symbols, or on pairs of middle-ring symbols of one sub-point in a beat without a diagonal pair, and whose gains narrow in steps from an acquisition pair to a tracking pair, 24-bit wrapping phase ramp with the rate term inside the beat, bypass and programmed initial offset.
 - MSDD of length 1, 2, 4 or 8 with a four-pass look-ahead: tentative decisions on a 16-symbol window that follow the phase through runs of middle-ring symbols, two refinements over 16 symbols centred on the symbol within its beat, and a final reference over the L symbols before it. Each decided tap is folded about the symbol's own estimate and weighted 1, 5 or 9, and taps that disagree with their class, saturated symbols and symbols ahead of a burst's start are left out.
