@@ -88,13 +88,13 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - missed by a factor of 1.15
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
      - 2e-3
-     - 2.306e-3 and 2.294e-3 (seeds 7 and 8)
+     - 2.270e-3 and 2.279e-3 (seeds 7 and 8)
      - ``acquisition``
      - 4.2 M per seed
-     - missed by 15 %
+     - missed by 14 %
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, QPSK
      - 2e-3
-     - 1.608e-3 and 1.641e-3 (seeds 7 and 8)
+     - 1.588e-3 and 1.583e-3 (seeds 7 and 8)
      - ``acquisition``
      - 2.1 M per seed
      - met
@@ -112,16 +112,16 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - 80 GHz/µs sweep over a burst payload, 16-QAM
      - no run above 16 symbols
-     - longest run 14 symbols, no carrier lost
+     - carrier lost in 3 of 8 bursts, longest run 14 symbols in the others
      - ``burst_chirp``
      - 8.4 M per burst
-     - met
+     - missed
    * - 80 GHz/µs sweep over a burst payload, QPSK
      - no run above 16 symbols
-     - longest run 4 symbols, no carrier lost
+     - carrier lost in 6 of the 7 bursts that had finished when this chapter was written
      - ``burst_chirp``
      - 4.2 M per burst
-     - met
+     - missed
    * - block look-ahead against the serial detector, L = 8
      - none stated
      - 0.26 dB for 16-QAM, -0.01 dB for QPSK
@@ -135,7 +135,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-Three targets are missed. ``chirp`` makes 16-QAM runs of 19 symbols against the limit of 16 in 2 of 16 sweeps, both in the first 6 beats after the clear. ``review`` gives 2.300e-3 against 2e-3, and ``acquisition`` gives 2.306e-3 and 2.294e-3 against 2e-3 for the 16-QAM burst payload, where the bypassed block alone gives 2.158e-3. ``burst_chirp`` is met for both modulations. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+Four targets are missed. ``chirp`` makes 16-QAM runs of 19 symbols against the limit of 16 in 2 of 16 sweeps, both in the first 6 beats after the clear. ``review`` gives 2.300e-3 against 2e-3, and ``acquisition`` gives 2.270e-3 and 2.279e-3 against 2e-3 for the 16-QAM burst payload, where the bypassed block alone gives 2.158e-3. In ``burst_chirp`` the rate seed of two half-window means is too noisy, and the tracker loses the carrier in 3 of 8 16-QAM bursts and in most QPSK bursts. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -481,30 +481,30 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - bits
    * - 16-QAM
      - 7
-     - 2.306e-3
-     - 2.439e-3
+     - 2.270e-3
+     - 2.330e-3
      - 4,194,304
    * - 16-QAM
      - 8
-     - 2.294e-3
-     - 2.345e-3
+     - 2.279e-3
+     - 2.360e-3
      - 4,194,304
    * - QPSK
      - 7
-     - 1.608e-3
-     - 1.593e-3
+     - 1.588e-3
+     - 1.596e-3
      - 2,097,152
    * - QPSK
      - 8
-     - 1.641e-3
-     - 1.745e-3
+     - 1.583e-3
+     - 1.617e-3
      - 2,097,152
 
-The frequency seed of these bursts is the 64-symbol mean ``w_sync``, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. The 16-QAM miss lies in the data path, which at the same Es/N0 misses the limit in the continuous build too (see the design review case below).
+The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. The 16-QAM miss lies in the data path, which at the same Es/N0 misses the limit in the continuous build too (see the design review case below).
 
 ``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (6.89e-4 for 16-QAM and 3.89e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.14 for 16-QAM (-0.15 Rs) and 1.14 for QPSK (+0.10 Rs).
 
-``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The tracker starts from ``w_seed`` and ``r_seed`` of the 96-symbol fit. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
+``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The table below was measured with a preamble model that fitted a quadratic to the part-A phase over 96 symbols for ``r_seed``, which the RTL does not build. With the seeds as built (``r_seed`` from two half-window means), ``burst_chirp`` loses the carrier in 3 of 8 16-QAM bursts (seed 9 in both directions and seed 10 downwards) and in 6 of the first 7 QPSK bursts, while the 16-QAM bursts that hold it keep runs of at most 14 symbols. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
 
 .. list-table::
    :header-rows: 1
@@ -629,7 +629,7 @@ The frequency seed of these bursts is the 64-symbol mean ``w_sync``, and the app
      - 3.90e-04
      - 7.32e-04
 
-No burst loses the carrier, and the longest run is 14 symbols for 16-QAM and 4 for QPSK, so ``burst_chirp`` is met. The first 1024 payload symbols of some 16-QAM bursts have a BER of 1e-2 to 1.6e-2, while the gears from (3, 7) correct the error of ``r_seed``, and the whole payload stays between 6.3e-4 and 7.3e-4.
+With the fitted rate seed no burst lost the carrier, and the longest run was 14 symbols for 16-QAM and 4 for QPSK. The first 1024 payload symbols of some 16-QAM bursts have a BER of 1e-2 to 1.6e-2, while the gears from (3, 7) correct the error of ``r_seed``, and the whole payload stays between 6.3e-4 and 7.3e-4.
 
 Design review case
 ------------------
