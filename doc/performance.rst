@@ -100,13 +100,13 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - burst static offsets across ±0.25 Rs, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.14 times
+     - worst 1.10 times
      - ``burst_capture``
      - 1.0 M per offset
      - met
    * - burst static offsets across ±0.25 Rs, QPSK
      - 2 times the zero-offset BER
-     - worst 1.14 times
+     - worst 1.19 times
      - ``burst_capture``
      - 0.5 M per offset
      - met
@@ -118,7 +118,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - missed
    * - 80 GHz/µs sweep over a burst payload, QPSK
      - no run above 16 symbols
-     - carrier lost in 6 of the 7 bursts that had finished when this chapter was written
+     - carrier lost in 7 of 8 bursts
      - ``burst_chirp``
      - 4.2 M per burst
      - missed
@@ -135,7 +135,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-Four targets are missed. ``chirp`` makes 16-QAM runs of 19 symbols against the limit of 16 in 2 of 16 sweeps, both in the first 6 beats after the clear. ``review`` gives 2.300e-3 against 2e-3, and ``acquisition`` gives 2.270e-3 and 2.279e-3 against 2e-3 for the 16-QAM burst payload, where the bypassed block alone gives 2.158e-3. In ``burst_chirp`` the rate seed of two half-window means is too noisy, and the tracker loses the carrier in 3 of 8 16-QAM bursts and in most QPSK bursts. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+Four targets are missed. ``chirp`` makes 16-QAM runs of 19 symbols against the limit of 16 in 2 of 16 sweeps, both in the first 6 beats after the clear. ``review`` gives 2.300e-3 against 2e-3, and ``acquisition`` gives 2.270e-3 and 2.279e-3 against 2e-3 for the 16-QAM burst payload, where the bypassed block alone gives 2.158e-3. In ``burst_chirp`` the rate seed of two half-window means is too noisy, and the tracker loses the carrier in 3 of 8 16-QAM bursts and in 7 of 8 QPSK bursts. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -502,9 +502,9 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
 
 The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. The 16-QAM miss lies in the data path, which at the same Es/N0 misses the limit in the continuous build too (see the design review case below).
 
-``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (6.89e-4 for 16-QAM and 3.89e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.14 for 16-QAM (-0.15 Rs) and 1.14 for QPSK (+0.10 Rs).
+``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (6.85e-4 for 16-QAM and 3.66e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.10 for 16-QAM (-0.15 Rs) and 1.19 for QPSK (+0.05 Rs).
 
-``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The table below was measured with a preamble model that fitted a quadratic to the part-A phase over 96 symbols for ``r_seed``, which the RTL does not build. With the seeds as built (``r_seed`` from two half-window means), ``burst_chirp`` loses the carrier in 3 of 8 16-QAM bursts (seed 9 in both directions and seed 10 downwards) and in 6 of the first 7 QPSK bursts, while the 16-QAM bursts that hold it keep runs of at most 14 symbols. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
+``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The table below was measured with a preamble model that fitted a quadratic to the part-A phase over 96 symbols for ``r_seed``, which the RTL does not build. With the seeds as built (``r_seed`` from two half-window means), ``burst_chirp`` loses the carrier in 3 of 8 16-QAM bursts (seed 9 in both directions and seed 10 downwards) and in 7 of 8 QPSK bursts, while the 16-QAM bursts that hold it keep runs of at most 14 symbols. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
 
 .. list-table::
    :header-rows: 1

@@ -87,9 +87,9 @@ Every figure below was produced by the make target named beside it. The performa
 | block look-ahead against the serial detector at BER 1e-3, L = 8, 16-QAM / QPSK | stated, no limit | 0.26 dB / -0.01 dB | `lookahead` |
 | estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.05 dB / 0.01 dB | `penalty` |
 | capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.10 / 1.09 times | `capture` |
-| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.14 / 1.14 times | `burst_capture` |
+| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.10 / 1.19 times | `burst_capture` |
 | 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 19 (2 of 16 sweeps above 16, both within 6 beats of the clear) / 5 | `chirp` |
-| 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | carrier lost in 3 of 8 16-QAM bursts and in 6 of the first 7 QPSK bursts | `burst_chirp` |
+| 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | carrier lost in 3 of 8 16-QAM bursts and in 7 of 8 QPSK bursts | `burst_chirp` |
 | burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 2.27e-3 and 2.28e-3 / 1.59e-3 and 1.58e-3 | `acquisition` |
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 2.30e-3 (bypassed block 2.16e-3, tracker's share 1.07) | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +48.5 ps / -46.5 ps in the netlist report (0 / 30 failing endpoints), met with 67 ps / 64 ps to spare by the layout estimate | `synth` |
@@ -106,7 +106,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | --- | --- |
 | 16-QAM burst acquisition target missed (`acquisition`, `review`) | 2.27e-3 and 2.28e-3 against 2e-3, and `review` 2.30e-3. The bypassed block alone gives 2.16e-3, and the tracker adds 1.07 times. The known-carrier chain reaches 2e-3 at 16.36 dB, so the target leaves 0.61 dB, and the serial L = 8 detector alone loses about that. Two redesigns of the detector took `review` from 7.4e-3 to 2.49e-3, and the zero-lag tracker from 2.49e-3 to 2.30e-3 |
 | 16-QAM chirp target missed (`chirp`) | longest run 19 in 2 of 16 sweeps, ending in beats 2 and 6 after the clear, and 19 also in one run without the sweep. The applied frequency no longer lags (at most 0.004 Rs on a sweep with an exact measurement), but in the first beats the acquisition pair passes 0.59 of a 16-QAM measurement noise of about 0.005 Rs per beat, near the detector's tolerance of 0.008 Rs. From beat 128 on every run is 16 or shorter |
-| quadratic rate seed and the preamble's saturated and before-start rules | specified in a model study, not built. A least-squares fit of a quadratic to the part-A phase over 96 symbols gave `burst_chirp` runs of at most 14 (16-QAM) and 4 (QPSK) with no carrier lost in that model. The preamble unit keeps the 64-symbol mean, the two half-window means and its rule of zero-magnitude symbols only, so saturated symbols and lanes ahead of the gate-opening symbol still enter its steps and seeds. With the seeds as built, `burst_chirp` loses the carrier in 3 of 8 16-QAM bursts and in 6 of the first 7 QPSK bursts |
+| quadratic rate seed and the preamble's saturated and before-start rules | specified in a model study, not built. A least-squares fit of a quadratic to the part-A phase over 96 symbols gave `burst_chirp` runs of at most 14 (16-QAM) and 4 (QPSK) with no carrier lost in that model. The preamble unit keeps the 64-symbol mean, the two half-window means and its rule of zero-magnitude symbols only, so saturated symbols and lanes ahead of the gate-opening symbol still enter its steps and seeds. With the seeds as built, `burst_chirp` loses the carrier in 3 of 8 16-QAM bursts and in 7 of 8 QPSK bursts |
 | tests `middle_only`, `ring_mix_lead` | in a run of middle-ring symbols alone the tracker now holds the rate on pairs of one sub-point, but pass 1 keeps the anchor of the last diagonal symbol while the carrier phase drifts, until the sub-point decisions flip. The middle pairs hold only a rate that is already acquired (their window is left beyond about 0.047 Rs), and at `SNR_ref` the float model loses middle-only tracking. Outputs match the model |
 | test `ring_mix_start` (run 5) | middle and outer symbols alone from the start of a continuous run leave the refined envelope sample 12 to 16 % high, so outer symbols are taken for middle ones. Inner alone and outer alone cannot be told apart from a run start at all. Outputs match the model |
 | test `burst_short_payload` | the last two symbols of one 24-symbol payload (16-QAM, L = 2, -0.05 Rs) decode wrongly, noise-free. The cause is not found. Outputs match the model |
