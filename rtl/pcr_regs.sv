@@ -165,7 +165,7 @@ module pcr_regs
   endfunction
 
   // the tracking kr of APPLY_GAIN has five bits
-  function automatic logic apply_gain_legal(input logic [APB_DATA_W-1:0] gain);
+  function automatic logic apply_gain_legal(input logic [GAIN_TRK_KR_LSB+4:0] gain);
     return gain[GAIN_ACQ_KR_LSB+:4] > gain[GAIN_ACQ_KW_LSB+:4]
         && gain[GAIN_TRK_KR_LSB+:5] > {1'b0, gain[GAIN_TRK_KW_LSB+:4]};
   endfunction
@@ -318,7 +318,7 @@ module pcr_regs
       && !gain_legal(gain_merged[GAIN_GEAR_LEN_LSB-1:0]);
   assign apply_gain_merged = merge(config_q.apply_gain, pwdata_i, strobe_mask) & APPLY_GAIN_MASK;
   assign apply_gain_refused = pwrite_i && access_select_q == SEL_APPLY_GAIN
-      && !apply_gain_legal(apply_gain_merged);
+      && !apply_gain_legal(apply_gain_merged[GAIN_TRK_KR_LSB+4:0]);
   assign write_error = access_error || gain_refused || apply_gain_refused;
 
   // read mux

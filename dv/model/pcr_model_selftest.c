@@ -1576,8 +1576,8 @@ static void test_burst_registers(void) {
   bench_open_build(&bench, LANES, 1);
   check(pcr_model_latency(bench.model) == PCR_LATENCY_BURST,
         "burst build latency is the continuous one plus the delay line");
-  check(PCR_LATENCY_CONT == 55 && PCR_LATENCY_BURST == 65,
-        "latency 55 and 65 from unit latencies of 5, 13, 13, 19, 4 and 1 clocks and a delay of 10");
+  check(PCR_LATENCY_CONT == 61 && PCR_LATENCY_BURST == 71,
+        "latency 61 and 71 from unit latencies of 5, 13, 13, 25, 4 and 1 clocks and a delay of 10");
   bench_read(&bench, 0x010, &data);
   check(data == 0x0000F762u, "burst build reset value of GAIN");
   bench_read(&bench, 0x02C, &data);
@@ -2102,7 +2102,7 @@ static void test_burst_fifo(void) {
   context.pop_beat = -1;
   context.report_beat = end_beat(&sc.place[0]);
   burst_feed_from(&sc.bench, &sc.run, 0, 1LL << 40, fifo_hook, &context);
-  sc.bench.edge += 60;
+  sc.bench.edge += PCR_LATENCY_BURST;
   bench_read(&sc.bench, 0x064, &value);
   sc.lost_count = value;
   bench_read(&sc.bench, 0x074, &value);
@@ -2129,7 +2129,7 @@ static void test_burst_fifo(void) {
   fifo_bursts(&sc, 2, 0);
   emit_guard(2 * MIN_GUARD);
   burst_feed_from(&sc.bench, &sc.run, index, 1LL << 40, NULL, NULL);
-  sc.bench.edge += 60;
+  sc.bench.edge += PCR_LATENCY_BURST;
   sc.reports = burst_read_reports(&sc.bench, BURSTS_MAX);
   snprintf(name, sizeof name, "lost flag on the next stored report only: %d reports, flags %d %d",
            sc.reports, burst_report[0].lost, burst_report[1].lost);
@@ -2153,7 +2153,7 @@ static void test_burst_fifo(void) {
     context.report_beat = -1000;
     context.pop_beat = end_beat(&sc.place[16]) + PCR_LATENCY_BURST + 1 + offset_meet;
     burst_feed_from(&sc.bench, &sc.run, 0, 1LL << 40, fifo_hook, &context);
-    sc.bench.edge += 60;
+    sc.bench.edge += PCR_LATENCY_BURST;
     bench_read(&sc.bench, 0x064, &value);
     sc.lost_count = value;
     sc.reports = burst_read_reports(&sc.bench, BURSTS_MAX);
