@@ -365,17 +365,24 @@ module pcr_cfo
   end
 
   // valid bits and the applied frequency
+  // W_EST holds its reset value until the first beat with first has reached this stage,
+  // because the burst build runs the tracker on guard from reset without a clear
   logic signed [W_W-1:0] w_est_q;
+  logic                  started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid2_q <= 1'b0;
-      valid_o  <= 1'b0;
-      w_est_q  <= '0;
+      valid2_q  <= 1'b0;
+      valid_o   <= 1'b0;
+      w_est_q   <= '0;
+      started_q <= 1'b0;
     end else begin
       valid2_q <= line_valid;
       valid_o  <= valid2_q;
-      if (line_valid) w_est_q <= w_copy[0];
+      if (line_valid && (started_q || sb1.first)) begin
+        w_est_q   <= w_copy[0];
+        started_q <= 1'b1;
+      end
     end
   end
 
