@@ -261,7 +261,29 @@ Timing
 
 The three-pass unit was synthesized alone at 48 lanes for the ASAP7 slow corner at 1667 ps with ``make synth-one TOP=pcr_msdd RTL_F=rtl/pcr_msdd.f SYN_SDC=syn/pcr_msdd.sdc SYN_PARAMS='LANES=48 POL=0'``. The constraints put the port budgets of the top level (333 ps, a fifth of the period) on the unit's own ports. Its inputs are register outputs of the tracker in the block, so the budget is pessimistic for stage 1. That run met every endpoint: +7.8 ps in the netlist report (anchor prefix of stage 1 from the modulation bit), +0.3 ps by the estimate of the layout (total weight of pass 3), 429,437 cells, 64,652 flip-flops and 57,449 um2.
 
-The four-pass unit has not been timed at full size yet. Its synthesis with the same command was started but had not finished when this chapter was written. It adds a 16-tap pass, doubles the window of pass 2, adds six stages of beat pipeline and adds the opening lane and the saturation flag in front of the anchor prefix of stage 1, which had the least slack. Stage 1 and the first stage of the refinements' normalization are the first places to look.
+The four-pass unit misses the clock in the netlist report of the same command, and the estimate of the layout meets it with 4 ps to spare. The three failing groups are stage 1 from the sideband (the opening lane and the modulation in front of the anchor prefix) and the first stage of the normalization of pass 1 (32 tree terms beside the table read) and of the refinements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - worst setup slack, netlist (ideal clock, wires by fan-out)
+     - -142.8 ps, sideband into the anchor prefix of stage 1 (42 endpoints)
+   * - other failing groups, netlist
+     - -70.2 ps into the normalization of pass 1 (53 endpoints), -66.5 ps into a refinement's normalization (19 endpoints)
+   * - total negative slack, netlist
+     - -5,651 ps over 114 endpoints
+   * - worst setup slack, estimate of the layout
+     - +4 ps
+   * - cells
+     - 690,084
+   * - flip-flops
+     - 103,459
+   * - area
+     - 93,301 um2
+   * - run time
+     - 1,674 s wall with two threads on a loaded machine
 
 The slack of a path varies by up to about 50 ps between runs on nearly the same RTL.
 

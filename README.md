@@ -115,6 +115,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | clipped QPSK symbols | they still enter the tracker's pairs. The detector leaves every saturated symbol out of its taps, bases and anchor |
 | a burst starting on lane 47 | lanes 0 to 46 of its first beat still enter the tracker beat. The detector leaves the lanes below `sb.burst.open_lane` out, but nothing drives that field yet |
 | envelope of a burst that opens above lane 0 | the algorithm takes no envelope sample on such a burst-start beat, so its load gives 0, and no decision-directed sample from it. The RTL still takes both, because the opening lane reaches neither the envelope update nor `pcr_amp`, so such a burst can differ from the model in the envelope of its first beats |
+| detector timing at full size | the four-pass `pcr_msdd` alone misses 1667 ps by 142.8 ps in the netlist report (114 endpoints: the sideband into the stage-1 anchor prefix, and the first stage of the normalizations), while the estimate of the layout meets it by 4 ps (`make synth-one TOP=pcr_msdd RTL_F=rtl/pcr_msdd.f SYN_SDC=syn/pcr_msdd.sdc SYN_PARAMS='LANES=48 POL=0'`) |
 | mutant table holds 27 rows | rows 32 to 34 left with the three-pass detector, and three rows must be drawn to take their places |
 | noise-free decoding away from `INIT_OFFSET` | the specification gives no start symbol for exact decoding when the offset is not the programmed one. The tests start their decode check at beat 96 there |
 | decode check of the scoreboard | it checks 16-QAM from L + 1 symbols after the first diagonal symbol, while the specification promises L + 32, so a test that started its check at the first beat could fail on behaviour that the specification allows |
