@@ -91,7 +91,7 @@ Every figure below was produced by the make target named beside it. The performa
 | 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | carrier lost in 3 / 7 of 8 bursts | `burst_chirp` |
 | burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 2.28e-3 and 2.32e-3 / 1.58e-3 | `acquisition` |
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 2.49e-3 | `review` |
-| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +48.5 ps (before the gate and counter changes) / +20.6 ps in the netlist report (0 / 0 failing endpoints), met with 67 ps / 67 ps to spare by the layout estimate; one run of the burst build, see `syn/README.rst` | `synth` |
+| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build, see `syn/README.rst` | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2 | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 9 proof files passed | `formal` |
 | mutants | 30 rows, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
@@ -113,7 +113,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | test `burst_short_payload` | the burst envelope took the guard after a short payload into the fast-gain sample of its last beat, about 20 % low, so middle-ring symbols there took the outer class and turned the pass-1 estimate of the symbols after them. The specification and the model now run the fast gain on burst beats 2 and 3 only, which lie inside the preamble. The RTL envelope still runs it on beats 2 to 6, so the RTL decodes the short payload ends wrongly and differs from the model |
 | test `burst_long_lead` | a `W_EST` read during 100 guard beats ahead of the first burst after reset returns 0xffa06742 where the model gives 0. The specification now keeps `W_EST` at 0 until the first burst-start beat after reset has passed the tracker, as the model does. The RTL tracker runs on the guard from reset and loads its `w` into `W_EST`, and the flag that would hold it is not built |
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
-| setup slack of both builds on two runs (`synth`) | the specification asks for no negative slack in two runs of each build, because slack moves by about 50 ps between runs. After the gate loop change one run of the burst build met the clock by 20.6 ps in the netlist report, with the register block's `BURST_COUNT` increment as its worst path, which the counters now split at their eighth bit. No whole-design run has been made since that split, and the second burst run and the continuous build were not finished. The other paths listed before (the rate seed into the ramp, the preamble seed into the sync search, the envelope refinement) did not fail in that run |
+| setup slack of both builds on two runs (`synth`) | the specification asks for no negative slack in two runs of each build, because slack moves by about 50 ps between runs. After the gate loop change one run of the burst build met the clock by 20.6 ps in the netlist report, with the register block's `BURST_COUNT` increment as its worst path, which the counters now split at their eighth bit. No whole-design run has been made since that split, and no second run of either build was made. One run of the continuous build missed the clock by 49.3 ps in the tracker's loop and by 25.4 ps in the envelope refinement, where the run before met it by 48.5 ps. The other paths listed before (the rate seed into the ramp, the preamble seed into the sync search, the envelope refinement) did not fail in that run |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
 | saturated symbols in the tracker and the detector | the specification keeps every saturated symbol out of every pair, tap and sample, but the model and the RTL of the tracker and the detector still take clipped QPSK symbols into pairs and taps and clipped middle-ring symbols into the taps of passes 2 and 3. Without noise a clipped tap changes no decision, so `saturated_roles` and `burst_saturated_roles` pass and will check the rule only through the model comparison once the model carries it |
 | lanes ahead of the gate opening | the specification keeps the lanes of the burst-start beat ahead of the gate-opening symbol out of every estimate, as if they had zero magnitude, but neither the model nor the RTL of the tracker, the preamble unit, the detector and the envelope leave them out yet. Without noise the seed and the second envelope load hide them at the ports, so `burst_start_lanes` passes |
