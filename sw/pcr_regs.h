@@ -13,6 +13,7 @@
 #define PCR_BEAT_COUNT_OFFSET    0x020u
 #define PCR_SAT_COUNT_OFFSET     0x024u
 #define PCR_ZERO_COUNT_OFFSET    0x028u
+#define PCR_APPLY_GAIN_OFFSET    0x02Cu
 
 /* burst build only */
 #define PCR_GATE_OPEN_OFFSET     0x040u
@@ -40,6 +41,9 @@
 #define PCR_CTRL_RESET           0x0000000Cu
 #define PCR_ALIGN_RESET          0x00000000u
 #define PCR_GAIN_RESET           0x0040F762u
+#define PCR_GAIN_RESET_BURST     0x0000F762u
+#define PCR_APPLY_GAIN_RESET       0x02013941u
+#define PCR_APPLY_GAIN_RESET_BURST 0x04011873u
 #define PCR_INIT_OFFSET_RESET    0x00000000u
 #define PCR_STATUS_RESET         0x00000000u
 #define PCR_W_EST_RESET          0x00000000u
@@ -91,6 +95,24 @@
        (((v) & PCR_GAIN_ACQ_KW_MASK) >> PCR_GAIN_ACQ_KW_SHIFT) &&                      \
    (((v) & PCR_GAIN_TRK_KR_MASK) >> PCR_GAIN_TRK_KR_SHIFT) >                           \
        (((v) & PCR_GAIN_TRK_KW_MASK) >> PCR_GAIN_TRK_KW_SHIFT))
+
+/* APPLY_GAIN, the applied loop's gains, with a five-bit tracking kr and bits 19:17 reading 0 */
+#define PCR_APPLY_GAIN_ACQ_KW_SHIFT    0u
+#define PCR_APPLY_GAIN_ACQ_KW_MASK     0x0000000Fu
+#define PCR_APPLY_GAIN_ACQ_KR_SHIFT    4u
+#define PCR_APPLY_GAIN_ACQ_KR_MASK     0x000000F0u
+#define PCR_APPLY_GAIN_TRK_KW_SHIFT    8u
+#define PCR_APPLY_GAIN_TRK_KW_MASK     0x00000F00u
+#define PCR_APPLY_GAIN_TRK_KR_SHIFT    12u
+#define PCR_APPLY_GAIN_TRK_KR_MASK     0x0001F000u
+#define PCR_APPLY_GAIN_GEAR_LEN_SHIFT  20u
+#define PCR_APPLY_GAIN_GEAR_LEN_MASK   0xFFF00000u
+
+#define PCR_APPLY_GAIN_LEGAL(v)                                                        \
+  ((((v) & PCR_APPLY_GAIN_ACQ_KR_MASK) >> PCR_APPLY_GAIN_ACQ_KR_SHIFT) >               \
+       (((v) & PCR_APPLY_GAIN_ACQ_KW_MASK) >> PCR_APPLY_GAIN_ACQ_KW_SHIFT) &&          \
+   (((v) & PCR_APPLY_GAIN_TRK_KR_MASK) >> PCR_APPLY_GAIN_TRK_KR_SHIFT) >               \
+       (((v) & PCR_APPLY_GAIN_TRK_KW_MASK) >> PCR_APPLY_GAIN_TRK_KW_SHIFT))
 
 /* INIT_OFFSET, two's complement in Rs / 2^24 */
 #define PCR_INIT_OFFSET_W0_SHIFT 0u
