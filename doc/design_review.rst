@@ -419,5 +419,90 @@ One reviewer read the requirements and the revised plan and worked cases with sm
    * - FR-6
      - The rate seed from the difference of two 32-symbol half means has a standard deviation four to five times that of a quadratic fit to the accumulated phase over the rest of part A.
      - minor
-     - A quadratic fit by repeated accumulation over the rest of part A replaces the two half means, as part of the tracker's redesign.
+     - A quadratic fit by repeated accumulation over 96 symbols after detection was specified and measured on the model, where ``burst_chirp`` held the carrier in every burst. Its RTL needs a lane rotator ahead of constant-weight trees and was not built, so the two half means stay and the target is listed as missed.
      - ``make burst_chirp``
+
+Review of the zero-lag tracker and the four-pass detector
+---------------------------------------------------------
+
+The tracker's specification (algorithm chapter, sections Frequency tracker, Ramp and derotation and Pipeline, the capture analysis, the preamble seeds of the burst chapter and the latency and gain registers of the interface chapter), the detector's specification (sections Ingress and MSDD and the loss budget of the performance chapter) and the landed chapters were read, and the cases were worked by hand and in throw-away NumPy scripts of the loop equations with exact measurements and the capture analysis' fold-bias table, so no project model, test or make target was run and no figure below comes from the bit-exact model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 7 37 26 16
+
+   * - case
+     - severity
+     - failing case
+     - fix or reason for none
+     - test or run that covers it
+   * - seed with a wrong rate, fit window in part B
+     - serious
+     - The burst chapter reports that the 96-symbol fit window reached part B in 3 of 128 QPSK bursts at SNR_ref. A part-B step deviates from the part-A step by ±256 LSB on each polarization. One part-B step at the end of the window moves ``r_seed`` by 7.9e-4 Rs per beat whatever its sign. When the first sync bits are equal (the shift register read from its top bit) five steps move it by 1.1e-2 Rs per beat (``w_seed`` by 0.013 Rs) and the 33 steps of detection at burst symbol 128 by 4.8e-2 Rs per beat (``w_seed`` by 0.072 Rs). Over random words, 15 steps give a median of 1.3e-2 Rs per beat, so the bit order does not save the case. Because ``REF(n) = W0 + (n - m - 1)*r_seed`` for 13 beats, a rate error of 1.1e-2 alone puts the reference 0.13 Rs off by beat ``m + 13``, beyond the Rs/8 alias, so the burst is lost whatever the gains.
+     - The fit must never take a part-B step. It was not built, and the seeds that were built use windows inside part A. The rule stands for the fit when it is built (known issues).
+     - none yet (``burst_chirp`` did not meet the case in its 8 bursts, and ``acquisition`` runs without the rate seed)
+   * - seed with a wrong rate, noise only
+     - serious
+     - The reference loop runs (7, 15) from the seed, because the burst reset value of ``GAIN`` (0x0000_F762) has ``GEAR_LEN`` 0, so only it corrects a rate error in ``r_seed``, with a time constant of 256 beats. Static offset, exact measurements, rate error ``dR`` in the seed: the reference lags by 0.031 Rs at ``dR`` = 3.4e-4 Rs per beat (the seed's own standard deviation in the capture analysis), 0.062 Rs at 6.8e-4 and 0.091 Rs at 1.0e-3, each near beat 200 after the seed. With the two-fold bias table, ``dR`` = 1.0e-3 holds the applied frequency more than 0.008 Rs off for 275 beats in 16-QAM and for 1,034 beats in QPSK (peak 0.060 Rs). The QPSK lag passes the table's last row of 0.10 Rs, so that case was extended towards the alias by interpolation.
+     - Gear the reference loop from the seed. The continuous acquisition pair (2, 6) with ``GEAR_LEN`` 64 in the same calculation keeps the lag at 0.014 Rs for ``dR`` = 1.0e-3. The capture analysis should add the reference lag that a seed's rate error causes.
+     - none yet (``burst_chirp`` samples the seed error in 8 bursts per modulation)
+   * - envelope lag after the merge
+     - serious
+     - The tracker's chapters state ``LATENCY_CONT`` = 55 and ``ENV_LAG`` = 64, and the detector's state 45 and 72. With ``LAT_CFO`` = 13 and ``LAT_MSDD`` = 25 together the latency is 61 clocks (71 in the burst build). In the burst build the slicer decides beat ``m`` no earlier than 5 + 13 + 10 + 13 + 25 + 1 = 67 clocks after the beat is accepted, and beat ``m + 64`` reaches the envelope update within the 5 ingress stages, at most 69 clocks after it. That leaves at most 2 clocks for the return and the 48-lane sum of ``ud``, so K = 64 stops elaboration or forces a retiming that the specification does not give.
+     - State one ``ENV_LAG`` and one latency pair in the merged specification, derived from the merged stage counts with the return path of the decided sample counted. K also sets how long the 16-QAM envelope is held, so the figures must be measured with the merged value.
+     - ``make elab``, ``latency``, ``make formal`` (latency), ``acquisition``
+   * - reset value of ``CTRL.RATE_SEED`` in the burst build
+     - minor
+     - ``CTRL`` resets to 0x0000_000C, so the burst build runs without the rate seed. Under an 80 GHz/µs sweep the seed carries no rate, the reference loop runs (7, 15) and the applied loop (8, 17). With exact measurements the reference lags by 0.062 Rs at the 14th beat after the seed and 0.123 Rs at the 28th, and the applied frequency is more than 0.008 Rs off from the 3rd beat on. The plan asks that the burst targets need no ``GAIN`` write, and the chirp target then still needs a ``CTRL`` write.
+     - Either reset ``RATE_SEED`` to 1 in the burst build, or state in the interface chapter that a swept burst needs it set and why the reset value suits static offsets.
+     - none yet (``burst_chirp`` sets the bit, ``reg_reset`` checks only the value)
+   * - forward taps past the end of a burst
+     - minor
+     - Passes 2 and 3 take up to 8 taps after ``k`` in the same beat, and only symbols ahead of the start enter nothing. After the last payload symbol the gate stays open for at least ``GATE_HOLD`` + 1 symbols of guard. A guard noise symbol is not zero magnitude, its class and decided ring are both inner, so it is a consistent tap of weight 1 with a phase uniform over the quadrant. For a 16-QAM payload ending on lane 39, lanes 32 to 39 take up to 8 such taps against a past weight of about 40, which adds about 4.4 LSB (1.5°) rms to their estimates.
+     - Treat symbols after the last payload symbol, or after the gate-closing symbol, as symbols that enter nothing, as the start already does. The preamble unit knows ``ks`` before the last payload beat reaches the detector.
+     - none yet
+   * - ``W_EST`` timing in the burst build
+     - minor
+     - The interface chapter gives one rule for both builds, ``w`` of the last beat accepted at or before edge *E* - 31. In the burst build the tracker sits behind the 10-clock delay line, so ``w`` of a beat exists 10 clocks later than in the continuous build and the rule can hold in one build only.
+     - Give the burst build its own offset, or state the rule relative to the tracker.
+     - none yet
+   * - frequency seed extrapolation bound
+     - minor
+     - The pairs of beat ``m + 1`` centre on lane 23. A fit window ending on lane 47 of beat ``m`` is 24 lanes from that centre, so the seed's frequency is off by up to 0.50 beats of rate (0.0023 Rs at 80 GHz/µs), not 0.48 (0.0022 Rs) as the burst chapter and the capture analysis state.
+     - Correct the bound in both places.
+     - none needed
+   * - budget lines
+     - open
+     - The performance chapter of the detector gives ``review`` 1.964e-3, 1.8 % below the limit on one 3.1 M bit count, while its own five seeds scatter by 2.4 %, so the count does not resolve the margin and "met" is not shown. That figure comes with the old tracker at a share of 1.15. The tracker's chapter gives a share of 1.066 (within 1.08) with the three-pass detector. Their product, 1.715e-3 × 1.066 = 1.83e-3 (8.6 % below the limit, about 3.6 times the scatter), is a prediction only, and neither chapter measures ``review`` or ``acquisition`` with both changes.
+     - Measure ``review``, ``acquisition`` and the tracker's share on the merged model over several seeds, and state each margin against the seed scatter. Until then ``review`` stays open.
+     - ``review``, ``acquisition``, ``genie``, ``penalty``
+   * - sweep of 80 GHz/µs from the first beat after a clear (W0 = R0 = 0)
+     - works
+     - With exact measurements and the continuous reset gains the reference lags by at most 0.0637 Rs (beat 15), and the applied frequency is off by at most 0.0039 Rs (beat 3) and never above 0.008 Rs, as the capture analysis states. The measurement noise passed by (1, 4) (0.59 of about 0.005 Rs, checked) was not worked through the detector.
+     - none
+     - ``chirp``, ``cfo_chirp``
+   * - loop stability rule for ``GAIN`` and ``APPLY_GAIN``
+     - works
+     - The gear rule keeps ``kr > kw`` in every gear whenever both acquisition and tracking pairs meet it, including acquisition pairs narrower than the tracking pairs. The reference loop with the ``recip`` leak (gain 0.94 to 1.06 on the measurement, the rest on ``W(n-13) + 12 R(n-13)``) has all roots inside the unit circle for every legal pair with ``kw`` 0 to 15. The noise factors of ``F`` (0.59, 0.30, 0.077, 0.054, 0.038) were reproduced.
+     - none
+     - ``cfo_random_gains``, ``cfo_gear_steps``
+   * - quadratic fit and ramp arithmetic
+     - works
+     - ``Nw / 679108640`` and ``Nr / 67910864`` equal the least-squares quadratic's slope at ``j`` = 96 and its rate to within 1e-15, and 1619 / 2^27 and 759 / 2^13 scale them within 1e-4. ``G[j]`` and the ``B`` recursion give the phase of a linearly rising frequency about the centre of the pairs and continue it across beats (``G[48]`` = 64).
+     - none
+     - ``pream_seed``, ``cfo_residual_slope``, ``burst_seed``
+   * - bubbles, and a clear or burst end inside the estimator's history
+     - works
+     - ``REF`` after a clear or seed takes the stated history, so the first 13 beats see ``W0 + (n - n0)*R0`` and no earlier measurement. Every recursion (``V``, ``R``, ``B``, ``AR``, the envelope with its fixed K) advances per valid beat, and the detector's back windows read history that a clear sets to zero magnitude. No output was found to depend on where bubbles fall. The end of a burst is the forward-tap case above.
+     - none
+     - ``bubbles``, ``burst_bubbles``, ``cfo_clear_beat37``, ``msdd_clear_beat23``, ``msdd_bubbles``
+   * - minimum guard of 192 symbols after a burst at the opposite offset, and a gate opening on lane 47
+     - works
+     - The burst-start beat clears every tracker, ramp, detector and envelope state, and beats before the seed reach no state after it. On lane 47 the burst-start beat has no measurable pair, the detector treats lanes 0 to 46 as zero magnitude, and the envelope is loaded again on the next beat. No state of the previous burst was found to reach the next one apart from the rate-seed cases above.
+     - none
+     - ``burst_back_to_back``, ``burst_lane47``, ``acquisition``
+   * - saturated symbols in each role
+     - works
+     - A saturated symbol enters no tracker pair, envelope sample, tap, base or anchor, and serves only as the quadrant predecessor through its pass-3 decision. A clipped outer symbol decided middle there places ``a`` 76 LSB from the diagonal, which leaves 52 LSB (18°) before the branch of ``ref`` changes, about four standard deviations of an outer symbol's phase at SNR_ref.
+     - none
+     - ``saturation_exact``, ``overdriven_pol``, ``burst_clipped_pol``, ``msdd_saturated``
