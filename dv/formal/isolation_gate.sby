@@ -4,12 +4,11 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove: smtbmc bitwuzla
+prove: abc pdr
 cover: smtbmc yices
 
 [script]

@@ -8,13 +8,13 @@ bind pcr_ingress_gate pcr_isolation_gate_check #(
     .rst_ni   (rst_ni),
     .valid6_i (valid_q[6]),
     .valid7_i (valid_q[7]),
-    .need_i   (need_q),
+    .need_i   (COUNT_W'(hold_q + 1'b1)),
     .loud_i   (loud_q),
     .quiet_i  (quiet_q),
     .open_i   (open_now),
     .mode_i   (mode_q),
-    .count_q_i(count_q),
-    .count_d_i(count_d)
+    .count_q_i(COUNT_W'(GAP_W'(reach_base_8_q) - gap_q)),
+    .count_d_i(COUNT_W'(GAP_W'(reach_after_q) - gap_d))
 );
 
 `default_nettype wire

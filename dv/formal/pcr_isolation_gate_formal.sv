@@ -16,6 +16,7 @@ module pcr_isolation_gate_formal
   logic       open;
   logic       close;
   logic [5:0] close_lane;
+  logic [5:0] open_lane;
   logic       gate_open;
 
   pcr_formal_reset u_reset (
@@ -37,6 +38,7 @@ module pcr_isolation_gate_formal
       .open_o      (open),
       .close_o     (close),
       .close_lane_o(close_lane),
+      .open_lane_o (open_lane),
       .gate_open_o (gate_open)
   );
 
