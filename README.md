@@ -2,7 +2,7 @@
 
 Pictor-CR is a carrier-recovery block for dual-polarization 16-QAM and QPSK coherent receivers at 28.8 GBd. It takes 48 symbols per polarization in every clock of 600 MHz, removes the carrier frequency offset with a tracker built from adders and power-of-two shifts, recovers the phase with a polar-domain multi-symbol delay detector (MSDD), and delivers hard bits with a 3-bit reliability for every symbol. No unit contains a multiplier or a divider.
 
-The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronous or Agile Burst Receivers" (IEEE Photonics Technology Letters, vol. 25, no. 21, 2013), sections II and III, with the three-pass block look-ahead, the pair mask, the stepped tracker gears and the decided-ring envelope described in `doc/algorithm.rst`.
+The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronous or Agile Burst Receivers" (IEEE Photonics Technology Letters, vol. 25, no. 21, 2013), sections II and III, with the four-pass block look-ahead, the twice-folded pair measurement, the reference and applied tracker loops and the decided-ring envelope described in `doc/algorithm.rst`.
 
 ```
  AXI4-Stream in  (2 x 48 x 10-bit I/Q, tvalid only)
@@ -27,7 +27,7 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
  |             |  second-order 48-lane ramp, derotation     |
  +------+------+                                            |
         |                                                   |
- +------v------+  three-pass block look-ahead, one per polarization
+ +------v------+  four-pass block look-ahead, one per polarization 
  | pcr_msdd x2 |                                            |
  +------+------+                                            |
         |  differential phase, decided ring                 |
@@ -44,9 +44,9 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
 
 ## Features
 
-- 48 lanes by 2 polarizations per clock, fixed latency of 55 clocks (65 in the burst build), bubbles pass as bubbles and never change the output.
+- 48 lanes by 2 polarizations per clock, fixed latency of 61 clocks (71 in the burst build), bubbles pass as bubbles and never change the output.
 - 16-QAM and QPSK with the differential precoding written in `doc/algorithm.rst`.
-- Frequency tracker of type 2 that measures on pairs of diagonal symbols, or on pairs of middle-ring symbols of one sub-point in a beat without a diagonal pair, and whose gains narrow in steps from an acquisition pair to a tracking pair, 24-bit wrapping phase ramp with the rate term inside the beat, bypass and programmed initial offset.
+- Frequency tracker that measures each beat on weighted pairs of diagonal symbols (or of middle-ring symbols of one sub-point in a beat without a diagonal pair), folded about a reference and again about the beat's own mean. A slow type-2 loop forms the fold reference, and a second type-2 loop on the same measurement derotates every beat with a frequency that includes that beat's own measurement, while the symbols wait for it in a delay of fixed length. The gains of both loops narrow in steps from an acquisition pair to a tracking pair. 24-bit wrapping phase ramp with the rate term inside the beat, bypass and programmed initial offset. In the burst build the preamble seeds the frequency from the mean phase step of part A and, on request, the rate from two half-window means.
 - MSDD of length 1, 2, 4 or 8 with a four-pass look-ahead: tentative decisions on a 16-symbol window that follow the phase through runs of middle-ring symbols, two refinements over 16 symbols centred on the symbol within its beat, and a final reference over the L symbols before it. Each decided tap is folded about the symbol's own estimate and weighted 1, 5 or 9, and taps that disagree with their class, saturated symbols and symbols ahead of a burst's start are left out.
 - Ring thresholds from an envelope that starts from a sample refined inside its beat by ring-weighted steps, so that any two rings set the amplitude, and then follows the slicer's decided rings. Saturated and zero-magnitude symbols and symbols ahead of a burst's start are kept out of the samples, and saturated symbols get reliability 0.
 - APB4 registers with counters, a live frequency readback and a C header (`sw/pcr_regs.h`).
