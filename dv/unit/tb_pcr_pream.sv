@@ -45,6 +45,8 @@ module tb_pcr_pream_bench #(
     input chandle handle,
     input int dphi[SYMBOLS],
     input int zero[SYMBOLS],
+    input int sat[SYMBOLS],
+    input int first_lane,
     output int seed,
     output int w_seed,
     output int r_seed,
@@ -327,6 +329,7 @@ module tb_pcr_pream_bench #(
   function automatic void model_beat();
     int dphi[SYMBOLS] = '{default: 0};
     int zero[SYMBOLS] = '{default: 0};
+    int sat[SYMBOLS] = '{default: 0};
     int seed;
     int w_seed;
     int r_seed;
@@ -349,9 +352,10 @@ module tb_pcr_pream_bench #(
         for (int lane = 0; lane < LANES; lane++) begin
           dphi[pol*LANES+lane] = int'(dphi_i[pol][lane]);
           zero[pol*LANES+lane] = int'(polar_i[pol][lane].zero);
+          sat[pol*LANES+lane] = int'(polar_i[pol][lane].sat);
         end
       end
-      pcr_pream_model_beat(model, dphi, zero, seed, w_seed, r_seed, sync, sync_lane, nosync);
+      pcr_pream_model_beat(model, dphi, zero, sat, 0, seed, w_seed, r_seed, sync, sync_lane, nosync);
       entry.event_value.seed = seed[0];
       entry.event_value.w_seed = W_W'(w_seed);
       entry.event_value.r_seed = FREQ_W'(r_seed);
