@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 70
+cover: depth 90
 
 [engines]
 prove: abc pdr
