@@ -4,6 +4,7 @@ import os
 import re
 import stat
 import threading
+import time
 from contextlib import contextmanager
 
 
@@ -20,20 +21,30 @@ class Slots:
         self.alone = threading.BoundedSemaphore(max(1, alone))
         match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
         if match and os.path.exists(match.group(1)) and stat.S_ISFIFO(os.stat(match.group(1)).st_mode):
-            self.fifo = os.open(match.group(1), os.O_RDWR)
+            self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK)
 
     @contextmanager
     def slot(self):
         if self.fifo is None:
             with self.alone:
                 yield
-        elif self.own.acquire(blocking=False):
-            try:
-                yield
-            finally:
-                self.own.release()
         else:
-            token = os.read(self.fifo, 1)
+            # Neither wait may block alone: a thread blocked on the fifo would never see the own
+            # slot come free, and the jobs of a make can hold every token between them.
+            while True:
+                if self.own.acquire(blocking=False):
+                    try:
+                        yield
+                    finally:
+                        self.own.release()
+                    return
+                try:
+                    token = os.read(self.fifo, 1)
+                except BlockingIOError:
+                    token = b""
+                if token:
+                    break
+                time.sleep(0.05)
             try:
                 yield
             finally:
