@@ -16,7 +16,7 @@ The Es/N0 at BER 1e-3 is found by steps of 1 dB from a starting point until BER 
 
 ``SNR_ref`` is the Es/N0 at which the known-carrier chain gives BER 1e-3. The theory gives 16.97 dB for 16-QAM and 10.345 dB for QPSK. ``make theory`` checks the theory against a Monte Carlo run of the floating-point chain and against the known-carrier decisions of the C channel model, which include the 10 bit quantization.
 
-``make perf`` runs all ten targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead`` and ``genie``. On the shared build machine under load, ``lookahead`` took about four minutes, ``chirp`` 10 to 11 minutes, ``penalty`` 3 to 14 minutes and ``capture`` about three minutes in the runs behind this chapter, and every other target less than two minutes.
+``make perf`` runs all ten targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead`` and ``genie``. In the runs behind this chapter, with up to three targets side by side on four job slots of the loaded build machine, ``penalty`` took about nine minutes, ``lookahead`` about seven, ``chirp`` about three, ``capture`` and ``burst_chirp`` about two, and every other target less than one minute.
 
 Results
 -------
@@ -46,73 +46,73 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - tracker penalty at BER 1e-3, 16-QAM
      - 0.5 dB
-     - worst 0.05 dB (L = 8)
+     - worst 0.04 dB (L = 8)
      - ``penalty``
      - 3.1 M per point
      - met
    * - tracker penalty at BER 1e-3, QPSK
      - 0.5 dB
-     - worst 0.01 dB (L = 4)
+     - worst 0.01 dB (L = 4 and 8)
      - ``penalty``
      - 3.1 M per point
      - met
    * - static offset within ±0.12 Rs of ``INIT_OFFSET``, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.10 times
+     - worst 1.11 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - static offset within ±0.12 Rs of ``INIT_OFFSET``, QPSK
      - 2 times the zero-offset BER
-     - worst 1.09 times
+     - worst 1.10 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - 80 GHz/µs sweep, 16-QAM
      - no run above 16 symbols
-     - longest run 19 symbols, 2 of 16 sweeps above 16, both in the first 6 beats
+     - longest run 24 symbols, 3 of 16 sweeps above 16
      - ``chirp``
      - 8.4 M per run
-     - missed by 3 symbols
+     - missed by 8 symbols
    * - 80 GHz/µs sweep, QPSK
      - no run above 16 symbols
-     - longest run 5 symbols
+     - longest run 4 symbols
      - ``chirp``
      - 4.2 M per run
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3
-     - 2.300e-3, 1.066 times the bypassed block
+     - 1.788e-3, 1.042 times the bypassed block
      - ``review``
      - 3.1 M
-     - missed by a factor of 1.15
+     - met
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
      - 2e-3
-     - 2.270e-3 and 2.279e-3 (seeds 7 and 8)
+     - 1.729e-3 and 1.767e-3 (seeds 7 and 8)
      - ``acquisition``
      - 4.2 M per seed
-     - missed by 14 %
+     - met
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, QPSK
      - 2e-3
-     - 1.588e-3 and 1.583e-3 (seeds 7 and 8)
+     - 1.511e-3 and 1.475e-3 (seeds 7 and 8)
      - ``acquisition``
      - 2.1 M per seed
      - met
    * - burst static offsets across ±0.25 Rs, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.10 times
+     - worst 1.06 times
      - ``burst_capture``
      - 1.0 M per offset
      - met
    * - burst static offsets across ±0.25 Rs, QPSK
      - 2 times the zero-offset BER
-     - worst 1.19 times
+     - worst 1.16 times
      - ``burst_capture``
      - 0.5 M per offset
      - met
    * - 80 GHz/µs sweep over a burst payload, 16-QAM
      - no run above 16 symbols
-     - carrier lost in 3 of 8 bursts, longest run 14 symbols in the others
+     - carrier lost in 3 of 8 bursts, longest run 10 symbols in the others
      - ``burst_chirp``
      - 8.4 M per burst
      - missed
@@ -135,7 +135,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-Four targets are missed. ``chirp`` makes 16-QAM runs of 19 symbols against the limit of 16 in 2 of 16 sweeps, both in the first 6 beats after the clear. ``review`` gives 2.300e-3 against 2e-3, and ``acquisition`` gives 2.270e-3 and 2.279e-3 against 2e-3 for the 16-QAM burst payload, where the bypassed block alone gives 2.158e-3. In ``burst_chirp`` the rate seed of two half-window means is too noisy, and the tracker loses the carrier in 3 of 8 16-QAM bursts and in 7 of 8 QPSK bursts. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+Two targets are missed. ``chirp`` makes 16-QAM runs of 21, 24 and 17 symbols against the limit of 16 in 3 of 16 sweeps, two of them in the first 34 beats after the clear. In ``burst_chirp`` the rate seed of two half-window means is too noisy, and the tracker loses the carrier in 3 of 8 16-QAM bursts and in 7 of 8 QPSK bursts. Every other target with a limit is met. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -170,15 +170,15 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
      - 4
      - 18.52 dB
      - 17.83 dB
-     - 17.86 dB
-     - 0.02 dB
+     - 17.84 dB
+     - 0.01 dB
      - -0.69 dB
    * - 16-QAM
      - 8
      - 17.39 dB
      - 17.49 dB
-     - 17.56 dB
-     - 0.07 dB
+     - 17.53 dB
+     - 0.04 dB
      - 0.10 dB
    * - QPSK
      - 1
@@ -191,7 +191,7 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
      - 2
      - 11.55 dB
      - 11.24 dB
-     - 11.25 dB
+     - 11.24 dB
      - 0.00 dB
      - -0.31 dB
    * - QPSK
@@ -206,12 +206,12 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
      - 10.69 dB
      - 10.63 dB
      - 10.64 dB
-     - 0.00 dB
+     - 0.01 dB
      - -0.06 dB
 
 The differences are taken before rounding, so a difference can disagree with the rounded columns by 0.01 dB.
 
-The tracker penalty is the frequency noise of the applied ``w``, which turns the MSDD reference. The applied loop's gears reach (8, 18) at beat 2048 and the tracking pair (9, 19) at beat 4096, and the BER counted from beat 128 includes the gears from (3, 8) on. QPSK has no sub-point decision and pays almost nothing.
+The tracker penalty is the frequency noise of the applied ``w``, which turns the MSDD reference. The applied loop's gears reach (8, 18) at beat 2048 and the tracking pair (9, 19) at beat 4096, and the BER counted from beat 128 includes the gears from (4, 10) on. QPSK has no sub-point decision and pays almost nothing.
 
 Look-ahead penalty
 ~~~~~~~~~~~~~~~~~~
@@ -220,7 +220,7 @@ The serial detector is the floating-point form of the algorithm in which final d
 
 The final reference of both detectors holds L decisions before ``k``, but passes 1 to 3 of the block detector average over 16 symbols whatever L, and passes 2 and 3 also use symbols after ``k`` within the beat. Its tentative decisions are therefore better than those of the serial detector at every L. Only the row L = 8 compares like with like in the final reference, and at L of 1, 2 and 4 the block detector comes out better by a wide margin. The specification states no limit for this difference.
 
-At L = 8 the block detector costs 0.10 dB for 16-QAM and gains 0.06 dB for QPSK. The three-pass detector of the previous specification cost 0.26 dB and 0.01 dB (see the detector variants below).
+At L = 8 the block detector costs 0.10 dB for 16-QAM and gains 0.06 dB for QPSK. On an earlier model the three-pass detector cost 0.26 dB and 0.01 dB (see the detector variants below).
 
 Loss budget
 -----------
@@ -266,30 +266,30 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
      - 1.480e-3
      - ``penalty``, ``genie``
    * - tracking at zero offset
-     - frequency noise of the applied loop, gears from (3, 8) on
-     - 17.70 dB
-     - 2.300e-3
-     - 10.69 dB
-     - not measured
-     - ``penalty``, ``review``
+     - frequency noise of the applied loop, gears from (4, 10) on
+     - 17.53 dB
+     - 1.788e-3
+     - 10.64 dB
+     - 1.477e-3
+     - ``penalty``, ``review``, ``genie``
    * - burst payload after the preamble
      - seed error of each burst and frequency noise of the tracking pair, which applies from the seed
      - not measured
-     - 2.306e-3, 2.294e-3
+     - 1.729e-3, 1.767e-3
      - not measured
-     - 1.608e-3, 1.641e-3
+     - 1.511e-3, 1.475e-3
      - ``acquisition``
 
 The genie takes the quadrant step of symbol ``k`` against the true quadrant of symbol ``k-1``, while every decision-directed detector takes it against a decision, which doubles the quadrant errors as in the known-carrier chain. This is why the QPSK genie lies below the known-carrier chain, and it is the whole gap between the genie and the serial detector for QPSK, which has no sub-point to decide.
 
-For 16-QAM the tracking line is 1.15 times the bypassed line, and ``review`` meets its limit with 1.8 % to spare. The look-ahead and the tracker are budgeted together, with the tracker's share at ``SNR_ref`` at 1.08 times the bypassed line or less. With that share the detector gives about 1.85e-3, 7 % below the limit. On seeds 7 to 11 the bypassed BER of the same point is 1.717e-3, 1.762e-3, 1.655e-3, 1.745e-3 and 1.708e-3, a standard deviation of 2.4 %, so the margin is about three times the scatter of one 3.1 M bit count.
+The tracker's share is the tracking line over the bypassed line on the same symbols. For 16-QAM it is 1.042 at ``SNR_ref`` (``review``), and ``review`` meets the limit of 2e-3 with 1.788e-3, 10.6 % below it. For QPSK it is 0.998 (``genie``), within the scatter of one count. ``review`` counts one seed only, and no target repeats its point on other seeds. Taking errors in events of three bits, as ``theory`` does, one count of 3.1 M bits at 1.8e-3 has a relative standard deviation of about 2.3 %, so the margin of ``review`` is about 4.5 times the scatter expected of one count.
 
 The burst line is measured with other bursts, offsets and ``GAIN`` than the lines above it (see the burst section), so it gives the BER at ``SNR_ref`` alone. Its 16-QAM BER lies between the bypassed and the tracking lines, because its tracking pair applies from the seed while the continuous count from beat 128 includes wider gears.
 
 Detector variants
 ~~~~~~~~~~~~~~~~~
 
-The variants below were measured with the perf driver on modified copies of the bit-exact model, which are not kept in the repository, while the four-pass detector was being chosen. No make target reproduces them, except the row marked as specified, whose figures ``make genie`` and ``make chirp`` print. The BER is the mean over seeds 7, 8 and 9 (9.3 M bits) for 16-QAM, L = 8, tracker bypassed, at ``SNR_ref``. The tolerance column is the BER of the same detector, bypassed, with a static offset of 0.003 Rs left in the signal, at ``SNR_ref`` + 1 dB on seed 7 (0.78 M bits after the first 16 beats). The runs are those of the ``chirp`` conditions on seeds 7 to 14 (24 runs of 2^20 symbols with the sweep off, up and down), with the tracker of this specification, whose applied frequency lags by eight beats. They give the longest run of symbol errors from beat 1 and from beat 128, and the number of the 16 swept runs with a run above 16 symbols.
+The variants below are a study made with the perf driver on modified copies of an earlier bit-exact model, which are not kept in the repository, while the four-pass detector was being chosen. That model had the earlier tracker, whose applied frequency lagged by eight beats. No make target reproduces the table, and the figures of the specified detector with the present tracker are those of ``genie`` and ``chirp`` above and below. The BER is the mean over seeds 7, 8 and 9 (9.3 M bits) for 16-QAM, L = 8, tracker bypassed, at ``SNR_ref``. The tolerance column is the BER of the same detector, bypassed, with a static offset of 0.003 Rs left in the signal, at ``SNR_ref`` + 1 dB on seed 7 (0.78 M bits after the first 16 beats). The runs are those of the ``chirp`` conditions on seeds 7 to 14 (24 runs of 2^20 symbols with the sweep off, up and down), with the earlier tracker. They give the longest run of symbol errors from beat 1 and from beat 128, and the number of the 16 swept runs with a run above 16 symbols.
 
 .. list-table::
    :header-rows: 1
@@ -371,12 +371,12 @@ A window of past symbols lags the carrier phase by its mean age times the residu
 
 The fourth pass adds six register stages (``LAT_MSDD`` from 19 to 25), and the 16-symbol windows fit the six stages of a pass once the total weight is summed beside the tap tree rather than in the window stage. The area is an estimate from a synthesis of one refinement pass alone at the slow corner (19,196 um2 with 16 taps against 12,756 um2 with 8), not from ``make synth``: the four-pass detector takes about 31,000 um2 more per polarization than the three-pass one, about 1.55 times its area, or about 62,000 um2 for both instances.
 
-The specified detector still makes runs above 16 symbols in the sweep with the tracker of this specification, both in the acquisition (the first 40 beats) and later, and without the sweep it makes runs of 17 to 21 symbols on seeds 8, 9 and 13. The three-pass detector made fewer of them under the same tracker. The runs come from the residual frequency of the tracker. The ``chirp`` target therefore rests on the tracker bringing its residual within the tolerance of the detector, and the table of the ``chirp`` section gives the figures of this detector with the present tracker.
+Under the earlier tracker the specified detector made runs above 16 symbols in the sweep, both in the acquisition (the first 40 beats) and later, and without the sweep it made runs of 17 to 21 symbols on seeds 8, 9 and 13. The three-pass detector made fewer of them under the same tracker. The runs came from the residual frequency of the tracker, so the ``chirp`` target rests on the tracker bringing its residual within the tolerance of the detector.
 
 Capture
 -------
 
-The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (6.91e-4 for 16-QAM and 3.70e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.10 (-0.08 Rs about 0), and the worst QPSK ratio is 1.09 (-0.04 Rs about 0). With the applied loop's first gear shortened to 16 beats, the offsets of ±0.12 Rs about 0 and -0.12 and +0.12 Rs about 0.3 failed for 16-QAM with ratios of 8.2 to 8.9, because the loop narrowed before the pull-in at the edge of the blind range ended. The reset value of 32 beats was chosen for this.
+The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.341e-4 for 16-QAM and 3.412e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.11 (-0.08 Rs about 0), and the worst QPSK ratio is 1.10 (-0.04 Rs about 0). The final ``W_EST`` lies within 0.0006 Rs of every offset. On an earlier model, with the applied loop's first gear shortened to 16 beats, the offsets of ±0.12 Rs about 0 and -0.12 and +0.12 Rs about 0.3 failed for 16-QAM with ratios of 8.2 to 8.9, because the loop narrowed before the pull-in at the edge of the blind range ended. The reset value of 32 beats was chosen for this.
 
 Chirp
 -----
@@ -395,64 +395,64 @@ The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero off
      - BER from beat 128, down
    * - 16-QAM
      - 7
-     - 14 (14)
-     - 19 (11)
-     - 14 (10)
-     - 6.742e-04
-     - 6.475e-04
+     - 7 (4)
+     - 13 (9)
+     - 14 (6)
+     - 5.321e-04
+     - 5.177e-04
    * - 16-QAM
      - 8
-     - 19 (10)
-     - 14 (14)
-     - 19 (10)
-     - 6.411e-04
-     - 6.822e-04
+     - 17 (7)
+     - 21 (6)
+     - 15 (8)
+     - 5.231e-04
+     - 5.331e-04
    * - 16-QAM
      - 9
-     - 13 (13)
-     - 16 (10)
-     - 13 (10)
-     - 6.682e-04
-     - 6.751e-04
+     - 18 (5)
+     - 24 (3)
+     - 12 (11)
+     - 5.181e-04
+     - 5.128e-04
    * - 16-QAM
      - 10
-     - 11 (11)
-     - 13 (13)
-     - 15 (15)
-     - 6.297e-04
-     - 6.602e-04
+     - 9 (9)
+     - 13 (7)
+     - 9 (9)
+     - 4.830e-04
+     - 5.173e-04
    * - 16-QAM
      - 11
-     - 14 (13)
-     - 15 (15)
-     - 11 (11)
-     - 6.780e-04
-     - 6.663e-04
+     - 32 (8)
+     - 14 (11)
+     - 9 (6)
+     - 5.304e-04
+     - 5.228e-04
    * - 16-QAM
      - 12
-     - 14 (14)
+     - 13 (9)
      - 14 (10)
-     - 13 (12)
-     - 6.633e-04
-     - 6.240e-04
+     - 13 (11)
+     - 5.249e-04
+     - 5.030e-04
    * - 16-QAM
      - 13
-     - 14 (14)
-     - 14 (14)
-     - 14 (14)
-     - 6.964e-04
-     - 7.105e-04
+     - 12 (9)
+     - 12 (6)
+     - 17 (17)
+     - 5.294e-04
+     - 5.452e-04
    * - 16-QAM
      - 14
-     - 12 (12)
-     - 14 (8)
-     - 11 (11)
-     - 6.459e-04
-     - 6.388e-04
+     - 12 (9)
+     - 11 (4)
+     - 10 (7)
+     - 5.210e-04
+     - 5.055e-04
 
-Every QPSK run stays at or below 5 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the last symbol by 0.0018 to 0.0027 Rs, which is the sweep between that symbol and the centre of the last beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 6.2e-4 and 7.1e-4 with the sweep and between 6.4e-4 and 6.7e-4 without it.
+Every QPSK run stays at or below 4 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the last symbol by 0.0017 to 0.0027 Rs, which is the sweep between that symbol and the centre of the last beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 4.8e-4 and 5.5e-4 with the sweep and between 5.0e-4 and 5.3e-4 without it.
 
-The 16-QAM target is missed in 2 of the 16 swept runs, with 19 symbols on seed 7 upwards and seed 8 downwards. These runs end in beats 2 and 6 after the clear, and every run counted from beat 128 is 15 symbols or shorter. Seed 8 makes a run of 19 symbols in beat 22 without the sweep as well, so the misses do not come from the sweep. The applied frequency takes the measurement of its own beat and errs on a sweep by at most 0.0039 Rs with an exact measurement (see the capture analysis), but in the first beats of a run its acquisition pair (1, 4) passes 0.59 of a 16-QAM measurement noise of about 0.005 Rs per beat, which is near the detector's tolerance of about 0.008 Rs. The previous tracker, which applied an estimate eight beats old, missed the target in 3 sweeps with runs of 17 to 20 symbols ending in beats 20 to 40.
+The 16-QAM target is missed in 3 of the 16 swept runs: 21 symbols on seed 8 upwards and 24 on seed 9 upwards, ending in beats 8 and 34 after the clear, and 17 on seed 13 downwards, ending in beat 10463. The first two lie in the acquisition gears, where the unswept runs of the same seeds make 17 and 18 symbols and that of seed 11 makes 32, all by beat 32, so they come from the acquisition rather than from the sweep. The third lies in the tracking pair and is the only swept run above 11 symbols from beat 128 on. Its cause is not found. The earlier tracker, which applied an estimate eight beats old, missed the target in 3 sweeps with runs of 17 to 20 symbols ending in beats 20 to 40, on an earlier model.
 
 Burst build
 -----------
@@ -473,30 +473,30 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - bits
    * - 16-QAM
      - 7
-     - 2.270e-3
-     - 2.330e-3
+     - 1.729e-3
+     - 1.709e-3
      - 4,194,304
    * - 16-QAM
      - 8
-     - 2.279e-3
-     - 2.360e-3
+     - 1.767e-3
+     - 1.844e-3
      - 4,194,304
    * - QPSK
      - 7
-     - 1.588e-3
-     - 1.596e-3
+     - 1.511e-3
+     - 1.534e-3
      - 2,097,152
    * - QPSK
      - 8
-     - 1.583e-3
-     - 1.617e-3
+     - 1.475e-3
+     - 1.516e-3
      - 2,097,152
 
-The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. The 16-QAM miss lies in the data path, which at the same Es/N0 misses the limit in the continuous build too (see the design review case below).
+The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. Both modulations meet the limit. The 16-QAM BER of the worse seed lies 11.7 % below it, and the two seeds differ by 2.2 %. Taking errors in events of three bits, one count of 4.2 M bits at 1.75e-3 has a relative standard deviation of about 2.0 %, so the margin is about six times the scatter expected of one count.
 
-``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (6.85e-4 for 16-QAM and 3.66e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.10 for 16-QAM (-0.15 Rs) and 1.19 for QPSK (+0.05 Rs).
+``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (5.484e-4 for 16-QAM and 3.490e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.06 for 16-QAM (-0.20 Rs) and 1.16 for QPSK (+0.05 Rs).
 
-``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The table below was measured with a preamble model that fitted a quadratic to the part-A phase over 96 symbols for ``r_seed``, which the RTL does not build. With the seeds as built (``r_seed`` from two half-window means), ``burst_chirp`` loses the carrier in 3 of 8 16-QAM bursts (seed 9 in both directions and seed 10 downwards) and in 7 of 8 QPSK bursts, while the 16-QAM bursts that hold it keep runs of at most 14 symbols. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
+``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
 
 .. list-table::
    :header-rows: 1
@@ -511,119 +511,119 @@ The frequency seed of these bursts is the 64-symbol mean, and the applied loop h
    * - 16-QAM
      - 7
      - up
-     - 12
-     - 495,819
-     - 6.32e-04
+     - 10
+     - 252,719
+     - 5.14e-04
+     - 1.10e-03
+   * - 16-QAM
+     - 7
+     - down
+     - 10
+     - 67,620
+     - 5.54e-04
+     - 5.74e-03
+   * - 16-QAM
+     - 8
+     - up
+     - 10
+     - 870,321
+     - 5.18e-04
+     - 5.13e-03
+   * - 16-QAM
+     - 8
+     - down
+     - 8
+     - 285,101
+     - 5.48e-04
+     - 6.84e-03
+   * - 16-QAM
+     - 9
+     - up
+     - 12,349
+     - 60,562
+     - 5.21e-02
+     - 8.77e-02
+   * - 16-QAM
+     - 9
+     - down
+     - 767,234
+     - 1,048,574
+     - 4.87e-01
+     - 2.10e-01
+   * - 16-QAM
+     - 10
+     - up
+     - 6
+     - 348,019
+     - 5.24e-04
      - 1.59e-03
    * - 16-QAM
-     - 7
-     - down
-     - 10
-     - 396,149
-     - 6.94e-04
-     - 4.52e-03
-   * - 16-QAM
-     - 8
-     - up
-     - 9
-     - 20,886
-     - 6.57e-04
-     - 4.27e-03
-   * - 16-QAM
-     - 8
-     - down
-     - 12
-     - 241,715
-     - 6.66e-04
-     - 9.77e-04
-   * - 16-QAM
-     - 9
-     - up
-     - 13
-     - 153,842
-     - 6.90e-04
-     - 1.12e-02
-   * - 16-QAM
-     - 9
-     - down
-     - 14
-     - 647,258
-     - 7.29e-04
-     - 1.34e-03
-   * - 16-QAM
-     - 10
-     - up
-     - 14
-     - 348,019
-     - 6.73e-04
-     - 1.60e-02
-   * - 16-QAM
      - 10
      - down
-     - 10
-     - 784,785
-     - 6.52e-04
-     - 1.71e-03
+     - 893,116
+     - 1,048,574
+     - 4.97e-01
+     - 1.96e-01
    * - QPSK
      - 7
      - up
-     - 2
-     - 86
-     - 3.79e-04
-     - 1.71e-03
+     - 884,268
+     - 1,048,574
+     - 9.04e-01
+     - 5.62e-03
    * - QPSK
      - 7
      - down
-     - 2
-     - 1,851
-     - 3.96e-04
-     - 4.88e-04
+     - 991,816
+     - 1,048,574
+     - 9.57e-01
+     - 1.46e-03
    * - QPSK
      - 8
      - up
-     - 4
-     - 617,934
-     - 3.73e-04
-     - 0
+     - 967,470
+     - 1,048,574
+     - 9.56e-01
+     - 2.93e-03
    * - QPSK
      - 8
      - down
-     - 3
-     - 438,616
-     - 3.65e-04
-     - 7.32e-04
+     - 831,809
+     - 1,048,574
+     - 8.93e-01
+     - 8.30e-03
    * - QPSK
      - 9
      - up
-     - 3
-     - 650,197
-     - 3.83e-04
-     - 4.88e-04
+     - 835,757
+     - 1,048,574
+     - 8.94e-01
+     - 4.88e-03
    * - QPSK
      - 9
      - down
      - 3
      - 286,334
-     - 3.92e-04
-     - 1.47e-03
+     - 3.64e-04
+     - 7.32e-04
    * - QPSK
      - 10
      - up
-     - 3
-     - 842,118
-     - 3.74e-04
-     - 9.77e-04
+     - 6,230
+     - 933,959
+     - 5.01e-01
+     - 4.49e-02
    * - QPSK
      - 10
      - down
-     - 2
-     - 763
-     - 3.90e-04
-     - 7.32e-04
+     - 27,091
+     - 41,097
+     - 4.97e-01
+     - 4.88e-04
 
-With the fitted rate seed no burst lost the carrier, and the longest run was 14 symbols for 16-QAM and 4 for QPSK. The first 1024 payload symbols of some 16-QAM bursts have a BER of 1e-2 to 1.6e-2, while the gears from (3, 7) correct the error of ``r_seed``, and the whole payload stays between 6.3e-4 and 7.3e-4.
+The tracker loses the carrier in 3 of 8 16-QAM bursts (seed 9 in both directions and seed 10 downwards) and in 7 of 8 QPSK bursts, because the rate seed from two half-window means is too noisy (see the capture analysis). The 16-QAM bursts that hold the carrier keep runs of at most 10 symbols and a payload BER between 5.1e-4 and 5.6e-4. A study on an earlier model, whose preamble fitted a quadratic to the part-A phase over 96 symbols for ``r_seed``, lost no burst, with runs of at most 14 symbols for 16-QAM and 4 for QPSK. The RTL does not build that fit, and no make target repeats the study.
 
 Design review case
 ------------------
 
-For 16-QAM at L = 8 the continuous data path is held to the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset and gives 1.964e-3. The loss budget gives its parts. The four-pass look-ahead costs 8 % in BER against the decision-directed serial detector and the tracker adds 15 %, so the margin depends on the tracker's share (see the loss budget). The burst build has more margin (``acquisition``), because its tracking pair applies from the seed.
+For 16-QAM at L = 8 the continuous data path is held to the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset and gives 1.788e-3, which meets the limit by 10.6 %. The loss budget gives its parts. The four-pass look-ahead costs 8 % in BER against the decision-directed serial detector, and the tracker adds 4.2 %. The burst build has more margin (``acquisition``), because its tracking pair applies from the seed.
