@@ -87,13 +87,13 @@ Every figure below was produced by the make target named beside it. The performa
 | `SNR_ref`, 16-QAM / QPSK | | 16.97 dB / 10.35 dB | `theory` |
 | genie-aided serial detector at L = 8, Es/N0 at BER 1e-3, 16-QAM / QPSK | | 17.18 dB / 10.10 dB | `genie` |
 | block look-ahead against the serial detector at BER 1e-3, L = 8, 16-QAM / QPSK | stated, no limit | 0.10 dB / -0.06 dB | `lookahead` |
-| estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.07 dB / 0.01 dB | `penalty` |
-| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.13 / 1.08 times | `capture` |
-| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.07 / 1.13 times | `burst_capture` |
-| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 26 (9 of 16 sweeps above 16) / 5 | `chirp` |
+| estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.04 dB / 0.01 dB | `penalty` |
+| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.11 / 1.10 times | `capture` |
+| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.06 / 1.16 times | `burst_capture` |
+| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 24 (3 of 16 sweeps above 16) / 4 | `chirp` |
 | 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | carrier lost in 3 / 7 of 8 bursts | `burst_chirp` |
-| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.75e-3 and 1.79e-3 / 1.51e-3 and 1.47e-3 | `acquisition` |
-| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.96e-3 | `review` |
+| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.73e-3 and 1.77e-3 / 1.51e-3 and 1.48e-3 | `acquisition` |
+| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.042 times the bypassed block | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build, see `syn/README.rst` | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2 | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed | `formal` |
@@ -112,15 +112,15 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 
 | issue | reason |
 | --- | --- |
-| 16-QAM chirp target missed (`chirp`) | longest run 26, 9 of 16 sweeps above 16, seven of them ending by beat 40 while the tracker acquires. Before the rate is learned, the 8-beat lag alone leaves up to 0.04 Rs of residual, against a detector tolerance of about 0.008 Rs. The four-pass detector follows such a residual for longer than the three-pass one did (21 in 3 of 16 sweeps), so the target rests on a tracker that does not lag |
-| burst chirp target missed (`burst_chirp`) | the rate seed from two half-window means of part A is too noisy for the tracking gains, so the tracker loses the carrier in 3 of 8 16-QAM and 7 of 8 QPSK bursts. A fit of the rate to the unwrapped part-A phase is the likely cure and is not built |
-| burst build needs a `GAIN` write for its targets | the burst targets write `GAIN` = 0x0000_F762 (tracking gains from the seed). With the reset value the wide gears' noise falls on the whole short payload |
+| 16-QAM chirp target missed (`chirp`) | longest run 24, 3 of 16 sweeps above 16. Two of the runs (21 and 24) end by beat 34 in the acquisition gears, where the unswept runs make up to 32 symbols as well, so they come from the acquisition rather than the sweep. The third (17, seed 13 downwards) ends in beat 10463 under the tracking pair, and its cause is not found |
+| burst chirp target missed (`burst_chirp`) | the rate seed from two half-window means of part A is too noisy, so the tracker loses the carrier in 3 of 8 16-QAM and 7 of 8 QPSK bursts, and the 16-QAM bursts that hold it keep runs of at most 10 symbols. A quadratic fit to the part-A phase held every burst in a model study and is not built |
 | tests `middle_only`, `ring_mix_lead`, `ring_mix_start` | the specification and the model now follow the phase through middle-ring runs (pass-1 anchor) and set the amplitude for a start of middle and outer rings (lowered outer threshold of the refined sample), and a replay of every run of the three tests on the model decodes exactly. The tests still fail until the RTL implements the four-pass detector and the new envelope rule |
 | tests `burst_bubbles`, `burst_ring_subsets`, `burst_ring_mix` | the reliabilities of the first payload beats of 16-QAM bursts differ from the model, because the RTL envelope still runs the fast gain on burst beats 2 to 6, where the specification and the model now run it on beats 2 and 3 only. Only the first differences of each run were printed |
 | test `burst_short_payload` | the burst envelope took the guard after a short payload into the fast-gain sample of its last beat, about 20 % low, so middle-ring symbols there took the outer class and turned the pass-1 estimate of the symbols after them. The specification and the model now run the fast gain on burst beats 2 and 3 only, which lie inside the preamble. The RTL envelope still runs it on beats 2 to 6, so the RTL decodes the short payload ends wrongly and differs from the model |
 | test `burst_long_lead` | a `W_EST` read during 100 guard beats ahead of the first burst after reset returns 0xffa06742 where the model gives 0. The specification now keeps `W_EST` at 0 until the first burst-start beat after reset has passed the tracker, as the model does. The RTL tracker runs on the guard from reset and loads its `w` into `W_EST`, and the flag that would hold it is not built |
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
 | setup slack of both builds on two runs (`synth`) | the specification asks for no negative slack in two runs of each build, because slack moves by about 50 ps between runs. After the gate loop change one run of the burst build met the clock by 20.6 ps in the netlist report, with the register block's `BURST_COUNT` increment as its worst path, which the counters now split at their eighth bit. No whole-design run has been made since that split, and no second run of either build was made. One run of the continuous build missed the clock by 49.3 ps in the tracker's loop and by 25.4 ps in the envelope refinement, where the run before met it by 48.5 ps. The other paths listed before (the rate seed into the ramp, the preamble seed into the sync search, the envelope refinement) did not fail in that run |
+| performance targets hang under a parallel make | `make -j4` of all ten targets stopped running any model after the first targets ended, with every job slot held by a target whose points wait for a slot that only another target can free. With at most N - 1 targets side by side under `-jN` they run to the end |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
 | test `burst_saturated_roles` | a noise-free 16-QAM burst at +0.14 Rs with one polarization overdriven 1.5 times finds no sync, because its seed lands a quarter of Rs away (-0.099 Rs). The model agrees with the RTL, so both seed wrongly under clipping. The cause is not found |
 | clipped QPSK symbols | they still enter the tracker's pairs. The detector leaves every saturated symbol out of its taps, bases and anchor |
