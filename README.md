@@ -120,7 +120,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | test `burst_long_lead` | a `W_EST` read during 100 guard beats ahead of the first burst after reset returns 0xffa06742 where the model gives 0. The specification now keeps `W_EST` at 0 until the first burst-start beat after reset has passed the tracker, as the model does. The RTL tracker runs on the guard from reset and loads its `w` into `W_EST`, and the flag that would hold it is not built |
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
 | setup slack of both builds on two runs (`synth`) | the specification asks for no negative slack in two runs of each build, because slack moves by about 50 ps between runs. After the gate loop change one run of the burst build met the clock by 20.6 ps in the netlist report, with the register block's `BURST_COUNT` increment as its worst path, which the counters now split at their eighth bit. No whole-design run has been made since that split, and no second run of either build was made. One run of the continuous build missed the clock by 49.3 ps in the tracker's loop and by 25.4 ps in the envelope refinement, where the run before met it by 48.5 ps. The other paths listed before (the rate seed into the ramp, the preamble seed into the sync search, the envelope refinement) did not fail in that run |
-| performance targets hang under a parallel make | `make -j4` of all ten targets stopped running any model after the first targets ended, with every job slot held by a target whose points wait for a slot that only another target can free. With at most N - 1 targets side by side under `-jN` they run to the end |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
 | test `burst_saturated_roles` | a noise-free 16-QAM burst at +0.14 Rs with one polarization overdriven 1.5 times finds no sync, because its seed lands a quarter of Rs away (-0.099 Rs). The model agrees with the RTL, so both seed wrongly under clipping. The cause is not found |
 | clipped QPSK symbols | they still enter the tracker's pairs. The detector leaves every saturated symbol out of its taps, bases and anchor |
