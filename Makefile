@@ -22,7 +22,7 @@ RANDOM_INIT_SEED := 7
 
 include tools/tools.mk
 
-OPEN_TOOLS := verilator slang yosys sby eqy gcc g++ python3 timeout shuf
+OPEN_TOOLS := verilator slang yosys sby eqy gcc g++ python3 timeout shuf flock
 
 # test suites: top level, then the unit testbenches
 SUITES := top cfo msdd pream burst
@@ -66,8 +66,17 @@ COV_FLAGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
 # takes JOBS slots of its own otherwise. The scripts of the steps take slots the same way.
 sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
+# A top-level test binary takes up to 5 GB to verilate and 2 GB per compiler at 48 lanes, so the
+# builds go through two lanes of a lock with four compilers each, to keep the CI steps that run
+# beside them within the machine's memory.
+VL_BUILD_JOBS ?= 4
 VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
-  -CFLAGS -O0 --build-jobs $(JOBS) $(COV_FLAGS)
+  -CFLAGS -O0 --build-jobs $(VL_BUILD_JOBS) $(COV_FLAGS)
+top_VL_LOCK := 1
+cfo_VL_LOCK := 2
+msdd_VL_LOCK := 2
+pream_VL_LOCK := 1
+burst_VL_LOCK := 2
 
 .DELETE_ON_ERROR:
 .PHONY: all tools lint elab nomul test plan sim-builds mutants-draw mutants clean coverage
@@ -160,7 +169,7 @@ define verilator_build
 $(BUILD)/vl/$(1)/V$$($(1)_TOP): $$(RTL_SRC) $$(DV_SRC) $$(COV_SOURCES) $(BUILD)/vl/libmodel.a
 	@mkdir -p $$(@D)
 	rm -f $$@
-	$$(VERILATOR_BUILD) -f $$($(1)_VL_F) $$(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a -LDFLAGS -lm --top-module $$($(1)_TOP) \
+	flock $(BUILD)/vl/build$$($(1)_VL_LOCK).lock $$(VERILATOR_BUILD) -f $$($(1)_VL_F) $$(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a -LDFLAGS -lm --top-module $$($(1)_TOP) \
 	  -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 endef
 $(foreach suite,$(SUITES),$(eval $(call verilator_build,$(suite))))
