@@ -66,17 +66,13 @@ COV_FLAGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
 # takes JOBS slots of its own otherwise. The scripts of the steps take slots the same way.
 sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
-# A top-level test binary takes up to 5 GB to verilate and 2 GB per compiler at 48 lanes, so the
-# builds go through two lanes of a lock with four compilers each, to keep the CI steps that run
-# beside them within the machine's memory.
+# A top-level test binary holds up to 5 GB while it verilates and compiles, and each compiler
+# takes up to 3 GB at 48 lanes, so the builds and the 48-lane lint runs take one lock in turn,
+# with four compilers, to keep the CI steps that run beside them within the machine's memory.
 VL_BUILD_JOBS ?= 4
+VL_LOCK = flock $(BUILD)/verilator.lock
 VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
   -CFLAGS -O0 --build-jobs $(VL_BUILD_JOBS) $(COV_FLAGS)
-top_VL_LOCK := 1
-cfo_VL_LOCK := 2
-msdd_VL_LOCK := 2
-pream_VL_LOCK := 1
-burst_VL_LOCK := 2
 
 .DELETE_ON_ERROR:
 .PHONY: all tools lint elab nomul test plan sim-builds mutants-draw mutants clean coverage
@@ -104,7 +100,8 @@ lint-waivers:
 define lint_run
 lint-$(1)-$(2): tools $$($(1)_F)
 	@echo "lint $$($(1)_F) LANES=$(2) BURST=$$($(1)_BURST)"
-	@verilator --lint-only -Wall lint/verilator.vlt -f $$($(1)_F) --top-module $$(TOP) \
+	@mkdir -p $(BUILD)
+	@$(if $(filter 48,$(2)),$(VL_LOCK)) verilator --lint-only -Wall lint/verilator.vlt -f $$($(1)_F) --top-module $$(TOP) \
 	  -GLANES=$(2) -GBURST=$$($(1)_BURST)
 	@slang -f lint/slang.f -f $$($(1)_F) --top $$(TOP) -G LANES=$(2) -G BURST=$$($(1)_BURST) -q
 endef
@@ -169,7 +166,7 @@ define verilator_build
 $(BUILD)/vl/$(1)/V$$($(1)_TOP): $$(RTL_SRC) $$(DV_SRC) $$(COV_SOURCES) $(BUILD)/vl/libmodel.a
 	@mkdir -p $$(@D)
 	rm -f $$@
-	flock $(BUILD)/vl/build$$($(1)_VL_LOCK).lock $$(VERILATOR_BUILD) -f $$($(1)_VL_F) $$(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a -LDFLAGS -lm --top-module $$($(1)_TOP) \
+	$(VL_LOCK) $$(VERILATOR_BUILD) -f $$($(1)_VL_F) $$(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a -LDFLAGS -lm --top-module $$($(1)_TOP) \
 	  -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
 endef
 $(foreach suite,$(SUITES),$(eval $(call verilator_build,$(suite))))
