@@ -11,6 +11,7 @@ module pcr_amp
     input  polar_t [NUM_POL-1:0][   LANES-1:0]               polar_i,
     input  logic                                             slice_valid_i,
     input  logic   [NUM_POL-1:0][   LANES-1:0][NIBBLE_W-1:0] nibble_i,
+    input  logic                                             guard_i,
     output logic   [NUM_POL-1:0][   LANES-1:0]               sat_o,
     output logic                                             valid_o,
     output logic   [NUM_POL-1:0][SAMPLE_W-1:0]               sample_o,
@@ -111,7 +112,7 @@ module pcr_amp
   always_ff @(posedge clk_i) begin
     if (slice_valid_i) begin
       pick_q  <= pick_d;
-      any_1_q <= any_d;
+      any_1_q <= guard_i ? '0 : any_d;
     end
   end
 
@@ -284,6 +285,7 @@ module pcr_amp
 `endif
 
   `PCR_ASSERT(BesideSlicer, valid_q[LAT_SLICE] == slice_valid_i)
+  `PCR_ASSERT(GuardDropsSample, slice_valid_i && guard_i |=> any_1_q == '0)
   `PCR_ASSERT(CodesLegal, stage_valid_q[1] |-> codes_legal)
   `PCR_ASSERT(SampleExact, stage_valid_q[3] |-> sample_d == sample_plain_q)
   `PCR_ASSERT_KNOWN(ValidKnown, valid_o)

@@ -414,6 +414,7 @@ module pcr_ingress
 
   // burst gate, burst settings and the saturation count of the burst
   logic burst_open;
+  logic burst_guard;
   logic burst_first_q;
   logic burst_start_q;
   logic gate_close_q;
@@ -510,6 +511,9 @@ module pcr_ingress
       assign open_lane = opening_lane;
     end
 
+    // the guard ahead of an opening above lane 0 sits in the samples of the start beat
+    assign burst_guard = burst_open && open_lane != '0;
+
     assign sat_total = (BURST_SAT_W + 1)'(burst_sat_q) + (BURST_SAT_W + 1)'(beat_sat_q[LAST-1]);
     assign beat_modulation = burst_open ? beat_settings_q[LAST-1].modulation :
         burst_settings_q.modulation;
@@ -543,6 +547,7 @@ module pcr_ingress
     end
   end else begin : g_continuous
     assign burst_open = 1'b0;
+    assign burst_guard = 1'b0;
     assign burst_first_q = 1'b0;
     assign burst_start_q = 1'b0;
     assign gate_close_q = 1'b0;
@@ -577,6 +582,7 @@ module pcr_ingress
       .update_i    (valid_q[LAST-1]),
       .clear_i     (first_q[LAST-1] || burst_open),
       .burst_i     (burst_open),
+      .guard_i     (burst_guard),
       .qpsk_i      (beat_modulation == MOD_QPSK),
       .dd_valid_i  (dd_valid_i),
       .dd_sample_i (dd_sample_i),

@@ -16,6 +16,7 @@ module pcr_ingress_envelope
     input  logic                                        update_i,
     input  logic                                        clear_i,
     input  logic                                        burst_i,
+    input  logic                                        guard_i,
     input  logic                                        qpsk_i,
     input  logic                                        dd_valid_i,
     input  logic [NUM_POL-1:0][SAMPLE_W-1:0]            dd_sample_i,
@@ -221,7 +222,8 @@ module pcr_ingress_envelope
     assign beat_sample = qpsk_q || (burst_q && !clipped[pol]) ? blind[pol] : refined[pol];
     assign load_sample = qpsk_i || (burst_d && !clipped[pol]) ? blind[pol] : refined[pol];
     assign sample = !next_decided_q ? beat_sample : next_lag_q ? head[ENTRY_W*pol+:SAMPLE_W] : '0;
-    assign present = decided ? lag_reached && head[ENTRY_W*pol+SAMPLE_W] : any_usable[pol];
+    assign present = decided ? lag_reached && head[ENTRY_W*pol+SAMPLE_W] :
+        any_usable[pol] && !guard_i;
     assign target = {sample, 4'b0000};
     assign blind_target = {load_sample, 4'b0000};
     assign state = state_q[pol];
@@ -291,6 +293,7 @@ module pcr_ingress_envelope
       target  = (STATE_W + 2)'(chosen) <<< 4;
       state   = (STATE_W + 2)'(state_q[pol]);
       present = decided ? lag_reached && head[ENTRY_W*pol+SAMPLE_W] : any_usable[pol];
+      if (guard_i) present = 1'b0;
       if (!present) state_plain[pol] = load ? '0 : STATE_W'(state);
       else if (load) state_plain[pol] = STATE_W'(target);
       else if (fast) state_plain[pol] = STATE_W'(state + ((target - state) >>> 2));
@@ -321,6 +324,7 @@ module pcr_ingress_envelope
 
 `endif
 
+  `PCR_ASSERT(GuardOnBurstLoad, update_i && guard_i |-> clear_i && burst_i)
   `PCR_ASSERT(UpdateExact, update_i |-> state_d == state_plain)
   `PCR_ASSERT(
       ModeOfIndex,

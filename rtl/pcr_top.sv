@@ -82,6 +82,7 @@ module pcr_top
   logic                                                  amp_valid;
   logic        [NUM_POL-1:0][SAMPLE_W-1:0]               amp_sample;
   logic        [NUM_POL-1:0]                             amp_present;
+  logic                                                  amp_guard;
 
   pcr_regs #(
       .LANES(LANES),
@@ -274,6 +275,9 @@ module pcr_top
       .sb_o    (slice_sb)
   );
 
+  // a burst that opens above lane 0 gives its start beat no decided sample
+  assign amp_guard = BURST && slice_sb.first && slice_sb.burst.open_lane != '0;
+
   pcr_amp #(
       .LANES(LANES)
   ) u_amp (
@@ -283,6 +287,7 @@ module pcr_top
       .polar_i      (msdd_polar),
       .slice_valid_i(slice_valid),
       .nibble_i     (slice_nibble),
+      .guard_i      (amp_guard),
       .sat_o        (slice_sat),
       .valid_o      (amp_valid),
       .sample_o     (amp_sample),
