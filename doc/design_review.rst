@@ -349,7 +349,7 @@ A second read of the landed RTL, tests and documents found the cases below. Rows
    * - R-5
      - In a burst starting on lane 47, lanes 0 to 46 of the burst-start beat brought guard into the first beat's taps, tracker pairs, preamble agreements and envelope sample. The seed and the second envelope load hid it at the ports, so the noise-free tests passed.
      - minor
-     - The lanes ahead of the gate-opening symbol enter no estimate, exactly as if they had zero magnitude (burst chapter). The sideband carries the opening lane to the tracker, the preamble unit, the detector and the envelope, which do not use it yet, as the known issues list.
+     - The lanes ahead of the gate-opening symbol enter no estimate, exactly as if they had zero magnitude (burst chapter). The sideband carries the opening lane to the tracker, the detector, the envelope update and ``pcr_amp``, which use it. The preamble unit does not use it.
      - ``burst_start_lanes``, ``burst_open_lanes``, ``burst_lane47``
    * - R-6
      - Clipped QPSK symbols and clipped middle-ring taps of passes 2 and 3 still entered the tracker's pairs and the detector's taps, although the envelope left them out.

@@ -198,16 +198,16 @@ Blind sample
   Stage 5 reduces the substituted estimates to a carry-save pair in nine levels of 3:2 counters. Stage 6 multiplies the pair by 57*48/LANES in ``pcr_ingress_scale``, which writes the constant in non-adjacent form, enters subtracted rows inverted and adds their +1 corrections as one constant operand. One 22 bit adder then gives ``57*S``, and bits 20 to 6 are ``u``. Stages 7 to 14 only hold ``u``.
 
 Refined sample
-  Stage 5 also reduces the threshold terms, which take the own estimate of a saturated lane and the substituted one otherwise, and registers whether the beat has a saturated symbol. Stage 6 forms ``S`` with a 22 bit adder and the first thresholds with ``pcr_ingress_scale`` and one 24 bit adder each. Each step then takes three stages. The first compares every lane with the two thresholds and reduces the masked estimates of ``A_in`` and ``A_out`` (16 bits at 48 lanes) to five rows each in six levels of counters. The second scales ``S``, ``A_in`` and ``A_out`` by 107, 136 and 26 (times 48/LANES) and compresses the scaled rows, the ``A_out`` rows inverted with 2 added, to one pair. With the masked sums reduced to pairs, the compares and nine levels missed the clock by 112 ps in a synthesis of the burst ingress at 48 lanes (``make synth-one`` with ``TOP=pcr_ingress``), and the reduction to five rows has not been synthesized yet. The third adds the pair on 24 bits and limits bits 23 to 7 to 32767. Stage 10 forms the three thresholds of the second step from ``v1`` (factors 294, 473 and 426) with one 24 bit adder each. The second step runs twice side by side, with the midway outer threshold (473) and with the lower one (426), on the same inner threshold. Its compare stage also registers whether any lane reaches the midway threshold, and that flag selects between the two results as they leave stage 13, behind the sample registers. The substituted estimates are copied from stage 5 to stage 10 for the compares (5,760 bits of flops at 48 lanes). The gate finds the opening lane in stage 9, after the substitution and the lane sums, so the algorithm takes no sample at all on a burst-start beat that opens above lane 0. That rule needs the opening lane at the update and in ``pcr_amp`` and is not built yet (a known issue of the README).
+  Stage 5 also reduces the threshold terms, which take the own estimate of a saturated lane and the substituted one otherwise, and registers whether the beat has a saturated symbol. Stage 6 forms ``S`` with a 22 bit adder and the first thresholds with ``pcr_ingress_scale`` and one 24 bit adder each. Each step then takes three stages. The first compares every lane with the two thresholds and reduces the masked estimates of ``A_in`` and ``A_out`` (16 bits at 48 lanes) to five rows each in six levels of counters. The second scales ``S``, ``A_in`` and ``A_out`` by 107, 136 and 26 (times 48/LANES) and compresses the scaled rows, the ``A_out`` rows inverted with 2 added, to one pair. With the masked sums reduced to pairs, the compares and nine levels missed the clock by 112 ps in a synthesis of the burst ingress at 48 lanes (``make synth-one`` with ``TOP=pcr_ingress``), and the reduction to five rows has not been synthesized yet. The third adds the pair on 24 bits and limits bits 23 to 7 to 32767. Stage 10 forms the three thresholds of the second step from ``v1`` (factors 294, 473 and 426) with one 24 bit adder each. The second step runs twice side by side, with the midway outer threshold (473) and with the lower one (426), on the same inner threshold. Its compare stage also registers whether any lane reaches the midway threshold, and that flag selects between the two results as they leave stage 13, behind the sample registers. The substituted estimates are copied from stage 5 to stage 10 for the compares (5,760 bits of flops at 48 lanes). The gate finds the opening lane in stage 9, after the substitution and the lane sums, so the samples of a burst-start beat that opens above lane 0 contain the guard ahead of the opening. The update and ``pcr_amp`` drop them.
 
 Burst events
-  The gate decides in stage 9. Its opening, close and close lane travel with their beat to stage 14, so the burst start clears the envelope on its own beat. ``burst_start_o`` and ``gate_o`` keep the gate's timing.
+  The gate decides in stage 9. Its opening, opening lane, close and close lane travel with their beat to stage 14, so the burst start clears the envelope on its own beat. The guard input of the update is the opening of the beat with a lane other than 0, formed there from these registers. ``burst_start_o`` and ``gate_o`` keep the gate's timing.
 
 Update
-  Stage 15 keeps the 19 bit state ``E`` per polarization and a beat index that counts valid beats from the clear and stops at ``ENV_LAG``. The clear is beat 0 of a run or the burst start of the gate. The fast gain runs on beats 1 to 5 of a run, and on beats 2 and 3 of a burst, which loads on its beats 0 and 1. The beat sample is ``u`` for QPSK and for a burst beat of 16-QAM without a saturated symbol, and ``v`` otherwise. Only a clear can change the mode that the index gives, the burst flag or the modulation, so each update registers them for the next beat. The sample in front of the adders is selected by these registered copies alone, and the clear, the burst flag of the gate and the modulation of the beat select only the loaded value after the adders. With the live burst flag in front of the adders, a synthesis of the envelope alone (``make synth-one TOP=pcr_ingress_envelope RTL_F=rtl/pcr_ingress_envelope.f SYN_SDC=syn/pcr_ingress_envelope.sdc SYN_PARAMS='LANES=48 BURST=1'``, which puts 333 ps on every input) missed the clock by 156 ps from the clear, and with the live modulation by 169 ps. With the registered copies it met with 20.5 ps to spare in the netlist report, on the update from ``next_decided_q``, and the refinement's compare stage had 33 ps. The update ``E + ((U - E) >>> g)`` is written as ``(U + (2^g - 1)*E) >> g``, which equals it for integers. Each gain has one level of 3:2 counters on ``U``, ``E << g`` and ``~E`` and one adder with carry-in 1, 21 bits for ``g`` = 2 and 24 bits for ``g`` = 5, and the mode selects among the load, the two sums and the held state. ``sb_o.env`` is bits 18 to 7 of the state.
+  Stage 15 keeps the 19 bit state ``E`` per polarization and a beat index that counts valid beats from the clear and stops at ``ENV_LAG``. The clear is beat 0 of a run or the burst start of the gate. The fast gain runs on beats 1 to 5 of a run, and on beats 2 and 3 of a burst, which loads on its beats 0 and 1. The beat sample is ``u`` for QPSK and for a burst beat of 16-QAM without a saturated symbol, and ``v`` otherwise. Only a clear can change the mode that the index gives, the burst flag or the modulation, so each update registers them for the next beat. The sample in front of the adders is selected by these registered copies alone, and the clear, the burst flag of the gate and the modulation of the beat select only the loaded value after the adders. With the live burst flag in front of the adders, a synthesis of the envelope alone (``make synth-one TOP=pcr_ingress_envelope RTL_F=rtl/pcr_ingress_envelope.f SYN_SDC=syn/pcr_ingress_envelope.sdc SYN_PARAMS='LANES=48 BURST=1'``, which puts 333 ps on every input) missed the clock by 156 ps from the clear, and with the live modulation by 169 ps. With the registered copies it met with 20.5 ps to spare in the netlist report, on the update from ``next_decided_q``, and the refinement's compare stage had 33 ps. The update ``E + ((U - E) >>> g)`` is written as ``(U + (2^g - 1)*E) >> g``, which equals it for integers. Each gain has one level of 3:2 counters on ``U``, ``E << g`` and ``~E`` and one adder with carry-in 1, 21 bits for ``g`` = 2 and 24 bits for ``g`` = 5, and the mode selects among the load, the two sums and the held state. The guard clears the usable flag of a load, so a burst-start beat that opens above lane 0 loads 0 and the load of the next beat sets the envelope. The guard reaches that final select and never the adders. ``sb_o.env`` is bits 18 to 7 of the state.
 
 Decision-directed samples
-  ``pcr_amp`` sits beside the slicer. It carries ``rho`` and the saturation and zero flags of every symbol through ``LAT_SLICE`` stages, in step with the slicer, and then has ``LAT_AMP`` = 4 stages of its own: the ring of the slicer's nibble with the substitution, three masked lane sums of ``rho`` per polarization as carry-save pairs, the weighted sum ``181*P_in + 81*P_mid + 60*P_out`` (each factor times 48/LANES) as a carry-save pair, and one 24 bit adder with the shift by 6 and the limit at 32767. The weighted sum and its adder in one stage missed the clock by 114 ps (continuous build) and 153 ps (burst build) in ``make synth``. It also hands the delayed saturation flags to the output formatter, which clears the reliability of those symbols.
+  ``pcr_amp`` sits beside the slicer. It carries ``rho`` and the saturation and zero flags of every symbol through ``LAT_SLICE`` stages, in step with the slicer, and then has ``LAT_AMP`` = 4 stages of its own: the ring of the slicer's nibble with the substitution, three masked lane sums of ``rho`` per polarization as carry-save pairs, the weighted sum ``181*P_in + 81*P_mid + 60*P_out`` (each factor times 48/LANES) as a carry-save pair, and one 24 bit adder with the shift by 6 and the limit at 32767. The weighted sum and its adder in one stage missed the clock by 114 ps (continuous build) and 153 ps (burst build) in ``make synth``. It also hands the delayed saturation flags to the output formatter, which clears the reliability of those symbols. For the beat with ``sb.first`` and a nonzero ``sb.burst.open_lane`` at the slicer output, the top asserts ``guard_i``, and the first stage registers the beat as having no usable symbol, so ``present_o`` is low and the update of beat ``ENV_LAG`` of the burst holds the envelope. The continuous build ties the guard low.
 
 Queue
   A sample returns to the envelope ``RETURN`` = ``LAT_CORDIC`` + ``LAT_DELAY`` (burst build only) + ``LAT_CFO`` + ``LAT_MSDD`` + ``LAT_SLICE`` + ``LAT_AMP`` + 1 - ``LAT_SIDEBAND`` clocks after the update of its beat. It waits in a queue of ``ENV_LAG`` entries (72 entries of two 16 bit samples with their usable bit, 2,304 bits of flops behind the memory wrapper) until the update of the beat ``ENV_LAG`` valid beats later pops it. The read address runs one pop ahead, so the head is registered before its beat arrives. The envelope stops elaboration unless ``ENV_LAG`` is at least ``RETURN`` + 2. Because of that, the entry that a pop needs was written at least two clocks earlier whatever the bubbles, and the queue never holds more than ``ENV_LAG`` entries. A clear empties the queue and drops every sample that returns within ``RETURN`` - 1 clocks after it, because those samples belong to beats before the clear. The queue is read on every beat from ``ENV_LAG`` on and in QPSK too, so the pointers never depend on the modulation.

@@ -125,7 +125,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | test `burst_saturated_roles` | a noise-free 16-QAM burst at +0.14 Rs with one polarization overdriven 1.5 times finds no sync, because its seed lands a quarter of Rs away (-0.099 Rs). The model agrees with the RTL, so both seed wrongly under clipping. The cause is not found |
 | clipped QPSK symbols | they still enter the tracker's pairs. The detector leaves every saturated symbol out of its taps, bases and anchor |
 | a burst starting on lane 47 | lanes 0 to 46 of its first beat still enter the tracker beat. The detector leaves the lanes below `sb.burst.open_lane` out, but nothing drives that field yet |
-| envelope of a burst that opens above lane 0 | the algorithm takes no envelope sample on such a burst-start beat, so its load gives 0, and no decision-directed sample from it. The RTL still takes both, because the opening lane reaches neither the envelope update nor `pcr_amp`, so such a burst can differ from the model in the envelope of its first beats |
 | detector timing at full size | the four-pass `pcr_msdd` alone misses 1667 ps by 142.8 ps in the netlist report (114 endpoints: the sideband into the stage-1 anchor prefix, and the first stage of the normalizations), while the estimate of the layout meets it by 4 ps (`make synth-one TOP=pcr_msdd RTL_F=rtl/pcr_msdd.f SYN_SDC=syn/pcr_msdd.sdc SYN_PARAMS='LANES=48 POL=0'`) |
 | mutant table holds 27 rows | rows 32 to 34 left with the three-pass detector, and three rows must be drawn to take their places |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
