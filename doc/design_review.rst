@@ -329,13 +329,13 @@ A second read of the landed RTL, tests and documents found the cases below. Rows
    * - R-1
      - A ``W_EST`` read during 100 guard beats ahead of the first burst after reset returned 0xffa06742 where the model gave 0. The burst chapter defined ``w`` only from a burst-start beat on, and the RTL let the tracker run on guard from reset and show its ``w``.
      - minor
-     - The burst chapter now states that ``W_EST`` keeps its reset value until the first burst-start beat after reset has passed the tracker, as the model did, and that every accepted beat updates it from then on.
-     - ``burst_long_lead`` (listed as failing until the RTL holds ``W_EST``)
+     - The burst chapter now states that ``W_EST`` keeps its reset value until the first burst-start beat after reset has passed the tracker, as the model did, and that every accepted beat updates it from then on. The tracker holds its ``W_EST`` register until the first beat that carries ``first`` has reached its output stage.
+     - ``burst_long_lead``
    * - R-2
      - The last two symbols of a noise-free 24-symbol 16-QAM payload decoded wrongly. The burst envelope ran with the fast gain on burst beats 2 to 6, each beat taking its own sample. A payload that ended early in beat 5 or 6 put the guard after its last symbol into that sample, 38 guard lanes of 48 pulled the envelope about 20 % low, the middle-ring symbols of the beat took the outer class, and as diagonal taps 26.6° off they turned the pass-1 estimate of the symbols after them.
      - serious
      - The burst build runs the fast gain on beats 2 and 3 only, which lie inside the preamble whenever the gate opens within the first 64 preamble symbols, so no load or fast sample holds payload or guard. The lanes after the last payload symbol are kept out of every estimate that acts on the payload or the report (burst chapter).
-     - ``burst_short_payload`` (payloads of 1, 2, 24, 47, 48 and 49 symbols ending on lanes 0, 1, 23, 46 and 47), listed as failing until the RTL envelope follows
+     - ``burst_short_payload`` (payloads of 1, 2, 24, 47, 48 and 49 symbols ending on lanes 0, 1, 23, 46 and 47), with the envelope of the four-pass branch
    * - R-3
      - The burst build missed 600 MHz by 46.5 ps over 30 endpoints after two rounds of retiming. The worst path was the gate's count loop, which compared the count register with a table entry per lane, and the report counters were among the rest.
      - serious
@@ -354,7 +354,7 @@ A second read of the landed RTL, tests and documents found the cases below. Rows
    * - R-6
      - Clipped QPSK symbols and clipped middle-ring taps of passes 2 and 3 still entered the tracker's pairs and the detector's taps, although the envelope left them out.
      - minor
-     - Only usable symbols enter an estimate (algorithm chapter, flags). A saturated symbol keeps only its place as the quadrant reference of its successor. The tracker and the detector do not follow the rule yet, which the known issues list.
+     - Only usable symbols enter an estimate (algorithm chapter, flags). A saturated symbol keeps only its place as the quadrant reference of its successor. The tracker and the detector follow the rule, and the preamble unit keeps saturated symbols in its agreements (burst chapter).
      - ``saturated_roles``, ``burst_saturated_roles`` (listed as failing on a seed a quarter of Rs away under clipping), ``saturation_exact``, ``burst_clipped_pol``
    * - R-7
      - The specification gave no start symbol for exact decoding at an offset from ``INIT_OFFSET``, and the tests started their check at beat 96 by choice.
@@ -376,6 +376,11 @@ A second read of the landed RTL, tests and documents found the cases below. Rows
      - minor
      - The CI steps run side by side under one ``-j`` and share its job slots with the test runner, the mutant runner and the performance targets, whose independent points run side by side with the same output. Lint and the elaboration checks run per build. Each Verilator binary is built once per suite. The simulator compiles in every run and keeps nothing in its cache folder, so its parallel runs share nothing there.
      - ``.ci/run``, ``doc/verification/plan.rst`` (CI time)
+   * - R-11
+     - ``pcr_ingress_envelope.sv`` had 664 lines of logic, past the house limit of about 600.
+     - minor
+     - The blind and refined samples moved to ``pcr_ingress_sample.sv``, and the lagged return and the update stay in ``pcr_ingress_envelope.sv``. The update adders now see only registered selects, which took the envelope alone from -156.5 ps to +20.5 ps in a synthesis of the unit.
+     - ``make lint``, every top-level test
 
 Review of the frequency and look-ahead redesign
 -----------------------------------------------
