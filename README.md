@@ -94,15 +94,15 @@ Every figure below was produced by the make target named beside it. The performa
 | 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | carrier lost in 3 / 7 of 8 bursts | `burst_chirp` |
 | burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.73e-3 and 1.77e-3 / 1.51e-3 and 1.48e-3 | `acquisition` |
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.042 times the bypassed block | `review` |
-| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build, see `syn/README.rst` | `synth` |
-| size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2 | `synth` |
+| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build on the RTL before the tracker and detector redesign, none on the current RTL (`syn/README.rst`) | `synth` |
+| size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2, on the RTL before the redesign | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed | `formal` |
-| layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +178.2 ps and +24.5 ps / +174.7 ps and +22.7 ps | `pnr` |
-| layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +864.8 ps and +62.1 ps / +824.4 ps and +56.5 ps | `pnr` |
-| layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 163,465, 22,620 um2, 46.9 % / 209,123, 29,387 um2, 47.1 % | `pnr` |
-| layout at 4 lanes, router DRC violations and unrouted nets, both builds | none | 0 and 0 / 0 and 0 | `pnr` |
-| routed netlist at 4 lanes against its RTL, continuous / burst build | proved, exit 0 | proved (1,658 s) / proved (2,663 s), one thread each | `pnr` |
-| synthesized netlist at 4 lanes from X, one top-level test, continuous (`smoke`) / burst (`burst_basic`) | test passes, control outputs known out of reset | passed, known on 311 / 1,359 edges | `pnr` |
+| layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +178.2 ps and +24.5 ps / +174.7 ps and +22.7 ps, on the RTL before the redesign | `pnr` |
+| layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +864.8 ps and +62.1 ps / +824.4 ps and +56.5 ps, on the RTL before the redesign | `pnr` |
+| layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 163,465, 22,620 um2, 46.9 % / 209,123, 29,387 um2, 47.1 %, on the RTL before the redesign | `pnr` |
+| layout at 4 lanes, router DRC violations and unrouted nets, both builds | none | 0 and 0 / 0 and 0, on the RTL before the redesign | `pnr` |
+| routed netlist at 4 lanes against its RTL, continuous / burst build | proved, exit 0 | proved (1,658 s) / proved (2,663 s), one thread each, on the RTL before the redesign | `pnr` |
+| synthesized netlist at 4 lanes from X, one top-level test, continuous (`smoke`) / burst (`burst_basic`) | test passes, control outputs known out of reset | passed, known on 311 / 1,359 edges, on the RTL before the redesign | `pnr` |
 | mutants | 30 rows, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every point hit | 99.1 % lines, 97.2 % branches; three points short on that run, hit since by a new test and a fix of the cover code (`doc/verification/plan.rst`) | `coverage` |
 
