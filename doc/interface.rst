@@ -104,9 +104,9 @@ The burst build delivers only the payload of each burst, as the burst chapter de
    * - build
      - clocks
    * - continuous
-     - ``LATENCY_CONT`` = 55
+     - ``LATENCY_CONT`` = 61
    * - burst
-     - ``LATENCY_BURST`` = 65, for beats that are delivered
+     - ``LATENCY_BURST`` = 71, for beats that are delivered
 
 Runs and settings
 -----------------
