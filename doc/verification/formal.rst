@@ -8,7 +8,7 @@ Checkers and harnesses
 
 Every property is written twice in its checker. The formal form is a clocked ``assert property`` of one expression, which is all that the proof front end accepts, with the registers that the expression needs kept in the checker. The concurrent form beside it uses implication and delays and is compiled only outside the proofs. The checkers are bound into the design by ``dv/formal/pcr_bind_*.sv``, which the testbench file lists include through ``dv/formal/pcr_checks.f``, so both forms also run in the simulator in every top-level test and in the tracker's unit testbench. The isolation checkers of the burst build are bound through ``dv/formal/pcr_checks_burst.f``, which only the burst testbench lists, because their units exist only in that build. A checker reads the ports of its unit and, where a property is about internal state, the named registers of that state.
 
-The harnesses (``pcr_*_formal.sv``) exist only for the proofs. They drive every input freely and add the assumptions below, and some add induction lemmas, which are assertions on internal state that make the property inductive. A lemma is proved like any other assertion and has no concurrent form. The isolation miters are harnesses as well. Their property compares two copies of a unit, so it has no form that a testbench could bind to the one copy it holds, and it does not run in the simulator.
+The harnesses (``pcr_*_formal.sv``) exist only for the proofs. They drive every input freely and add the assumptions below, and some add induction lemmas, which are assertions on internal state that make the property inductive. A lemma is proved like any other assertion and has no concurrent form, except in the gate checker, which holds its lemmas itself and runs them in the simulator like its property. The isolation miters are harnesses as well. Their property compares two copies of a unit, so it has no form that a testbench could bind to the one copy it holds, and it does not run in the simulator.
 
 .. list-table:: Assumptions
    :header-rows: 1
@@ -95,7 +95,7 @@ Proofs
    * - ``isolation_gate.sby``
      - ``pcr_ingress_gate``
      - none
-     - k-induction, depth 4, unbounded
+     - k-induction, depth 6, unbounded
      - the gate's count at an opening
    * - ``isolation_pream.sby``
      - ``pcr_pream_detect`` and ``pcr_pream_sync``
@@ -140,7 +140,7 @@ Burst isolation
        - loaded from the opening beat alone, so the sideband of the first beat carries that beat's saturation count and settings (the lane alignment comes from the run)
        - ``start_clear`` of ``pcr_isolation_ingress_check``
      * - ``pcr_ingress_gate``
-       - ``count_q``
+       - ``gap_q``
        - restarts from zero at the opening lane, so it counts the quiet lanes after that lane and none before it
        - ``count_restarts`` of ``pcr_isolation_gate_check``
      * - ``pcr_ingress_gate``
@@ -188,20 +188,22 @@ Burst isolation
 
   The gate property needs its own walk of the beat. The proof front end leaves the gate's own checking code undriven (``mask_opening``, ``loud_6_q`` and the other signals set inside ```ifndef SYNTHESIS``), so the checker keeps its own copies of the loud and quiet flags of stage 6 and walks the lanes of the beat from the gate state and the registered loud and quiet flags, finds the opening lane and counts the quiet lanes after it.
 
+  The gate holds the count as a gap, ``GATE_HOLD`` less the count, against the hold of the beat in stage 8 (``reach_base_8_q``), so the checker reads the count as ``reach_base_8_q - gap_q`` before the beat and ``reach_after_q - gap_d`` after it. The property alone is not inductive, because a free start state can hold a gap that stands for a negative count or for one past the 17 bits of the checker's walk. Two lemmas close it. ``mode_lemma`` keeps the state out of the unused encoding. ``count_lemma`` keeps the count, taken on the 19 bits of the gap, between 0 and 2^17 - 1. ``reach_base_8_q`` has no reset, so until the first beat after a reset has loaded it the lemma asks instead for the gap to hold its reset value of zero. The checker follows that load with a flag of its own. Both lemmas also have concurrent forms (``ModeLegal``, ``CountInRange``) and run in every burst test. With them the property is inductive at depth 6. At depth 5 the induction step fails on ``count_lemma``, because the stage registers of the beat are then not all fixed by the clocks inside the window. Without the lemmas the induction step failed at depths 4, 8 and 16, and PDR had not finished after 14 minutes.
+
   A cut is issued at the ingress in the slot after the last beat of its run and takes as many clocks to the egress as a beat does (``CUT_DELAY`` of ``pcr_egress`` against the latency that ``latency_burst.sby`` proves), so the order of cuts and beats is kept. That part is argued from the RTL and not proved. ``isolation_cut.sby`` proves on the whole burst build that no cut reaches the egress in the slot of a beat. A cut that is still on its way when a burst's first beat reaches the egress was therefore issued after that beat was accepted, by a disable that ends the burst which has just started. The egress miter states this as an assumption and no longer assumes that no cut is on its way at a burst start. The cut input of both copies is free before the join and shared after it.
 
   The egress miter holds two copies of ``pcr_egress`` in the burst build. Both start from any state without a reset and take different inputs until the solver chooses a burst-start beat. From that beat on the second copy is driven from the inputs of the first, so the logic after the join is shared. Every output of both copies must then be equal from the clock in which the burst-start beat leaves, the delivered beats, markers and pushed reports included, so no egress state from before the burst-start beat reaches the next burst.
 
   The slicer miter holds two copies of ``pcr_slice`` that share every input. Neither copy is reset and each starts from its own free state, which stands for any two histories before the burst. The first clock carries a burst-start beat, which is a valid beat with ``first`` set, as the slicer sees it. Every output of both copies must be equal from the clock in which that beat leaves, ``LAT_SLICE`` clocks later, whether the output is valid or not. The burst-start beat loads each stage of the pipeline as it passes, so the induction lemmas state that from then on each stage holds the same contents in both copies. The only state carried from beat to beat is the zero flag of the last lane (``last_zero_q``), which the burst-start beat does not read and overwrites, and a lemma states that it is equal in both copies from the next clock. Two more lemmas tie the valid bits of each stage to the position of the burst-start beat. With these lemmas the property is inductive at depth 2, so the proof holds for a burst of any length. A copy of the slicer in which lane 0 reads ``last_zero_q`` on the burst-start beat too fails the proof, on the lemma of the first stage.
 
-  Copies of the RTL with one clear taken out fail these proofs, each on the property named: the egress without the burst-start multiplexer of its mode or of its symbol index (``start_clear``), the sync search reading its step history on a first beat (``sync_history_clear``), the detector reading its agreement tails on a first beat (``detect_stage3_clear``), the ingress adding the opening beat's saturation count to that of the burst before (``start_clear``, a counterexample of 18 clocks found by bounded checking) and the gate adding the carried count at an opening from the wait state (``count_restarts``, by bounded checking). Before the gate's checker kept its own copies of the loud and quiet flags, it read the gate's copies, which the proof front end leaves undriven, and bounded checking found a false counterexample.
+  Copies of the RTL with one clear taken out fail these proofs, each on the property named: the egress without the burst-start multiplexer of its mode or of its symbol index (``start_clear``), the sync search reading its step history on a first beat (``sync_history_clear``), the detector reading its agreement tails on a first beat (``detect_stage3_clear``), the ingress adding the opening beat's saturation count to that of the burst before (``start_clear``, a counterexample of 18 clocks found by bounded checking) and the gate adding the carried count at an opening from the wait state (``count_restarts``, by bounded checking, before the gate was retimed). On the retimed gate, a copy that counts the quiet lanes after the reached lane instead of after the opening lane fails ``count_restarts`` in the induction step at depth 6. Before the gate's checker kept its own copies of the loud and quiet flags, it read the gate's copies, which the proof front end leaves undriven, and bounded checking found a false counterexample.
 
   A unit that gets its own isolation property follows the same pattern: a checker ``pcr_isolation_<unit>_check`` with both forms of each property, a bind in ``dv/formal/pcr_bind_isolation_<unit>.sv`` listed in ``pcr_checks_burst.f``, and a proof that drives the unit's inputs freely. The preamble seed (``pcr_pream_seed``) sits between the two preamble units of ``isolation_pream.sby`` and adds its registers there.
 
 Results
 -------
 
-The last run of ``make -j2 formal`` took the tree of commit 6d4c793 on a machine shared with other jobs, at a load average of about 30 on its 8 cores, so the times are several times those of a free machine (``isolation_ingress.sby`` took 69 s in an earlier run at a lower load). Every proof passed, every cover point was reached and no proof read an undriven wire. The run took 3,592 s of wall time and 1,322 s of CPU time. The times below are from that run. Before it, ``isolation_egress.sby`` with the cuts excluded at a burst start took 26 s.
+The last run of ``make -j2 formal`` took the tree of commit 6d4c793 on a machine shared with other jobs, at a load average of about 30 on its 8 cores, so the times are several times those of a free machine (``isolation_ingress.sby`` took 69 s in an earlier run at a lower load). Every proof passed, every cover point was reached and no proof read an undriven wire. The run took 3,592 s of wall time and 1,322 s of CPU time. The times below are from that run. Before it, ``isolation_egress.sby`` with the cuts excluded at a burst start took 26 s. The row of ``isolation_gate.sby`` is from a later run of that proof alone (``make formal-isolation_gate``) on the retimed gate, with its induction lemmas, which took 60 s of wall time and 27 s of CPU time while other jobs loaded the machine.
 
 .. list-table::
    :header-rows: 1
@@ -244,7 +246,7 @@ The last run of ``make -j2 formal`` took the tree of commit 6d4c793 on a machine
      - 1059
    * - ``isolation_gate.sby``
      - pass, cover reached
-     - 136
+     - 60
    * - ``isolation_pream.sby``
      - pass, covers reached
      - 353

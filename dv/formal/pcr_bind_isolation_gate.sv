@@ -14,7 +14,9 @@ bind pcr_ingress_gate pcr_isolation_gate_check #(
     .open_i   (open_now),
     .mode_i   (mode_q),
     .count_q_i(COUNT_W'(GAP_W'(reach_base_8_q) - gap_q)),
-    .count_d_i(COUNT_W'(GAP_W'(reach_after_q) - gap_d))
+    .count_d_i(COUNT_W'(GAP_W'(reach_after_q) - gap_d)),
+    .reach_i  (reach_base_8_q),
+    .gap_i    (gap_q)
 );
 
 `default_nettype wire

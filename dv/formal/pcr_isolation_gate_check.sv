@@ -12,8 +12,12 @@ module pcr_isolation_gate_check #(
     input logic               open_i,
     input logic [        1:0] mode_i,
     input logic [COUNT_W-1:0] count_q_i,
-    input logic [COUNT_W-1:0] count_d_i
+    input logic [COUNT_W-1:0] count_d_i,
+    input logic [COUNT_W-1:0] reach_i,
+    input logic [COUNT_W+1:0] gap_i
 );
+
+  localparam int unsigned GAP_W = COUNT_W + 2;
 
   // encodings of the gate states
   localparam logic [1:0] WAIT = 2'd0;
@@ -69,9 +73,29 @@ module pcr_isolation_gate_check #(
     expected = count;
   end
 
+  // the reach of stage 8 has no reset, so until a beat loads it the gap must still hold its
+  // reset value
+  logic loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= 1'b0;
+    end else if (valid7_i) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
   // formal form, one expression per clock
   count_restarts :
   assert property (@(posedge clk_i) !rst_ni || !open_i || count_d_i == expected);
+
+  // induction lemmas: the gate state is legal and the count that the gap stands for lies
+  // between zero and the count's range
+  mode_lemma :
+  assert property (@(posedge clk_i) !rst_ni || mode_i != 2'd3);
+  count_lemma :
+  assert property (@(posedge clk_i)
+      !rst_ni || (loaded_q ? (GAP_W'(reach_i) - gap_i) >> COUNT_W == '0 : gap_i == '0));
 
   opening_reached :
   cover property (@(posedge clk_i) rst_ni && open_i && mode_i == WAIT && expected != '0);
@@ -81,6 +105,11 @@ module pcr_isolation_gate_check #(
   CountRestarts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       open_i |-> count_d_i == expected);
+  ModeLegal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_i inside {WAIT, ARMED, OPEN});
+  CountInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loaded_q ? (GAP_W'(reach_i) - gap_i) >> COUNT_W == '0 : gap_i == '0);
 `endif
 
 endmodule
