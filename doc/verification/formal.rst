@@ -196,7 +196,7 @@ Burst isolation
 
   The slicer miter holds two copies of ``pcr_slice`` that share every input. Neither copy is reset and each starts from its own free state, which stands for any two histories before the burst. The first clock carries a burst-start beat, which is a valid beat with ``first`` set, as the slicer sees it. Every output of both copies must be equal from the clock in which that beat leaves, ``LAT_SLICE`` clocks later, whether the output is valid or not. The burst-start beat loads each stage of the pipeline as it passes, so the induction lemmas state that from then on each stage holds the same contents in both copies. The only state carried from beat to beat is the zero flag of the last lane (``last_zero_q``), which the burst-start beat does not read and overwrites, and a lemma states that it is equal in both copies from the next clock. Two more lemmas tie the valid bits of each stage to the position of the burst-start beat. With these lemmas the property is inductive at depth 2, so the proof holds for a burst of any length. A copy of the slicer in which lane 0 reads ``last_zero_q`` on the burst-start beat too fails the proof, on the lemma of the first stage.
 
-  Copies of the RTL with one clear taken out fail these proofs, each on the property named: the egress without the burst-start multiplexer of its mode or of its symbol index (``start_clear``), the sync search reading its step history on a first beat (``sync_history_clear``), the detector reading its agreement tails on a first beat (``detect_stage3_clear``), the ingress adding the opening beat's saturation count to that of the burst before (``start_clear``, a counterexample of 18 clocks found by bounded checking) and the gate adding the carried count at an opening from the wait state (``count_restarts``, by bounded checking, before the gate was retimed). On the retimed gate, a copy that counts the quiet lanes after the reached lane instead of after the opening lane fails ``count_restarts`` in the induction step at depth 6. Before the gate's checker kept its own copies of the loud and quiet flags, it read the gate's copies, which the proof front end leaves undriven, and bounded checking found a false counterexample.
+  Copies of the RTL with one clear taken out fail these proofs, each on the property named: the egress without the burst-start multiplexer of its mode or of its symbol index (``start_clear``), the sync search reading its step history on a first beat (``sync_history_clear``), the detector reading its agreement tails on a first beat (``detect_stage3_clear``), the ingress adding the opening beat's saturation count to that of the burst before (``start_clear``, a counterexample of 18 clocks found by bounded checking) and the gate adding the carried count at an opening from the wait state (``count_restarts``, by bounded checking, before the gate was retimed). On the retimed gate, a copy that counts the quiet lanes after the reached lane instead of after the opening lane fails ``count_restarts``, with a counterexample of 8 clocks from reset found by bounded checking. Before the gate's checker kept its own copies of the loud and quiet flags, it read the gate's copies, which the proof front end leaves undriven, and bounded checking found a false counterexample.
 
   A unit that gets its own isolation property follows the same pattern: a checker ``pcr_isolation_<unit>_check`` with both forms of each property, a bind in ``dv/formal/pcr_bind_isolation_<unit>.sv`` listed in ``pcr_checks_burst.f``, and a proof that drives the unit's inputs freely. The preamble seed (``pcr_pream_seed``) sits between the two preamble units of ``isolation_pream.sby`` and adds its registers there.
 
