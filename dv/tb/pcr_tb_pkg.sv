@@ -1729,14 +1729,15 @@ package pcr_tb_pkg;
           env.stream.idle();
         end
         begin
+          // each run lasts as long past the latency as it did at 45 clocks
           for (int run = 1; run < 4; run++) begin
-            env.clocks(70);
+            env.clocks(LATENCY_CONT + 25);
             env.write_ok(ADDR_CTRL, env.ctrl & ~32'h1);
             disable_edges.push_back(sb.edge_count);
             prepare(run, offsets[run]);
             env.start_run();
           end
-          env.clocks(70);
+          env.clocks(LATENCY_CONT + 25);
           running = 0;
         end
       join
