@@ -96,7 +96,7 @@ Every figure below was produced by the make target named beside it. The performa
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.042 times the bypassed block | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build on the RTL before the tracker and detector redesign, none on the current RTL (`syn/README.rst`) | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2, on the RTL before the redesign | `synth` |
-| formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed | `formal` |
+| formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed, the gate's isolation in a run of its own after its lemmas were added | `formal` |
 | layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +178.2 ps and +24.5 ps / +174.7 ps and +22.7 ps, on the RTL before the redesign | `pnr` |
 | layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +864.8 ps and +62.1 ps / +824.4 ps and +56.5 ps, on the RTL before the redesign | `pnr` |
 | layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 163,465, 22,620 um2, 46.9 % / 209,123, 29,387 um2, 47.1 %, on the RTL before the redesign | `pnr` |
@@ -114,19 +114,18 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | --- | --- |
 | 16-QAM chirp target missed (`chirp`) | longest run 24, 3 of 16 sweeps above 16. Two of the runs (21 and 24) end by beat 34 in the acquisition gears, where the unswept runs make up to 32 symbols as well, so they come from the acquisition rather than the sweep. The third (17, seed 13 downwards) ends in beat 10463 under the tracking pair, and its cause is not found |
 | burst chirp target missed (`burst_chirp`) | the rate seed from two half-window means of part A is too noisy, so the tracker loses the carrier in 3 of 8 16-QAM and 7 of 8 QPSK bursts, and the 16-QAM bursts that hold it keep runs of at most 10 symbols. A quadratic fit to the part-A phase held every burst in a model study and is not built |
-| tests `middle_only`, `ring_mix_lead`, `ring_mix_start` | the specification and the model now follow the phase through middle-ring runs (pass-1 anchor) and set the amplitude for a start of middle and outer rings (lowered outer threshold of the refined sample), and a replay of every run of the three tests on the model decodes exactly. The tests still fail until the RTL implements the four-pass detector and the new envelope rule |
-| tests `burst_bubbles`, `burst_ring_subsets`, `burst_ring_mix` | the reliabilities of the first payload beats of 16-QAM bursts differ from the model, because the RTL envelope still runs the fast gain on burst beats 2 to 6, where the specification and the model now run it on beats 2 and 3 only. Only the first differences of each run were printed |
-| test `burst_short_payload` | the burst envelope took the guard after a short payload into the fast-gain sample of its last beat, about 20 % low, so middle-ring symbols there took the outer class and turned the pass-1 estimate of the symbols after them. The specification and the model now run the fast gain on burst beats 2 and 3 only, which lie inside the preamble. The RTL envelope still runs it on beats 2 to 6, so the RTL decodes the short payload ends wrongly and differs from the model |
-| test `burst_long_lead` | a `W_EST` read during 100 guard beats ahead of the first burst after reset returns 0xffa06742 where the model gives 0. The specification now keeps `W_EST` at 0 until the first burst-start beat after reset has passed the tracker, as the model does. The RTL tracker runs on the guard from reset and loads its `w` into `W_EST`, and the flag that would hold it is not built |
+| report offset of short noise-free bursts (tests `burst_back_to_back`, `burst_fifo_corners`, `burst_fifo_full`, `burst_gate_close_preamble`, `burst_open_lanes`, `burst_qpsk_offsets`, `burst_reset_mid`, `burst_reset_states`, `burst_ring_mix`, `burst_seed`, `burst_start_lanes`) | the report's offset, and `W_EST` in the payload, miss the channel's static offset by 0.001 to 0.004 Rs against the testbenches' 0.001 Rs. The model gives the same values, so RTL and model agree. The applied loop starts every burst from the seed in its tracking pair (8, 17), and the cause of the larger error than before the redesign is not found. Data and the other report fields match the model |
+| test `burst_disable_cut` | the second burst after a disable that cut the first delivers no payload and is not counted (`BURST_COUNT` 1, expected 2), and one `W_EST` read differs from the model (0x0007f28d against 0x0008273d). The cause is not found |
+| test `burst_regs_midburst` | after register writes in mid-burst the output keeps lanes outside the testbench's payload window and `m_tlast` is low on its last payload symbol. The cause is not found |
+| test `burst_saturated_roles` | a noise-free 16-QAM burst at +0.14 Rs with one polarization overdriven 1.5 times finds no sync, because its seed lands a quarter of Rs away. The model agrees with the RTL, so both seed wrongly under clipping. The cause is not found |
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
-| setup slack of both builds on two runs (`synth`) | the specification asks for no negative slack in two runs of each build, because slack moves by about 50 ps between runs. After the gate loop change one run of the burst build met the clock by 20.6 ps in the netlist report, with the register block's `BURST_COUNT` increment as its worst path, which the counters now split at their eighth bit. No whole-design run has been made since that split, and no second run of either build was made. One run of the continuous build missed the clock by 49.3 ps in the tracker's loop and by 25.4 ps in the envelope refinement, where the run before met it by 48.5 ps. The other paths listed before (the rate seed into the ramp, the preamble seed into the sync search, the envelope refinement) did not fail in that run |
+| setup slack not measured on the current RTL (`synth`) | the specification asks for no negative slack in two runs of each build, because slack moves by about 50 ps between runs. `make synth` was not run on the merged tracker and detector, because the machine ran out of memory with the test builds beside it. The last runs, on the RTL before the redesign, gave -49.3 ps in the continuous build (the old tracker's loop and the envelope refinement, since changed) and +20.6 ps in the burst build. The four-pass `pcr_msdd` synthesized alone misses 1667 ps by 142.8 ps in the netlist report (the opening lane and the saturation flag in front of the stage-1 anchor prefix, and the first stage of the normalizations), while the layout estimate meets it by 4 ps. The per-clock tracker has no figure yet |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
-| test `burst_saturated_roles` | a noise-free 16-QAM burst at +0.14 Rs with one polarization overdriven 1.5 times finds no sync, because its seed lands a quarter of Rs away (-0.099 Rs). The model agrees with the RTL, so both seed wrongly under clipping. The cause is not found |
-| clipped QPSK symbols | they still enter the tracker's pairs. The detector leaves every saturated symbol out of its taps, bases and anchor |
-| a burst starting on lane 47 | lanes 0 to 46 of its first beat still enter the tracker beat. The detector leaves the lanes below `sb.burst.open_lane` out, but nothing drives that field yet |
-| detector timing at full size | the four-pass `pcr_msdd` alone misses 1667 ps by 142.8 ps in the netlist report (114 endpoints: the sideband into the stage-1 anchor prefix, and the first stage of the normalizations), while the estimate of the layout meets it by 4 ps (`make synth-one TOP=pcr_msdd RTL_F=rtl/pcr_msdd.f SYN_SDC=syn/pcr_msdd.sdc SYN_PARAMS='LANES=48 POL=0'`) |
+| preamble seeds as built | the quadratic rate fit over 96 symbols after detection held the carrier in every burst of `burst_chirp` in a model study (longest runs 14 and 4), with the preamble unit's exclusion of saturated symbols and of the lanes ahead of the gate opening. Its RTL needs a lane rotator ahead of constant-weight trees and was not built, so the preamble keeps the window mean and the two half-window means, counts saturated symbols and takes the lanes ahead of the gate opening like any other symbol |
+| findings of the review of the zero-lag tracker (`doc/design_review.rst`) | the burst build's reset `GAIN` runs the reference loop in its tracking pair (7, 15) from the seed, so an error of the rate seed is corrected over about 256 beats, and `CTRL.RATE_SEED` resets clear, so a swept burst needs the bit written. Passes 2 and 3 take up to eight taps from the guard after the last payload symbol. None of these is changed yet |
+| layout, equivalence and the gate-level test on the current RTL (`pnr`) | the figures of the results table come from the RTL before the tracker and detector redesign, and `make pnr` has not been run on the current RTL |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation not proved for the tracker, the delay line, the MSDD, the envelopes and the preamble seed | the burst registers of the ingress, the gate's count, the preamble detection and sync search, the egress and the slicer are proved. The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation |
-| CI run time on 8 cores | the steps now run side by side, but `.ci/run` was not run to its end on a free 8-core machine, so its total against the specification's 30 minutes is an estimate (`doc/verification/plan.rst`) |
+| CI run time on 8 cores | the specification's 30 minutes is not shown. The steps run side by side, but the test binaries are now built one after another under a lock, because two top-level builds beside the other steps ran the development machine out of memory. A clean `.ci/run` started on the final tree had built no test binary after 16 minutes on the loaded machine and was not seen to its end (`doc/verification/plan.rst`) |
 | layout at 4 lanes only (`pnr`) | the full block of about 1.5 million cells is not placed and routed, so the wiring of 48 lanes is known only from the estimate of `synth` |
 | equivalence proofs let an x of the RTL take any value (`pnr`) | the reciprocal table of `pcr_pkg.sv` is a `unique case`, and the burst build's report FIFO holds an unreachable x, so the job follows the checker's notes and a netlist that differs only where the reference has x still passes |
