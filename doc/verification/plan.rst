@@ -166,12 +166,6 @@ Checker code is excluded as a class: every line inside an ```ifndef SYNTHESIS`` 
    * - ``pcr_cordic_lane.sv``
      - ``if (rounded > (SCALED_W - MAG_SHIFT)'(MAG_MAX)) mag_o = MAG_MAX;``
      - unreachable: the largest input vector (-512, -512) gives a magnitude of 485, below ``MAG_MAX`` of 511
-   * - ``pcr_delay.sv``
-     - ``sb_q[stage]    <= stage == PREAM_LAT + 1 ? merged : sb_q[stage-1];``
-     - the condition is a constant of the stage loop, so each stage takes one arm only
-   * - ``pcr_delay.sv``
-     - ``assign sb_o    = PREAM_LAT == LAT_DELAY ? merged : sb_q[LAT_DELAY];``
-     - the condition is a constant of the package
    * - ``pcr_ingress_scale.sv``
      - ``function automatic int digit(input int unsigned position);``
      - called from parameters and generate conditions only, so it is evaluated during elaboration
