@@ -67,9 +67,9 @@ COV_FLAGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
 sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
 # A top-level test binary holds up to 5 GB while it verilates and compiles, and each compiler
-# takes up to 3 GB at 48 lanes, so the builds and the 48-lane lint runs take one lock in turn,
-# with four compilers, to keep the CI steps that run beside them within the machine's memory.
-VL_BUILD_JOBS ?= 4
+# takes up to 3 GB at 48 lanes, so the builds take one lock in turn, with three compilers, to
+# keep the CI steps that run beside them within the machine's memory.
+VL_BUILD_JOBS ?= 3
 VL_LOCK = flock $(BUILD)/verilator.lock
 VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
   -CFLAGS -O0 --build-jobs $(VL_BUILD_JOBS) $(COV_FLAGS)
@@ -100,8 +100,7 @@ lint-waivers:
 define lint_run
 lint-$(1)-$(2): tools $$($(1)_F)
 	@echo "lint $$($(1)_F) LANES=$(2) BURST=$$($(1)_BURST)"
-	@mkdir -p $(BUILD)
-	@$(if $(filter 48,$(2)),$(VL_LOCK)) verilator --lint-only -Wall lint/verilator.vlt -f $$($(1)_F) --top-module $$(TOP) \
+	@verilator --lint-only -Wall lint/verilator.vlt -f $$($(1)_F) --top-module $$(TOP) \
 	  -GLANES=$(2) -GBURST=$$($(1)_BURST)
 	@slang -f lint/slang.f -f $$($(1)_F) --top $$(TOP) -G LANES=$(2) -G BURST=$$($(1)_BURST) -q
 endef

@@ -286,7 +286,7 @@ CI run time
 
 Each Verilator binary is built once per suite, and every test of the suite runs on it. The simulator compiles the design in every run (``tools/README.rst``). A performance target runs its independent points side by side, the offsets of ``capture`` and ``burst_capture``, the seeds and sweeps of ``chirp``, ``acquisition`` and ``burst_chirp``, and the two modulations of ``penalty``, whose threshold searches depend on their own earlier points. The points are printed in the order of a sequential run, and since every point has a fixed seed the output must be the same.
 
-The Verilator builds of the test binaries and the lint runs at 48 lanes take one lock in turn. A top-level binary holds up to 5 GB while it is verilated and compiled, with four compilers (``VL_BUILD_JOBS``) of up to 3 GB each, and two such builds beside the other steps ran the development machine out of memory. The builds therefore run one after another, which lengthens the run by the build time of the other binaries.
+The Verilator builds of the test binaries take one lock in turn. A top-level binary holds up to 5 GB while it is verilated and compiled, with three compilers (``VL_BUILD_JOBS``) of up to 3 GB each, and two such builds beside the other steps ran the development machine out of memory. The lint runs stay outside the lock, because a lint of the burst build at 48 lanes took over 13 minutes on the loaded machine and held every build behind it. The builds therefore run one after another, which lengthens the run by the build time of the other binaries.
 
 The times below were taken on the development machine of 8 cores and 24 GB, shared with other jobs that held the load average between 9 and 35 and at times left less than 1 GB of memory free. They are wall times unless stated, and they grow with the load, so they compare a step with itself on the same machine rather than give the time on a free one.
 
