@@ -162,7 +162,7 @@ Reference
   where ``W`` and ``R`` belong to the reference loop. A clear or a seed that takes effect at beat ``n0`` with the initial frequency ``W0`` and rate ``R0`` sets ``W(m) = W0 + (m - n0 + 1)*R0`` and ``R(m) = R0`` for every ``m < n0``, so ``REF(n) = W0 + (n - n0)*R0`` for the 13 beats from ``n0``. After a clear ``n0 = 0``, ``W0 = INIT_OFFSET << 4`` and ``R0 = 0``. With the bypass set, ``REF(n) = 0`` for every beat and the state of both loops stays at zero.
 
 Detector
-  A pair is the symbol ``k`` and its predecessor on one polarization, so a beat has ``2*LANES`` pairs. A symbol is *measurable* when it is neither zero magnitude nor saturated and, in the burst-start beat of the burst build, does not lie ahead of the gate-opening symbol. Every pair has the residual::
+  A pair is the symbol ``k`` and its predecessor on one polarization, so a beat has ``2*LANES`` pairs. A symbol is *measurable* when it is neither zero magnitude nor saturated and, in the burst build, lies inside its burst: not ahead of the gate-opening symbol in the burst-start beat, not after the last payload symbol in the beat that holds it, and not in the closing beat of a truncated burst. The burst chapter gives the payload window that decides the last two. Every pair has the residual::
 
     f(k) = fold14((dphi(k) << 6) - (REF(n) >>> 12))
     fold14(v) = ((v + 8192) mod 16384) - 8192

@@ -96,6 +96,96 @@ module pcr_cfo
     return {{(RAMP_W - RAMP_RATE_W) {rate[RAMP_RATE_W-1]}}, rate};
   endfunction
 
+  // payload window of the burst build, for the lanes that the tracker may measure
+  localparam int unsigned SPAN_W = 7;
+
+  logic [SPAN_W-1:0] end_lane;
+
+  if (BURST) begin : g_window
+    localparam int unsigned LEN_W = $bits(sb_i.settings.payload_len);
+
+    typedef enum logic [1:0] {
+      WINDOW_IDLE,
+      WINDOW_SEARCH,
+      WINDOW_PAYLOAD
+    } window_e;
+
+    window_e              window_q;
+    window_e              window_d;
+    window_e              window;
+    logic    [ LEN_W-1:0] remaining_q;
+    logic    [ LEN_W-1:0] remaining_d;
+    logic                 ends_q;
+    logic    [SPAN_W-1:0] limit_q;
+    logic    [ LEN_W-1:0] payload_len;
+    logic    [SPAN_W-1:0] start;
+    logic    [SPAN_W-1:0] room;
+    logic                 fits;
+    logic                 truncate;
+
+    // The egress's payload rules on a state of its own, which only a burst start restarts.
+    // The tracker measures a beat for that same beat, so the guard after the last payload
+    // symbol and the closing beat of a truncated burst must stay out of the measurement.
+    assign window = sb_i.first ? WINDOW_SEARCH : window_q;
+    assign payload_len = sb_i.settings.payload_len;
+    assign start = SPAN_W'(sb_i.burst.sync_lane) + 1'b1;
+    assign room = SPAN_W'(LANES) - start;
+    assign fits = payload_len <= LEN_W'(room);
+    assign truncate = sb_i.burst.gate_close
+        && (!ends_q || SPAN_W'(sb_i.burst.gate_close_lane) + 1'b1 < limit_q);
+
+    always_comb begin
+      window_d = window;
+      remaining_d = remaining_q;
+      end_lane = SPAN_W'(LANES);
+      unique case (window)
+        WINDOW_SEARCH: begin
+          if (sb_i.burst.gate_close || sb_i.burst.nosync) begin
+            window_d = WINDOW_IDLE;
+          end else if (sb_i.burst.sync) begin
+            window_d = fits ? WINDOW_IDLE : WINDOW_PAYLOAD;
+            remaining_d = payload_len - LEN_W'(room);
+            if (fits) end_lane = start + SPAN_W'(payload_len);
+          end
+        end
+
+        WINDOW_PAYLOAD: begin
+          if (truncate) begin
+            window_d = WINDOW_IDLE;
+            end_lane = '0;
+          end else begin
+            window_d = ends_q ? WINDOW_IDLE : WINDOW_PAYLOAD;
+            remaining_d = remaining_q - LEN_W'(LANES);
+            end_lane = limit_q;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+
+    // the end of the payload is decided a beat ahead, off the mask path
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        window_q    <= WINDOW_IDLE;
+        remaining_q <= '0;
+        ends_q      <= 1'b0;
+        limit_q     <= '0;
+      end else if (valid_i) begin
+        window_q    <= window_d;
+        remaining_q <= remaining_d;
+        ends_q      <= remaining_d <= LEN_W'(LANES);
+        limit_q     <= remaining_d <= LEN_W'(LANES) ? SPAN_W'(remaining_d) : SPAN_W'(LANES);
+      end
+    end
+
+    `PCR_ASSERT(window_legal_a, window_q inside {WINDOW_IDLE, WINDOW_SEARCH, WINDOW_PAYLOAD})
+    `PCR_ASSERT(window_left_a, window_q == WINDOW_PAYLOAD |-> remaining_q != '0)
+    `PCR_ASSERT(window_end_a, valid_i |-> end_lane <= SPAN_W'(LANES))
+  end else begin : g_window_none
+    assign end_lane = SPAN_W'(LANES);
+  end
+
   // tracker, clocks 0 to 10
   localparam int unsigned COPIES = 8;
   localparam int unsigned COPY_LANES = (LANES + COPIES - 1) / COPIES;
@@ -119,6 +209,7 @@ module pcr_cfo
       .apply_gains_i(sb_i.settings.apply_gains),
       .rate_seed_i  (sb_i.settings.rate_seed),
       .open_lane_i  (sb_i.burst.open_lane),
+      .end_lane_i   (end_lane),
       .seed_i       (sb_i.burst.seed),
       .w_seed_i     (sb_i.burst.w_seed),
       .r_seed_i     (sb_i.burst.r_seed),

@@ -14,6 +14,7 @@ module pcr_cfo_detector
     input  logic                                              live_i,
     input  logic                                              tracking_i,
     input  logic        [        5:0]                         open_lane_i,
+    input  logic        [        6:0]                         end_lane_i,
     input  mod_e                                              modulation_i,
     input  gains_t                                            gains_i,
     input  apply_gains_t                                      apply_gains_i,
@@ -182,7 +183,7 @@ module pcr_cfo_detector
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         measurable[pol][lane] = !polar_i[pol][lane].zero && !polar_i[pol][lane].sat
-            && 6'(lane) >= open_lane_i;
+            && 6'(lane) >= open_lane_i && 7'(lane) < end_lane_i;
         diagonal[pol][lane] = measurable[pol][lane]
             && (modulation_i == MOD_QPSK
                 || polar_i[pol][lane].ring == RING_INNER
@@ -816,7 +817,8 @@ module pcr_cfo_detector
   `PCR_ASSERT(counter_hold_a, !valid_i |=> $stable({beat_q, last_diagonal_q, last_middle_q,
                                                     last_outer_q}))
   `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({first_i, restart_i, live_i, polar_i, dphi_i,
-                                                      fold_ref_i, ref_i, ref_next_i, rate_i}))
+                                                      fold_ref_i, ref_i, ref_next_i, rate_i,
+                                                      open_lane_i, end_lane_i}))
   `PCR_ASSERT(turn_single_a, valid4_q |-> (turn_up & turn_down) == '0)
 `ifndef SYNTHESIS
   // the second sum against the pairs folded one by one about the first mean

@@ -168,6 +168,8 @@ typedef struct {
   int egress_state;
   long long burst_beat;
   long long remaining;
+  int window_state;
+  long long window_remaining;
   int lock;
   int burst_sat;
   int last_w;
@@ -271,6 +273,7 @@ void pcr_model_reset(void* h) {
   pcr_gate_clear(&st->gate);
   st->tracker_started = 0;
   st->egress_state = EGRESS_IDLE;
+  st->window_state = EGRESS_IDLE;
   queue_flush(st);
 }
 
@@ -502,7 +505,7 @@ static void clear_data_path(pcr_model_t* st, const settings_t* settings) {
 /* tracker, detector and slicer of one beat */
 static void data_path(pcr_model_t* st, const settings_t* settings,
                       pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES], const int* env,
-                      int first_lane, int* nibble, int* rel, int* w) {
+                      int first_lane, int end_lane, int* nibble, int* rel, int* w) {
   int lanes = st->lanes;
   int mod = (settings->ctrl >> 1) & 1;
   int lsel = (settings->ctrl >> 2) & 3;
@@ -527,7 +530,7 @@ static void data_path(pcr_model_t* st, const settings_t* settings,
     }
   }
 
-  pcr_cfo_model_beat(st->cfo, phase, dphi, zero, sat, ring, mod, first_lane, psi, w);
+  pcr_cfo_model_beat(st->cfo, phase, dphi, zero, sat, ring, mod, first_lane, end_lane, psi, w);
 
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     int base = pol * lanes;
@@ -588,7 +591,7 @@ static void process_beat(pcr_model_t* st, long long edge, const svBitVecVal* tda
   counts->value[COUNT_ZERO] = zero_count;
 
   pcr_ingress_beat(&st->ingress, in_i, in_q, (int)((st->active.ctrl >> 1) & 1), symbols, env);
-  data_path(st, &st->active, symbols, env, 0, nibble, rel, &w);
+  data_path(st, &st->active, symbols, env, 0, lanes, nibble, rel, &w);
   push_pending(&st->w_updates, edge + st->w_est_delay)->value[0] = w;
 
   out = queue_push(st);
@@ -673,6 +676,45 @@ static void egress_beat(pcr_model_t* st, long long edge, int close_lane, int syn
   if (ends) end_burst(st, edge, w, out_of_range, 0, 0);
 }
 
+/*
+ * lanes of the beat that the tracker may measure. the window follows the egress's payload rules
+ * on a state of its own, which only a burst start restarts, so a cut burst's window runs on into
+ * the next run.
+ */
+static int tracker_end_lane(pcr_model_t* st, int close_lane, int sync, int sync_lane,
+                            int nosync) {
+  int lanes = st->lanes;
+  long long length = st->burst_settings.payload_len & PAYLOAD_LEN_MASK;
+  int end_lane = lanes;
+
+  if (st->window_state == EGRESS_SEARCH) {
+    if (close_lane >= 0 || nosync) {
+      st->window_state = EGRESS_IDLE;
+    } else if (sync) {
+      int start = sync_lane + 1;
+      if (length <= lanes - start) {
+        end_lane = start + (int)length;
+        st->window_state = EGRESS_IDLE;
+      } else {
+        st->window_remaining = length - (lanes - start);
+        st->window_state = EGRESS_PAYLOAD;
+      }
+    }
+  } else if (st->window_state == EGRESS_PAYLOAD) {
+    int ends = st->window_remaining <= lanes;
+    int limit = ends ? (int)st->window_remaining : lanes;
+    if (close_lane >= 0 && (!ends || close_lane + 1 < limit)) {
+      end_lane = 0;
+      st->window_state = EGRESS_IDLE;
+    } else {
+      end_lane = limit;
+      st->window_remaining -= lanes;
+      if (ends) st->window_state = EGRESS_IDLE;
+    }
+  }
+  return end_lane;
+}
+
 /* a disable ends a burst in flight at the slot after its last accepted beat */
 static void cut_burst(pcr_model_t* st, long long slot_edge) {
   out_beat_t* out;
@@ -698,7 +740,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   long long sat_count, zero_count;
   int opened = 0, open_lane = 0, close_before = -1, close_after = -1;
   int seed = 0, w_seed = 0, r_seed = 0, sync = 0, sync_lane = 0, nosync = 0;
-  int index, pol, lane, w, out_of_range, previous_sat;
+  int index, pol, lane, w, out_of_range, previous_sat, end_lane;
   pending_t* counts;
 
   /* a new run restarts alignment and gate, and abandons a burst cut off by the drain */
@@ -751,6 +793,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
                           (int)((st->burst_settings.ctrl >> CTRL_RATE_SEED_BIT) & 1));
     st->seed_reference = (int)pcr_wrap(st->burst_settings.init_offset, 24);
     st->tracker_started = 1;
+    st->window_state = EGRESS_SEARCH;
   }
 
   pcr_ingress_convert(&st->ingress, symbols, (int)((st->burst_settings.ctrl >> 1) & 1), env);
@@ -765,7 +808,8 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
     pcr_pream_model_beat(st->pream, dphi, zero, sat, open_lane, &seed, &w_seed, &r_seed, &sync,
                          &sync_lane, &nosync);
 
-  data_path(st, &st->burst_settings, symbols, env, open_lane, nibble, rel, &w);
+  end_lane = tracker_end_lane(st, opened ? close_after : close_before, sync, sync_lane, nosync);
+  data_path(st, &st->burst_settings, symbols, env, open_lane, end_lane, nibble, rel, &w);
   if (st->tracker_started)
     push_pending(&st->w_updates, edge + st->w_est_delay)->value[0] = w;
   if (seed) st->seed_reference = w_seed;

@@ -38,8 +38,8 @@ int pcr_model_irq(void* h, long long edge);
 void* pcr_cfo_model_new(int lanes);
 void pcr_cfo_model_clear(void* h, int bypass, int init_offset, uint32_t gain, uint32_t apply_gain);
 void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* zero,
-                        const int* sat, const int* ring, int mod, int first_lane, int* psi_out,
-                        int* w_out);
+                        const int* sat, const int* ring, int mod, int first_lane, int end_lane,
+                        int* psi_out, int* w_out);
 void pcr_cfo_model_seed(void* h, int w_seed, int r_seed, int rate_seed);
 void pcr_cfo_model_free(void* h);
 

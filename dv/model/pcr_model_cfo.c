@@ -149,8 +149,8 @@ static int64_t loop_beat(pcr_loop_t* loop, long long beat, int measured, int64_t
 }
 
 void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* zero,
-                        const int* sat, const int* ring, int mod, int first_lane, int* psi_out,
-                        int* w_out) {
+                        const int* sat, const int* ring, int mod, int first_lane, int end_lane,
+                        int* psi_out, int* w_out) {
   pcr_cfo_model_t* st = (pcr_cfo_model_t*)h;
   int lanes = st->lanes;
   int slot_now = (int)((st->beat - PCR_TRACK_LAG) & (HISTORY - 1));
@@ -180,7 +180,7 @@ void pcr_cfo_model_beat(void* h, const int* phase, const int* dphi, const int* z
       int previous_middle = st->prev_middle[pol];
       int previous_outer = st->prev_outer[pol];
       for (lane = 0; lane < lanes; lane++) {
-        int inside = lane >= first_lane;
+        int inside = lane >= first_lane && lane < end_lane;
         int diagonal, middle, outer;
         index = pol * lanes + lane;
         diagonal = inside && is_diagonal(mod, zero[index], sat[index], ring[index]);

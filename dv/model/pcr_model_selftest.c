@@ -2319,12 +2319,12 @@ static void test_tracker_ramp(void) {
     void* h = pcr_cfo_model_new(LANES);
     memset(phase, 0, sizeof phase);
     pcr_cfo_model_clear(h, 0, 0, 0x0040F762u, 0x02011841u);
-    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, 0, psi, &w);
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, 0, LANES, psi, &w);
     pcr_cfo_model_seed(h, 0, 1 << 20, 1);
-    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, 0, psi, &w);
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, 0, LANES, psi, &w);
     check(w == 65536 && psi[0] == 0 && psi[23] == 954 && psi[47] == 834 && psi[LANES + 23] == 954,
           "first beat after a seed of rate 2^20: w 2^16, lanes 0, 23 and 47 turned by 0, 70 and 190");
-    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, 0, psi, &w);
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QPSK, 0, LANES, psi, &w);
     check(w == 131072 && psi[0] == 828 && psi[47] == 450,
           "second beat after a seed of rate 2^20: w 2^17, lanes 0 and 47 turned by 196 and 574");
     pcr_cfo_model_free(h);
@@ -2337,7 +2337,7 @@ static void test_tracker_ramp(void) {
     int bad_w = 0, bad_psi = 0;
     pcr_cfo_model_clear(h, 0, 0x000400, 0x0040F762u, 0x02011841u);
     for (index = 0; index < PCR_NUM_POL * LANES; index++) phase[index] = (int)(rng() & 1023);
-    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QAM16, 0, psi, &w);
+    pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QAM16, 0, LANES, psi, &w);
     bad_w += w != 0x000400;
     bad_psi += ramp_mismatches(phase, psi, 0, 0x000400, 0);
     ramp = wrap_bits(LANES * 0x000400, 24);
@@ -2346,7 +2346,7 @@ static void test_tracker_ramp(void) {
       int64_t ref = wrap_bits((w_seed << 4) + (beat + 1) * r_seed, 28);
       int64_t expected_w = floor_shift(ref, 4);
       for (index = 0; index < PCR_NUM_POL * LANES; index++) phase[index] = (int)(rng() & 1023);
-      pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QAM16, 0, psi, &w);
+      pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, PCR_MOD_QAM16, 0, LANES, psi, &w);
       bad_w += w != expected_w;
       bad_psi += ramp_mismatches(phase, psi, ramp, expected_w, u);
       ramp = wrap_bits(ramp + LANES * expected_w + 64 * u, 24);
@@ -2398,7 +2398,8 @@ static int64_t copy_ref(const tracker_copy_t* t, long long beat) {
 
 /* returns w(n) and leaves u(n) in *u_out; pairs of diagonal symbols only, as the copy's input */
 static int64_t copy_beat(tracker_copy_t* t, const int* dphi, const int* zero, const int* sat,
-                         const int* ring, int qam, int first_lane, int64_t* u_out) {
+                         const int* ring, int qam, int first_lane, int end_lane,
+                         int64_t* u_out) {
   int64_t ref = copy_ref(t, t->beat), ref_next = copy_ref(t, t->beat + 1);
   int64_t dref = wrap_bits(ref_next - ref, 28);
   int64_t f[PCR_NUM_POL * LANES], sum = 0, mean = 0, eps = 0, applied = 0;
@@ -2408,7 +2409,7 @@ static int64_t copy_beat(tracker_copy_t* t, const int* dphi, const int* zero, co
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     for (lane = 0; lane < LANES; lane++) {
       index = pol * LANES + lane;
-      int diagonal = lane >= first_lane && !zero[index] && !sat[index] &&
+      int diagonal = lane >= first_lane && lane < end_lane && !zero[index] && !sat[index] &&
                      (!qam || ring[index] != PCR_RING_MIDDLE);
       int outer = qam && ring[index] == PCR_RING_OUTER;
       weight[index] = 0;
@@ -2468,7 +2469,7 @@ static void test_tracker_gears(void) {
                                       {0x0004FF10u, 0x0041F100u}};
   /* the last run passes beat 65535, where the saturating count holds gear 14 */
   static const int run_beats[] = {1400, 1400, 1400, 1400, 70000};
-  /* run 2 spreads the steps so far that the second fold moves pairs, run 3 starts bursts */
+  /* run 2 spreads the steps so far that the second fold moves pairs, run 3 opens and ends bursts */
   static const int noise_span[] = {61, 61, 241, 61, 61};
   static int phase[PCR_NUM_POL * LANES], dphi[PCR_NUM_POL * LANES];
   static int zero[PCR_NUM_POL * LANES], ring[PCR_NUM_POL * LANES], psi[PCR_NUM_POL * LANES];
@@ -2489,6 +2490,7 @@ static void test_tracker_gears(void) {
     for (beat = 0; beat < run_beats[run]; beat++) {
       int64_t expected_w, u = 0;
       int first_lane = run == 3 && (rng() % 8) == 0 ? (int)(rng() % LANES) : 0;
+      int end_lane = run == 3 && first_lane == 0 && beat % 16 == 5 ? beat % LANES : LANES;
       for (index = 0; index < PCR_NUM_POL * LANES; index++) {
         int noise = (int)(rng() % noise_span[run]) - noise_span[run] / 2;
         dphi[index] = (int)(lround(frequency * 1024.0) + noise + 256 * (int)(rng() & 3)) & 1023;
@@ -2498,10 +2500,10 @@ static void test_tracker_gears(void) {
         phase[index] = (int)(rng() & 1023);
       }
       frequency += sweep * LANES;
-      expected_w = copy_beat(&t, dphi, zero, sat, ring, qam, first_lane, &u);
+      expected_w = copy_beat(&t, dphi, zero, sat, ring, qam, first_lane, end_lane, &u);
       moved += t.moved;
       pcr_cfo_model_beat(h, phase, dphi, zero, sat, ring, qam ? PCR_MOD_QAM16 : PCR_MOD_QPSK,
-                         first_lane, psi, &w);
+                         first_lane, end_lane, psi, &w);
       bad_w += w != expected_w;
       bad_psi += ramp_mismatches(phase, psi, t.ramp, expected_w, u);
       t.ramp = wrap_bits(t.ramp + LANES * expected_w + 64 * u, 24);

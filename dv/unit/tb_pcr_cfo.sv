@@ -55,6 +55,7 @@ module tb_pcr_cfo;
     input int ring[SYMBOLS],
     input int modulation,
     input int first_lane,
+    input int end_lane,
     output int psi[SYMBOLS],
     output int w
   );
@@ -371,7 +372,7 @@ module tb_pcr_cfo;
       end
     end
     pcr_cfo_model_beat(model, phase, dphi, zero, sat, ring, int'(sb_i.settings.modulation),
-                       int'(sb_i.burst.open_lane), psi, w);
+                       int'(sb_i.burst.open_lane), LANES, psi, w);
     if (sb_i.burst.seed) begin
       pcr_cfo_model_seed(model, int'(sb_i.burst.w_seed), int'(sb_i.burst.r_seed),
                          int'(sb_i.settings.rate_seed));
