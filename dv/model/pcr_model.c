@@ -746,8 +746,12 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   /* a new run restarts alignment and gate, and abandons a burst cut off by the drain */
   if (st->run_start) {
     uint32_t align = st->active.align;
+    int last_phase[PCR_NUM_POL];
     st->run_start = 0;
+    memcpy(last_phase, st->ingress.last_phase, sizeof last_phase);
     pcr_ingress_clear(&st->ingress, lanes, (int)(align & 0x3F), (int)((align >> 8) & 0x3F));
+    /* only a burst start clears the converter's predecessor */
+    memcpy(st->ingress.last_phase, last_phase, sizeof last_phase);
     pcr_gate_clear(&st->gate);
     st->egress_state = EGRESS_IDLE;
   }
