@@ -5,6 +5,8 @@ package pcr_tb_burst_pkg;
 
   localparam int MAX_BURSTS = 64;
   localparam int OFFSET_TOLERANCE = 1 << 14;
+  // a W_EST read completing at edge E shows the beat accepted at edge E - 41
+  localparam int W_EST_LAG = 41;
 
   // register values of the burst tests
   localparam int GATE_OPEN_VALUE = 600;
@@ -60,6 +62,10 @@ package pcr_tb_burst_pkg;
     real gain1
   );
   import "DPI-C" function longint pcr_burst_channel_start(
+    chandle h,
+    int burst
+  );
+  import "DPI-C" function longint pcr_burst_channel_payload_start(
     chandle h,
     int burst
   );
@@ -1174,9 +1180,17 @@ package pcr_tb_burst_pkg;
           begin
             int value;
             int error;
-            // in the payload of the first burst
-            env.clocks(40);
+            longint payload;
+            // in the payload of the first burst, five beats after its start, which leaves the
+            // read 20 clocks to complete
+            payload = pcr_burst_channel_payload_start(env.burst_channel, 0);
+            while (pcr_burst_channel_position(env.burst_channel) <
+                   payload + longint'((W_EST_LAG + 5) * TB_LANES))
+            @(negedge env.vif.clk);
             env.read_value(ADDR_W_EST, value);
+            env.require(pcr_burst_channel_position(env.burst_channel) <=
+                        payload + longint'((W_EST_LAG + 25) * TB_LANES),
+                        "W_EST read after the first payload");
             error = ((value - offset_code(0.2)) << 8) >>> 8;
             env.require(error <= OFFSET_TOLERANCE && error >= -OFFSET_TOLERANCE, $sformatf(
                         "W_EST %0d in the payload, 0.2 Rs is %0d", value, offset_code(0.2)));
