@@ -1274,10 +1274,10 @@ package pcr_tb_burst_pkg;
         env.setup(0, 1, 1, 1200);
         env.write_ok(ADDR_BURST_COUNT, 0);
         env.write_ok(ADDR_NOSYNC_COUNT, 0);
-        // the cut burst sends more than PAYLOAD_LEN, so that it is still loud when the block runs
-        // again
+        // The cut burst sends more than PAYLOAD_LEN, so that it is still loud when the block runs
+        // again. The drain and the writes take about 85 clocks, 4,100 symbols after the cut.
         env.guard_to_lane(11 + 9 * scenario);
-        void'(env.add_burst(0.13 - 0.1 * scenario, 1.0, 4000));
+        void'(env.add_burst(0.13 - 0.1 * scenario, 1.0, 6000));
         env.guard_to_lane(30, 600);
         void'(env.add_burst(-0.06 + 0.07 * scenario, 1.0, 1200));
         env.guard_to_lane(0);
@@ -1308,6 +1308,9 @@ package pcr_tb_burst_pkg;
             env.start_snoop();
             env.clocks(env.burst_scoreboard.drain_clocks + env.random.range(1, 8));
             env.write_ok(ADDR_CTRL, ctrl);
+            env.require(pcr_burst_channel_position(env.burst_channel) <
+                        pcr_burst_channel_payload_start(env.burst_channel, 0) + 6000 - TB_LANES,
+                        "enabled again after the cut burst had ended");
           end
         join
         env.wait_burst_quiet();
