@@ -1052,10 +1052,12 @@ package pcr_tb_burst_pkg;
       env.setup(0, 1, 0, 2500);
       env.guard_to_lane(9);
       void'(env.add_burst(0.06, 1.0, 2500));
-      // long guards, so the next burst starts after the length is written
-      env.guard_to_lane(31, 1200);
+      // Long guards, so that the next burst starts after the length is written. The payload
+      // reaches the output LATENCY_BURST clocks after the input, up to 29 beats after its last
+      // input beat.
+      env.guard_to_lane(31, 2880);
       void'(env.add_burst(-0.11, 1.0, 2000));
-      env.guard_to_lane(2, 1200);
+      env.guard_to_lane(2, 2880);
       void'(env.add_burst(0.16, 1.0, 300));
       env.guard_to_lane(0);
       fork
@@ -1072,8 +1074,14 @@ package pcr_tb_burst_pkg;
           // while burst 0 delivers its payload
           while (env.burst_scoreboard.delivered[0] == 0) @(negedge env.vif.clk);
           env.write_ok(ADDR_PAYLOAD_LEN, 2000);
+          env.require(pcr_burst_channel_position(env.burst_channel) <
+                      pcr_burst_channel_start(env.burst_channel, 1) - TB_LANES,
+                      "PAYLOAD_LEN 2000 written after burst 1 started");
           while (env.burst_scoreboard.delivered[1] == 0) @(negedge env.vif.clk);
           env.write_ok(ADDR_PAYLOAD_LEN, 300);
+          env.require(pcr_burst_channel_position(env.burst_channel) <
+                      pcr_burst_channel_start(env.burst_channel, 2) - TB_LANES,
+                      "PAYLOAD_LEN 300 written after burst 2 started");
           env.write_ok(ADDR_SYNC_TIMEOUT, 200);
           env.write_ok(ADDR_GATE_HOLD, 50);
         end
