@@ -381,6 +381,31 @@ A second read of the landed RTL, tests and documents found the cases below. Rows
      - minor
      - The blind and refined samples moved to ``pcr_ingress_sample.sv``, and the lagged return and the update stay in ``pcr_ingress_envelope.sv``. The update adders now see only registered selects, which took the envelope alone from -156.5 ps to +20.5 ps in a synthesis of the unit.
      - ``make lint``, every top-level test
+   * - R-12
+     - Noise-free bursts with a static offset reported ``REPORT_OFFSET`` 0.001 to 0.004 Rs away from the channel (in ``burst_seed`` ``w`` stayed within 5e-5 Rs through the payload and moved by 0.0018 Rs on the end-of-burst beat). The tracker applies the measurement of a beat to that same beat, and the guard after the last payload symbol formed pairs of random phase steps in the measurement of the end-of-burst beat. With the rate seed the applied loop is in its acquisition pair (3, 7) there, so an eighth of that measurement reached ``w`` and the report. The burst chapter forbade it, but the measurable symbols of the algorithm chapter left out only the lanes ahead of the gate opening, and the model and the RTL followed them.
+     - serious
+     - The algorithm chapter leaves the symbols after the last payload symbol in its beat, and the closing beat of a truncated burst, out of the measurable symbols. The burst chapter gives the tracker's payload window, which repeats the egress's rules, and the model and ``pcr_cfo`` build it. The preamble seeds and the gains are not changed.
+     - the eleven burst tests that had listed the report offset as a known failure, the model self-test (tracker against its copy with end lanes)
+   * - R-13
+     - ``burst_seed`` read ``W_EST`` 40 clocks after it began to send. By the 41-clock delay of the burst chapter that read shows a guard beat ahead of the first burst, so the QPSK run saw the tracker of the previous run drifting on guard, 0.0044 Rs off. The 16-QAM run passed only because snooped reads held the access back until the payload.
+     - minor
+     - The test reads once the beat that ``W_EST`` shows lies five beats into the first payload, found from the channel position, and checks that the read completed before the end of that payload.
+     - ``burst_seed``
+   * - R-14
+     - In ``burst_disable_cut`` with the disable in the payload, the cut burst of 4,000 payload symbols had ended before the enable that follows the drain, near burst symbol 4,840. The enable fell on the start of the next burst, and the gate, which waits for quiet after an enable, ignored that burst (``BURST_COUNT`` 1). The RTL and the model agreed with the burst chapter.
+     - minor
+     - The cut burst carries 6,000 payload symbols, and the test checks that the enable comes while the cut burst is still loud.
+     - ``burst_disable_cut``
+   * - R-15
+     - In ``burst_disable_cut`` with the disable in part A, a ``W_EST`` read in the guard after the enable returned 0x0007f28d where the model gave 0x0008273d. The model cleared the converter's predecessor at the start of a run in the burst build. The algorithm chapter takes the predecessor of lane 0 from the previous valid beat, and in the burst build only a burst start clears it, as the RTL does. The model with the predecessor kept gave the RTL's value.
+     - minor
+     - The model keeps the converter's predecessor when a run starts in the burst build.
+     - ``burst_disable_cut``
+   * - R-16
+     - ``burst_regs_midburst`` wrote ``PAYLOAD_LEN`` for the next burst once the current payload had reached the output, ``LATENCY_BURST`` clocks after the input. With guards of 1,200 symbols the write of 300 completed after the burst-start beat of burst 2, so burst 2 kept the length 2000 and ended truncated, as the burst chapter specifies, and the write for burst 1 was in time by a few clocks only.
+     - minor
+     - Guards of 2,880 symbols, and the test checks that each write completes at least a beat ahead of the burst it is meant for.
+     - ``burst_regs_midburst``
 
 Review of the frequency and look-ahead redesign
 -----------------------------------------------
