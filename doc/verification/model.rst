@@ -104,7 +104,7 @@ Phases are exchanged as their 10 bit patterns (0 to 1023). Phase and phase-step 
 Burst build
 -----------
 
-The burst build runs every accepted beat through the data path. The gate works on the aligned symbols of every beat, and a beat that holds a gate-opening symbol clears the envelope, converter predecessor, tracker, ramp, preamble unit, detector, slicer predecessor, egress and saturation count before its own symbols are processed. The tracker takes the seed after the beat that carries it (``pcr_cfo_model_seed``), so its lag line holds ``W = (w_seed << 4) + (j - 7) r_seed`` for slot ``j``, ``V`` is 0, ``R`` is ``r_seed`` and the gear count restarts. The egress delivers the payload lanes and builds the report of the end-of-burst beat.
+The burst build runs every accepted beat through the data path. The gate works on the aligned symbols of every beat, and a beat that holds a gate-opening symbol clears the envelope, converter predecessor, tracker, ramp, preamble unit, detector, slicer predecessor, egress and saturation count before its own symbols are processed. The tracker takes the seed after the beat that carries it (``pcr_cfo_model_seed``), so its lag line holds ``W = (w_seed << 4) + (j - 7) r_seed`` for slot ``j``, ``V`` is 0, ``R`` is ``r_seed`` and the gear count restarts. The egress delivers the payload lanes and builds the report of the end-of-burst beat. Ahead of the tracker the model runs the tracker's own payload window on the same sync, no-sync and gate-close events and passes ``pcr_cfo_model_beat`` the first lane from which the beat carries no measurement (``LANES`` except at the end of a payload). A new run restarts the lane alignment, the gate and the egress, and keeps the converter's predecessor and the payload window, which only a burst start clears.
 
 The burst chapter leaves the following open, and the model makes the choices below.
 
