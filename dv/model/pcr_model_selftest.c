@@ -1419,29 +1419,41 @@ typedef struct {
   int nosyncs, nosync_beat;
 } pream_result_t;
 
-static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
+/*
+ * chirp 1: the step grows by 1/8 LSB per symbol in whole LSB, 2: by exactly 1 LSB per symbol.
+ * late: the first 30 symbols have zero magnitude, which delays detection to symbol 81. clipped:
+ * polarization 0 is saturated on every third symbol from symbol 20 on, with a step error
+ * small enough to keep its quadrant.
+ */
+typedef struct {
+  int rate_seed, chirp, broken, z0, open, late, clipped;
+} pream_case_t;
+
+static pream_result_t run_pream_case(const pream_case_t* c) {
   void* pream = pcr_pream_model_new(LANES);
   int dphi[PCR_NUM_POL * LANES], zero[PCR_NUM_POL * LANES], sat[PCR_NUM_POL * LANES];
   pream_result_t result;
   int beat, lane, pol;
 
   memset(&result, 0, sizeof result);
-  pcr_pream_model_clear(pream, PREAMBLE_TH_TEST, SYNC_TH_TEST, SYNC_TIMEOUT_TEST, rate_seed);
+  pcr_pream_model_clear(pream, PREAMBLE_TH_TEST, SYNC_TH_TEST, SYNC_TIMEOUT_TEST, c->rate_seed);
   for (beat = 0; beat < 14; beat++) {
     int seed, w_seed, r_seed, sync, sync_lane, nosync;
     for (lane = 0; lane < LANES; lane++) {
       int k = beat * LANES + lane;
       int step = k < PART_A_LEN ? 2 : k < PREAMBLE_LEN ? (sync_bits[k - PART_A_LEN] ? 3 : 1)
                                                        : (int)(rng() & 3);
-      if (broken && k >= PART_A_LEN) step = 2;
+      if (c->broken && k >= PART_A_LEN) step = 2;
       for (pol = 0; pol < PCR_NUM_POL; pol++) {
-        dphi[pol * LANES + lane] = step * 256 + z0 + (chirp ? k / 8 : 0);
-        zero[pol * LANES + lane] = 0;
-        sat[pol * LANES + lane] = 0;
+        int clip = c->clipped && pol == 0 && k >= 20 && k % 3 == 0;
+        dphi[pol * LANES + lane] = step * 256 + c->z0 + (c->chirp == 2 ? k : c->chirp ? k / 8 : 0);
+        if (clip) dphi[pol * LANES + lane] += 40 + (int)(rng() & 31);
+        zero[pol * LANES + lane] = c->late && k < 30;
+        sat[pol * LANES + lane] = clip;
       }
     }
-    pcr_pream_model_beat(pream, dphi, zero, sat, 0, &seed, &w_seed, &r_seed, &sync, &sync_lane,
-                         &nosync);
+    pcr_pream_model_beat(pream, dphi, zero, sat, beat == 0 ? c->open : 0, &seed, &w_seed,
+                         &r_seed, &sync, &sync_lane, &nosync);
     if (seed) {
       result.seeds++;
       result.seed_beat = beat;
@@ -1462,15 +1474,30 @@ static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
   return result;
 }
 
+static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
+  pream_case_t c;
+  memset(&c, 0, sizeof c);
+  c.rate_seed = rate_seed;
+  c.chirp = chirp;
+  c.broken = broken;
+  c.z0 = z0;
+  return run_pream_case(&c);
+}
+
 /*
  * agree(k) needs the pairs ending at k and k - 1, so it starts at k = 2 and C(k) = 2 (k - 1):
- * part A is detected at k = 51 and the seed window ends at 115, in beat 2. the sync word ends
- * at symbol 255 (beat 5, lane 15), and a missing sync times out at 51 + 64 + 400 = 515.
+ * part A is detected at k = 51 and the mean window ends at 115. with the gate opening on
+ * symbol 0 the fit window is 33 .. 128, so the seeds come at 128, in beat 2. the sync word
+ * ends at symbol 255 (beat 5, lane 15), and a missing sync times out at 51 + 64 + 400 = 515.
+ * a step growing by exactly one LSB per symbol gives t(i) = 2i, whose accumulated phase is a
+ * quadratic that the fit matches exactly: Nw = 2 * 96.5 * 679108640 and Nr = 2 * 67910864.
  */
 static void test_pream_unit(void) {
-  pream_result_t result;
+  pream_result_t result, clean;
+  pream_case_t c;
   int step_errors = 0, index;
-  char name[160];
+  int64_t w_expected, r_expected;
+  char name[200];
 
   for (index = 0; index < 64; index++)
     if (pcr_sync_step(index) != (sync_bits[index] ? 3 : 1)) step_errors++;
@@ -1492,15 +1519,76 @@ static void test_pream_unit(void) {
             result.sync_beat == 5 && result.sync_lane == 15,
         "preamble unit at -300 LSB per symbol, seed and sync");
 
-  /* 1/8 LSB per symbol per symbol is 2^14 / 8 * 48 * 16 in R units */
+  /* 1/8 LSB per symbol per symbol is 2^14 / 8 * 48 * 16 in R units, the staircase costs 2 % */
   result = run_pream(1, 1, 0, 5);
-  snprintf(name, sizeof name, "preamble unit on a frequency ramp: r_seed %d, w_seed %d",
+  snprintf(name, sizeof name, "preamble unit on a staircase ramp: r_seed %d, w_seed %d",
            result.r_seed, result.w_seed);
-  check(result.seeds == 1 && result.r_seed == (1 << 14) / 8 * LANES * 16 &&
-            abs(result.w_seed - ((5 + 83 / 8) << 14)) <= (1 << 14) && result.syncs == 1,
+  check(result.seeds == 1 && abs(result.r_seed - (1 << 14) / 8 * LANES * 16) < 31457 &&
+            abs(result.w_seed - ((5 + 128 / 8) << 14)) <= (1 << 14) && result.syncs == 1,
         name);
+
+  w_expected = ((int64_t)(5 + 32) << 14) + ((int64_t)193 * 679108640 * 1619 >> 27);
+  r_expected = (int64_t)2 * 67910864 * 759 >> 13;
+  result = run_pream(1, 2, 0, 5);
+  snprintf(name, sizeof name,
+           "preamble unit on an exact ramp: w_seed %d against %lld, r_seed %d against %lld",
+           result.w_seed, (long long)w_expected, result.r_seed, (long long)r_expected);
+  check(result.seeds == 1 && result.w_seed == w_expected && result.r_seed == r_expected, name);
+
   result = run_pream(0, 1, 0, 5);
-  check(result.seeds == 1 && result.r_seed == 0, "preamble unit without RATE_SEED gives r_seed 0");
+  snprintf(name, sizeof name, "preamble unit without RATE_SEED: r_seed %d, w_seed %d", result.r_seed,
+           result.w_seed);
+  check(result.seeds == 1 && result.r_seed == 0 &&
+            abs(result.w_seed - ((5 + 83 / 8) << 14)) <= (1 << 14),
+        name);
+
+  /* the fit window follows the gate opening: from lane 40 it is 73 .. 168, seeds in beat 3 */
+  memset(&c, 0, sizeof c);
+  c.rate_seed = 1;
+  c.chirp = 2;
+  c.z0 = 5;
+  c.open = 40;
+  result = run_pream_case(&c);
+  w_expected = ((int64_t)(5 + 72) << 14) + ((int64_t)193 * 679108640 * 1619 >> 27);
+  snprintf(name, sizeof name,
+           "preamble unit opening on lane 40: seed %d in beat %d, w_seed %d against %lld, "
+           "r_seed %d against %lld",
+           result.seeds, result.seed_beat, result.w_seed, (long long)w_expected, result.r_seed,
+           (long long)r_expected);
+  check(result.seeds == 1 && result.seed_beat == 3 && result.w_seed == w_expected &&
+            result.r_seed == r_expected,
+        name);
+
+  /* a late detection moves the seeds to the end of the mean window, not the fit */
+  memset(&c, 0, sizeof c);
+  c.rate_seed = 1;
+  c.chirp = 2;
+  c.z0 = 5;
+  clean = run_pream_case(&c);
+  c.late = 1;
+  result = run_pream_case(&c);
+  snprintf(name, sizeof name,
+           "preamble unit with late detection: seed %d in beat %d, w_seed %d, r_seed %d",
+           result.seeds, result.seed_beat, result.w_seed, result.r_seed);
+  check(result.seeds == 1 && result.seed_beat == 3 && result.w_seed == clean.w_seed &&
+            result.r_seed == clean.r_seed,
+        name);
+
+  /* saturated symbols enter no step, the other polarization stands in */
+  c.late = 0;
+  c.clipped = 1;
+  result = run_pream_case(&c);
+  snprintf(name, sizeof name,
+           "preamble unit with clipped symbols: w_seed %d against %d, r_seed %d against %d",
+           result.w_seed, clean.w_seed, result.r_seed, clean.r_seed);
+  check(result.seeds == 1 && result.w_seed == clean.w_seed && result.r_seed == clean.r_seed,
+        name);
+  c.rate_seed = 0;
+  c.chirp = 0;
+  result = run_pream_case(&c);
+  snprintf(name, sizeof name, "preamble unit with clipped symbols, mean seed %d, sync %d",
+           result.w_seed, result.syncs);
+  check(result.seeds == 1 && result.w_seed == 5 << 14 && result.syncs == 1, name);
 
   result = run_pream(1, 0, 1, 0);
   snprintf(name, sizeof name, "preamble unit without sync word: no-sync %d in beat %d, sync %d",
@@ -2209,8 +2297,8 @@ static void test_burst_seed_hold(void) {
     burst_feed_from(&sc.bench, &sc.run, 0, 1LL << 40, w_hook, &trace);
     scenario_finish(&sc, delivering, 1);
 
-    /* zero guard: part A is detected at preamble symbol 51, the seed window ends 64 later */
-    seed_beat = (sc.place[0].preamble_start + 51 + 64) / LANES;
+    /* zero guard: the gate opens on preamble symbol 0 and the fit window ends on 128 */
+    seed_beat = (sc.place[0].preamble_start + 128) / LANES;
     last_beat = end_beat(&sc.place[0]);
     for (beat = seed_beat + 1; beat <= last_beat; beat++) {
       long long error = llabs((long long)trace.w[beat] - expected);
