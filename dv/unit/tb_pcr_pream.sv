@@ -111,7 +111,11 @@ module tb_pcr_pream_bench #(
   int steady_step;
   int symbol_dphi[NUM_POL][$];
   bit symbol_zero[NUM_POL][$];
+  bit symbol_sat[NUM_POL][$];
+  int sat_percent[NUM_POL];
+  int clip_error;
   int burst_marks[$];
+  int burst_open_lanes[$];
   settings_t burst_settings[$];
   int beats_built;
 
@@ -125,6 +129,8 @@ module tb_pcr_pream_bench #(
     end
     phase_noise  = 0;
     zero_percent = 0;
+    sat_percent  = '{default: 0};
+    clip_error   = 0;
   endfunction
 
   function automatic int sub_point();
@@ -143,7 +149,9 @@ module tb_pcr_pream_bench #(
       int phase;
       int step;
       bit zero;
+      bit sat;
       zero = (kind == KIND_ZERO) || random_percent(zero_percent);
+      sat = !zero && random_percent(sat_percent[pol]);
       unique case (kind)
         KIND_PART_A: step = 2;
         KIND_PART_B: step = sync_step(index);
@@ -155,10 +163,12 @@ module tb_pcr_pream_bench #(
       if (kind == KIND_NOISE) phase = random_range(0, 1023);
       if (kind == KIND_STEADY) phase = previous_phase[pol] + steady_step;
       if (phase_noise > 0) phase += random_range(-phase_noise, phase_noise);
+      if (sat && clip_error > 0) phase += random_range(-clip_error, clip_error);
       phase = phase & 1023;
       if (zero) phase = 0;
       symbol_dphi[pol].push_back((phase - previous_phase[pol]) & 1023);
       symbol_zero[pol].push_back(zero);
+      symbol_sat[pol].push_back(sat);
       previous_phase[pol] = phase;
       carrier_phase[pol] += carrier_step;
     end
@@ -199,6 +209,7 @@ module tb_pcr_pream_bench #(
     if (burst_marks.size() > 0 && burst_marks[$] >= beat)
       $fatal(1, "two burst starts in beat %0d", beat);
     burst_marks.push_back(beat);
+    burst_open_lanes.push_back(symbol_dphi[0].size() % LANES);
     burst_settings.push_back(settings);
   endfunction
 
@@ -231,6 +242,7 @@ module tb_pcr_pream_bench #(
           junk = random_word();
           polar[pol][lane] = junk[$bits(polar_t)-1:0];
           polar[pol][lane].zero = symbol_zero[pol].pop_front();
+          polar[pol][lane].sat = symbol_sat[pol].pop_front();
           dphi[pol][lane] = PHASE_W'(symbol_dphi[pol].pop_front());
         end
       end
@@ -249,6 +261,7 @@ module tb_pcr_pream_bench #(
         void'(burst_marks.pop_front());
         settings_now = burst_settings.pop_front();
         sb.first = 1'b1;
+        sb.burst.open_lane = 6'(burst_open_lanes.pop_front());
       end
       sb.settings = settings_now;
       stimulus_polar.push_back(polar);
@@ -355,7 +368,8 @@ module tb_pcr_pream_bench #(
           sat[pol*LANES+lane] = int'(polar_i[pol][lane].sat);
         end
       end
-      pcr_pream_model_beat(model, dphi, zero, sat, 0, seed, w_seed, r_seed, sync, sync_lane, nosync);
+      pcr_pream_model_beat(model, dphi, zero, sat, sb_i.first ? int'(sb_i.burst.open_lane) : 0,
+                           seed, w_seed, r_seed, sync, sync_lane, nosync);
       entry.event_value.seed = seed[0];
       entry.event_value.w_seed = W_W'(w_seed);
       entry.event_value.r_seed = FREQ_W'(r_seed);
@@ -462,11 +476,13 @@ module tb_pcr_pream_bench #(
     sync_beats.delete();
     beats_built = 0;
     burst_marks.delete();
+    burst_open_lanes.delete();
     burst_settings.delete();
     settings_now = burst_setup(0, 0, 0, 0);
     for (int pol = 0; pol < NUM_POL; pol++) begin
       symbol_dphi[pol].delete();
       symbol_zero[pol].delete();
+      symbol_sat[pol].delete();
     end
     start_carrier(0.0, 0.0);
     apply_reset();
@@ -683,6 +699,7 @@ module tb_pcr_pream_bench #(
         repeat (256 - cut[index]) begin
           void'(symbol_dphi[pol].pop_back());
           void'(symbol_zero[pol].pop_back());
+          void'(symbol_sat[pol].pop_back());
         end
       end
       start_carrier(-0.1 + 0.1 * index, 0.0);
@@ -708,6 +725,7 @@ module tb_pcr_pream_bench #(
       repeat (100) begin
         void'(symbol_dphi[pol].pop_back());
         void'(symbol_zero[pol].pop_back());
+        void'(symbol_sat[pol].pop_back());
       end
     end
     drive_stimulus();
@@ -731,6 +749,36 @@ module tb_pcr_pream_bench #(
     drive_stimulus();
     drain();
     require(syncs_seen == 3 && seeds_seen == 3, "the bursts after the resets must sync");
+    end_test();
+  endtask
+
+  // clipped polarizations: part of pol 0, all of pol 0 with a wrong phase, and both pols
+  task automatic run_clipped();
+    if (!wanted("pream_clipped")) return;
+    begin_test("pream_clipped", 11);
+    push_run(KIND_NOISE, 2 * LANES);
+    start_carrier(0.08, 0.0003);
+    phase_noise = 10;
+    sat_percent[0] = 40;
+    clip_error = 60;
+    add_burst(random_range(0, LANES - 1), random_range(0, 20), 1, 200, burst_setup(100, 110, 400, 1));
+    start_carrier(0.14, 0.0);
+    sat_percent[0] = 100;
+    clip_error = 100;
+    add_burst(random_range(0, LANES - 1), random_range(0, 20), 1, 200, burst_setup(100, 110, 400, 1));
+    start_carrier(-0.03, 0.0);
+    sat_percent = '{100, 100};
+    add_burst(random_range(0, LANES - 1), random_range(0, 20), 1, 200, burst_setup(100, 110, 400, 0));
+    start_carrier(-0.17, -0.0002);
+    phase_noise = 20;
+    sat_percent = '{30, 30};
+    clip_error = 40;
+    add_burst(random_range(0, LANES - 1), random_range(0, 20), 1, 200, burst_setup(90, 100, 400, 1));
+    bubble_percent = 10;
+    drive_stimulus();
+    drain();
+    require(seeds_seen == 4 && syncs_seen == 4, $sformatf(
+            "%0d seeds and %0d syncs, every clipped burst must seed and sync", seeds_seen, syncs_seen));
     end_test();
   endtask
 
@@ -780,6 +828,7 @@ module tb_pcr_pream_bench #(
     run_bubbles();
     run_clear();
     run_reset();
+    run_clipped();
     run_random();
     matched_o = matched_tests;
     passed_o  = passed_tests;
