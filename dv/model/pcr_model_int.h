@@ -23,7 +23,7 @@
 /* tracker stage at which w of a beat is registered, counted from the tracker input */
 #define PCR_LAT_W 11
 #define PCR_GAIN_RESET_CONT 0x0040F762u
-#define PCR_GAIN_RESET_BURST 0x0000F762u
+#define PCR_GAIN_RESET_BURST 0x0040F762u
 #define PCR_APPLY_GAIN_RESET_CONT 0x02013941u
 #define PCR_APPLY_GAIN_RESET_BURST 0x04011873u
 #define PCR_MIDDLE_OFFSET 76

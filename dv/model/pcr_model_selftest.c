@@ -1667,7 +1667,7 @@ static void test_burst_registers(void) {
   check(PCR_LATENCY_CONT == 61 && PCR_LATENCY_BURST == 71,
         "latency 61 and 71 from unit latencies of 5, 13, 13, 25, 4 and 1 clocks and a delay of 10");
   bench_read(&bench, 0x010, &data);
-  check(data == 0x0000F762u, "burst build reset value of GAIN");
+  check(data == 0x0040F762u, "burst build reset value of GAIN");
   bench_read(&bench, 0x02C, &data);
   check(data == 0x04011873u, "burst build reset value of APPLY_GAIN");
   bench_read(&bench, 0x004, &data);
