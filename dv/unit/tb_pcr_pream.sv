@@ -782,6 +782,25 @@ module tb_pcr_pream_bench #(
     end_test();
   endtask
 
+  // part A detected at g + 51 and no sync word: the no-sync event at g + 115 + SYNC_TIMEOUT
+  // falls before, on and after the seed symbol g + 128
+  task automatic run_seed_cancel();
+    int timeouts[5] = '{0, 12, 13, 14, 40};
+    if (!wanted("pream_seed_cancel")) return;
+    begin_test("pream_seed_cancel", 12);
+    push_run(KIND_NOISE, LANES);
+    foreach (timeouts[index]) begin
+      start_carrier(0.03 * index - 0.06, 0.0);
+      add_burst(random_range(0, LANES - 1), 0, 0, 100, burst_setup(100, 128, timeouts[index], 1));
+    end
+    bubble_percent = 10;
+    drive_stimulus();
+    drain();
+    require(seeds_seen == 3 && nosyncs_seen == 5 && syncs_seen == 0, $sformatf(
+            "%0d seeds and %0d no-syncs, expected 3 and 5", seeds_seen, nosyncs_seen));
+    end_test();
+  endtask
+
   // random thresholds, timeouts, offsets, noise and bubbles
   task automatic run_random();
     if (!wanted("pream_random")) return;
@@ -829,6 +848,7 @@ module tb_pcr_pream_bench #(
     run_clear();
     run_reset();
     run_clipped();
+    run_seed_cancel();
     run_random();
     matched_o = matched_tests;
     passed_o  = passed_tests;
