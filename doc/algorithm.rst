@@ -231,7 +231,7 @@ Gear
        - (1, 4) from 0, (2, 6) from 32, (3, 8) from 64, (4, 10) from 128, (5, 12) from 256, (6, 14) from 512, (7, 16) from 1024, (8, 18) from 2048, (9, 19) from 4096
      * - burst
        - reference
-       - (7, 15) from the seed
+       - (2, 6) from the seed, (3, 8) from 64, (4, 10) from 128, (5, 12) from 256, (6, 14) from 512, (7, 15) from 1024
      * - burst, ``CTRL.RATE_SEED`` set
        - applied
        - (3, 7) from the seed, (4, 9) from 64, (5, 11) from 128, (6, 13) from 256, (7, 15) from 512, (8, 17) from 1024

@@ -37,7 +37,7 @@ The gate is part of the ingress and works on the aligned symbols. With ``a`` the
 
 A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters.
 
-The symbols of the burst-start beat that precede the gate-opening symbol count in the symbol index ``b`` but carry guard. They enter no estimate of the tracker, the MSDD or the envelope, exactly as if they had zero magnitude: they form no tracker pair, no MSDD tap and no anchor, and a burst-start beat that opens above lane 0 takes no envelope sample. The preamble unit takes them like any other symbol, with the usability rule given below. The sideband of the burst-start beat carries the lane of the gate-opening symbol to every unit that estimates, and the symbols themselves pass unchanged. ``BEAT_COUNT``, ``SAT_COUNT``, ``ZERO_COUNT`` and ``REPORT_SAT`` count the input as it arrived.
+The symbols of the burst-start beat that precede the gate-opening symbol count in the symbol index ``b`` but carry guard. They enter no estimate of the tracker, the MSDD, the envelope or the preamble unit, exactly as if they had zero magnitude: they form no tracker pair, no MSDD tap, no anchor and no preamble pair, and a burst-start beat that opens above lane 0 takes no envelope sample. The sideband of the burst-start beat carries the lane of the gate-opening symbol to every unit that estimates, and the symbols themselves pass unchanged. ``BEAT_COUNT``, ``SAT_COUNT``, ``ZERO_COUNT`` and ``REPORT_SAT`` count the input as it arrived.
 
 Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = b << 4`` on both, with the beat sample ``b`` of the algorithm chapter), runs with the fast gain (shift 2) on beats 2 and 3 and with the slow gain (shift 5) from beat 4 on, with the samples that the algorithm chapter gives for the slow beats. Beats 1 to 3 hold the burst symbols 48 to 191, which lie inside the preamble whenever the gate opens within the first 64 preamble symbols. Without noise the gate opens within the first 32 preamble symbols or hardly ever, because from then on the energy window holds part A alone, whose ring pattern repeats every 16 symbols. The preamble therefore sets the amplitude with the plain mean ``u``, which the ring pattern of part A makes right, and no load or fast sample of a burst contains payload or guard. A beat with a saturated symbol on a polarization takes the refined sample instead, so the inner symbols of part A set the amplitude when its outer points clip. Zero-magnitude guard symbols in the burst-start beat are replaced by usable symbols of the same beat, as every zero-magnitude symbol is.
 
@@ -51,31 +51,62 @@ Every setting that a burst depends on is copied into the active copy on the burs
 Preamble unit
 -------------
 
-The preamble unit takes the converter output of both polarizations. For symbol ``k`` of polarization ``p`` the step deviation is ``z(k) = wrap10(dphi(k) - 512)``. A pair is usable when neither symbol has zero magnitude. Saturated symbols count here, unlike in the estimates of the algorithm chapter, because clipping keeps the quadrant of a diagonal point and a burst with one polarization overdriven would otherwise not reach ``SYNC_TH``.
+The preamble unit takes the converter output of both polarizations. For symbol ``k`` of polarization ``p`` the step deviation is ``z(k) = wrap10(dphi(k) - 512)``, and ``g`` is the burst symbol index of the gate-opening symbol.
+
+Pairs
+  A symbol is kept when it does not have zero magnitude and is not ahead of the gate-opening symbol, and it is clean when it is kept and not saturated. The pair of polarization ``p`` ending at ``k`` is clean when both of its symbols are clean and kept when both are kept. At every symbol the unit uses the polarizations whose pair is clean, or, when neither is, those whose pair is kept. A quantity ``x_p`` of each polarization is combined over the polarizations in use as ``x_0 + x_1`` when both are, as ``2*x_p`` when only ``p`` is, and as 0 when neither is. Both polarizations share one laser, so a polarization that cannot be measured takes the value of the other at the same symbol. A saturated symbol is left out because clipping moves the phase of a rotated point, and a clipped polarization at an offset between two diagonals steps by a quarter turn at random. It is still used when both polarizations are clipped, because clipping keeps the phase of a point that lies on a diagonal.
 
 Part A detection
-  ``agree(k)`` is 1 when the pairs ending at ``k`` and ``k-1`` are usable and ``|wrap10(z(k) - z(k-1))| < 128``. ``C(k)`` is the sum of ``agree`` over both polarizations and the 64 symbols ``k-63 .. k``, so it ranges from 0 to 128, and symbols before the burst-start beat count as 0. Part A is detected at the first symbol ``kd`` of the burst with ``C(kd) >= PREAMBLE_TH``. On random data and on noise ``agree`` is 1 with a probability of about 1/4, and on part A it is 1 with a probability close to 1.
+  ``a_p(k)`` is 1 when ``|wrap10(z(k) - z(k-1))| < 128`` on polarization ``p``. It is combined over the polarizations whose pairs ending at ``k`` and at ``k-1`` are both clean, or, when there is none, both kept, to ``agree(k)`` in 0 .. 2. ``C(k)`` is the sum of ``agree`` over the 64 symbols ``k-63 .. k``, so it ranges from 0 to 128, and symbols before the burst-start beat count as 0. Part A is detected at the first symbol ``kd`` of the burst with ``C(kd) >= PREAMBLE_TH``. On random data and on noise ``a_p`` is 1 with a probability of about 1/4, and on part A it is 1 with a probability close to 1.
 
-Offset seed
-  The seed window is the 64 symbols ``kd+1 .. kd+64`` on both polarizations. With ``zb = z(kd)`` of polarization 0::
+Steps
+  The step ``t`` of a symbol about a reference ``zr`` combines ``d_p = wrap10(z_p - zr)``. The reference is ``z`` of the first polarization in use at the reference symbol (polarization 0 before polarization 1), and 0 when neither is in use. Two windows are formed:
 
-    S1 = sum over both polarizations and kd+1 .. kd+32 of wrap10(z - zb)
-    S2 = sum over both polarizations and kd+33 .. kd+64 of wrap10(z - zb)
-    w_seed = (zb << 14) + ((S1 + S2) << 7)                     (24 bit, wrapping)
-    r_seed = ((S2 - S1) << 12) + ((S2 - S1) << 11)             (modulo 2^28) when CTRL.RATE_SEED, else 0
+  .. list-table::
+     :header-rows: 1
 
-  ``w_seed`` is the mean step deviation in ``w`` units, which is unambiguous over ±Rs/2 because ``z`` is a full-circle phase. ``r_seed`` is the difference of the two half means per 32 symbols, scaled to a beat of 48 symbols and to the units of ``R``.
+     * - window
+       - reference symbol
+       - symbols
+       - used for
+     * - mean
+       - ``kd`` (reference ``zd``)
+       - ``kd+i``, ``i`` = 1 .. 64
+       - sync search, and the seed without ``CTRL.RATE_SEED``
+     * - fit
+       - ``g + 32`` (reference ``zf``)
+       - ``g+32+i``, ``i`` = 1 .. 96
+       - the seed with ``CTRL.RATE_SEED``
+
+  The fit window is fixed to the gate opening, not to the detection, so it lies inside part A whenever the gate opens between 32 symbols before and 63 symbols after the first preamble symbol. The envelope assumes the same opening. A window that follows the detection would reach part B when part A is detected late, and a single part-B step moves the rate seed by 7.9e-4 Rs per beat. The fit is formed on every burst, whether or not part A has been detected.
+
+Seeds
+  The mean window gives::
+
+    w_sync = (zd << 14) + ((sum of t(i) for i = 1 .. 64) << 7)       (24 bit, wrapping)
+
+  ``w_sync`` is in ``w`` units and unambiguous over ±Rs/2, because ``z`` is a full-circle phase. The fit window gives a least-squares fit of a quadratic to the accumulated phase ``Phi(j) = t(1) + .. + t(j)``, evaluated at the end of the window. In terms of the steps it is::
+
+    Nw = sum for i = 1 .. 96 of (i - 1) * (97 - i) * (475*i - 18669) * t(i)
+    Nr = sum for i = 1 .. 96 of (i - 1) * (i - 49) * (97 - i) * t(i)
+
+  With ``CTRL.RATE_SEED`` set the seeds are::
+
+    w_seed = (zf << 14) + ((Nw * 1619) >>> 27)                       (24 bit, wrapping)
+    r_seed = (Nr * 759) >>> 13                                       (28 bit, wrapping)
+
+  and with it clear ``w_seed = w_sync`` and ``r_seed = 0``. The sums are exact integers, and they can be formed in any order and width that gives the exact value modulo 2^42. ``Nw / 679108640`` is the fitted frequency at the end of the window and ``Nr / 67910864`` its rate per symbol, both in deviation units of the two polarizations together. The constants 1619 / 2^27 and 759 / 2^13 scale them to ``w`` units and to ``R`` units per beat within 1e-4. A seed without a rate takes ``w_sync``, because a static offset is best estimated by the mean.
 
 Seed binding
-  The seed window ends in beat ``m``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. The fold stage therefore never compares a beat on or after the seed with a reference formed before it, and the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
+  The seeds are produced on symbol ``e = max(kd + 64, g + 128)``, which lies in beat ``m``, once both windows are complete. They are not produced when the sync search has ended with the no-sync event on a symbol before ``e``. A no-sync event on ``e`` itself comes with the seeds, and a sync found before ``e``, which only a low ``SYNC_TH`` allows, does not cancel them. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. With a rate seed, ``W0`` takes the fitted frequency one beat of rate beyond the end of the fit window. That is the centre of beat ``m + 1`` when the window ends on lane 23 and ``e = g + 128``, and it is off by at most 0.48 beats of rate otherwise. When part A is detected after ``g + 64``, the seeds wait for the mean window and ``W0`` lags by a further ``kd - g - 64`` symbols of rate, which the applied loop's acquisition gear removes. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
 
 Sync search
-  From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o(k) = uwrap10(dphi(k) - (w_seed >> 14) + 128) >> 8`` and ``match(k, i)`` is 1 when ``o(k) = SYNC[i]``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63`` and both polarizations. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
+  From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o_p(k) = uwrap10(dphi_p(k) - (w_sync >> 14) + 128) >> 8``, and ``match(k, i)`` combines ``o_p(k) = SYNC[i]`` over the polarizations in use at ``k``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63``, from 0 to 128. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
 
 Timeout
-  The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on beat ``m`` when ``SYNC_TIMEOUT`` is 0). If no sync is found there, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
+  The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on symbol ``kd + 64`` when ``SYNC_TIMEOUT`` is 0). If no sync is found there, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
 
-The delay line between the converters and the tracker holds ``LAT_DELAY`` = 10 clocks, so the seed, formed within 10 clocks of beat ``m`` entering the preamble unit, rides beat ``m`` into the tracker and acts on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 10 clocks from an input beat to its output beat, with the value given in the interface chapter.
+The delay line between the converters and the tracker holds ``LAT_DELAY`` = 10 clocks, so the seeds, formed within 10 clocks of beat ``m`` entering the preamble unit, ride beat ``m`` into the tracker and act on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 10 clocks from an input beat to its output beat, with the value given in the interface chapter.
 
 Payload and end of burst
 ------------------------
@@ -175,7 +206,7 @@ Registers
      - sync threshold, 0 .. 128
    * - ``SYNC_TIMEOUT``
      - 15:0
-     - symbols searched for sync after the seed window
+     - symbols searched for sync after the mean window
    * - ``BURST_COUNT``
      - 31:0
      - gate openings

@@ -74,7 +74,7 @@ Architecture review
      - The rate seed from part A is noisy at ``SNR_ref``.
      - serious
      - Rate seed enabled by register.
-     - preamble unit tests of the seed with and without rate; the effect on the acquisition target is not measured yet
+     - preamble unit tests of the seed with and without rate; the acquisition target with the rate seed set is given in the capture analysis
    * - DR-13
      - The 96-input sum and the update do not fit a 5-clock loop.
      - minor
@@ -414,7 +414,7 @@ One reviewer read the requirements and the revised plan and worked cases with sm
    * - FR-4
      - Minimum guard of 4 beats with a window of 8 later beats: the last beats of a burst would average guard and the next burst, and a single-copy isolation proof would be false by construction.
      - serious
-     - No window reaches past the beat being derotated, and a burst start clears both loops, the reference history, the gears and the preamble sums. Lanes ahead of the gate-opening symbol and saturated symbols enter no tracker pair. The preamble unit still keeps only zero-magnitude symbols out of its steps, which is listed as a known issue.
+     - No window reaches past the beat being derotated, and a burst start clears both loops, the reference history, the gears and the preamble sums. Lanes ahead of the gate-opening symbol and saturated symbols enter no tracker pair. In the preamble unit they enter no pair either, and the other polarization stands in, unless both polarizations are saturated.
      - ``burst_back_to_back``, ``burst_lane47``, ``make acquisition``
    * - FR-5
      - Four passes with 16-symbol windows before ``k`` give 1.72e-3 bypassed, and the tracker's factor of 1.16 at that time takes ``review`` to 1.995e-3, with no margin that 3 M bits resolve.
@@ -424,7 +424,7 @@ One reviewer read the requirements and the revised plan and worked cases with sm
    * - FR-6
      - The rate seed from the difference of two 32-symbol half means has a standard deviation four to five times that of a quadratic fit to the accumulated phase over the rest of part A.
      - minor
-     - A quadratic fit by repeated accumulation over 96 symbols after detection was specified and measured on the model, where ``burst_chirp`` held the carrier in every burst. Its RTL needs a lane rotator ahead of constant-weight trees and was not built, so the two half means stay and the target is listed as missed.
+     - The rate seed is a quadratic fit over the 96 part-A symbols ``g + 33 .. g + 128`` after the gate opening, formed by constant-weight sums over two lane-rotated virtual beats. Its standard deviation is about a quarter of that of the half means (capture analysis).
      - ``make burst_chirp``
 
 Review of the zero-lag tracker and the four-pass detector
@@ -444,13 +444,13 @@ The tracker's specification (algorithm chapter, sections Frequency tracker, Ramp
    * - seed with a wrong rate, fit window in part B
      - serious
      - The burst chapter reports that the 96-symbol fit window reached part B in 3 of 128 QPSK bursts at SNR_ref. A part-B step deviates from the part-A step by ±256 LSB on each polarization. One part-B step at the end of the window moves ``r_seed`` by 7.9e-4 Rs per beat whatever its sign. When the first sync bits are equal (the shift register read from its top bit) five steps move it by 1.1e-2 Rs per beat (``w_seed`` by 0.013 Rs) and the 33 steps of detection at burst symbol 128 by 4.8e-2 Rs per beat (``w_seed`` by 0.072 Rs). Over random words, 15 steps give a median of 1.3e-2 Rs per beat, so the bit order does not save the case. Because ``REF(n) = W0 + (n - m - 1)*r_seed`` for 13 beats, a rate error of 1.1e-2 alone puts the reference 0.13 Rs off by beat ``m + 13``, beyond the Rs/8 alias, so the burst is lost whatever the gains.
-     - The fit must never take a part-B step. It was not built, and the seeds that were built use windows inside part A. The rule stands for the fit when it is built (known issues).
-     - none yet (``burst_chirp`` did not meet the case in its 8 bursts, and ``acquisition`` runs without the rate seed)
+     - The fit window is fixed to the gate opening (``g + 33 .. g + 128``) instead of the detection, so it lies inside part A whenever the gate opens between 32 symbols before and 63 symbols after the first preamble symbol, whatever ``kd``. A late detection delays the seeds to ``kd + 64`` and costs ``W0`` a lag of ``kd - g - 64`` symbols of rate, not a part-B step.
+     - model self-test (opening on lane 40, late detection), ``pream_seed_cancel``, ``burst_chirp``
    * - seed with a wrong rate, noise only
      - serious
      - The reference loop runs (7, 15) from the seed, because the burst reset value of ``GAIN`` (0x0000_F762) has ``GEAR_LEN`` 0, so only it corrects a rate error in ``r_seed``, with a time constant of 256 beats. Static offset, exact measurements, rate error ``dR`` in the seed: the reference lags by 0.031 Rs at ``dR`` = 3.4e-4 Rs per beat (the seed's own standard deviation in the capture analysis), 0.062 Rs at 6.8e-4 and 0.091 Rs at 1.0e-3, each near beat 200 after the seed. With the two-fold bias table, ``dR`` = 1.0e-3 holds the applied frequency more than 0.008 Rs off for 275 beats in 16-QAM and for 1,034 beats in QPSK (peak 0.060 Rs). The QPSK lag passes the table's last row of 0.10 Rs, so that case was extended towards the alias by interpolation.
-     - Gear the reference loop from the seed. The continuous acquisition pair (2, 6) with ``GEAR_LEN`` 64 in the same calculation keeps the lag at 0.014 Rs for ``dR`` = 1.0e-3. The capture analysis should add the reference lag that a seed's rate error causes.
-     - none yet (``burst_chirp`` samples the seed error in 8 bursts per modulation)
+     - ``GAIN`` resets to 0x0040_F762 in the burst build too, so the reference loop runs (2, 6) from the seed with ``GEAR_LEN`` 64, which keeps the lag at 0.014 Rs for ``dR`` = 1.0e-3. The capture analysis gives the lag. On the model, with the fit and the ungeared reference loop ``burst_chirp`` lost 2 of 8 QPSK bursts whose rate errors were 2 to 3 standard deviations, and with the gears it held all 16.
+     - ``burst_chirp``, ``acquisition``
    * - envelope lag after the merge
      - serious
      - The tracker's chapters state ``LATENCY_CONT`` = 55 and ``ENV_LAG`` = 64, and the detector's state 45 and 72. With ``LAT_CFO`` = 13 and ``LAT_MSDD`` = 25 together the latency is 61 clocks (71 in the burst build). In the burst build the slicer decides beat ``m`` no earlier than 5 + 13 + 10 + 13 + 25 + 1 = 67 clocks after the beat is accepted, and beat ``m + 64`` reaches the envelope update within the 5 ingress stages, at most 69 clocks after it. That leaves at most 2 clocks for the return and the 48-lane sum of ``ud``, so K = 64 stops elaboration or forces a retiming that the specification does not give.
@@ -459,8 +459,8 @@ The tracker's specification (algorithm chapter, sections Frequency tracker, Ramp
    * - reset value of ``CTRL.RATE_SEED`` in the burst build
      - minor
      - ``CTRL`` resets to 0x0000_000C, so the burst build runs without the rate seed. Under an 80 GHz/µs sweep the seed carries no rate, the reference loop runs (7, 15) and the applied loop (8, 17). With exact measurements the reference lags by 0.062 Rs at the 14th beat after the seed and 0.123 Rs at the 28th, and the applied frequency is more than 0.008 Rs off from the 3rd beat on. The plan asks that the burst targets need no ``GAIN`` write, and the chirp target then still needs a ``CTRL`` write.
-     - Either reset ``RATE_SEED`` to 1 in the burst build, or state in the interface chapter that a swept burst needs it set and why the reset value suits static offsets.
-     - none yet (``burst_chirp`` sets the bit, ``reg_reset`` checks only the value)
+     - ``RATE_SEED`` stays reset clear, and the interface chapter says why: with the bit set in every burst the acquisition measurement gave BER 6.7e-3 (16-QAM) and 2.4e-3 (QPSK) against 2e-3, because the seed's rate noise must be taken out by the applied loop's acquisition gears over a payload of 85 beats. ``burst_chirp`` sets the bit, and no burst target writes ``GAIN``.
+     - ``acquisition``, ``burst_chirp``
    * - forward taps past the end of a burst
      - minor
      - Passes 2 and 3 take up to 8 taps after ``k`` in the same beat, and only symbols ahead of the start enter nothing. After the last payload symbol the gate stays open for at least ``GATE_HOLD`` + 1 symbols of guard. A guard noise symbol is not zero magnitude, its class and decided ring are both inner, so it is a consistent tap of weight 1 with a phase uniform over the quadrant. For a 16-QAM payload ending on lane 39, lanes 32 to 39 take up to 8 such taps against a past weight of about 40, which adds about 4.4 LSB (1.5°) rms to their estimates.

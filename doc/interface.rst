@@ -169,7 +169,7 @@ Register map
    * - 0x010
      - ``GAIN``
      - RW
-     - 0x0040_F762 (continuous), 0x0000_F762 (burst)
+     - 0x0040_F762
      - both
    * - 0x014
      - ``INIT_OFFSET``
@@ -399,7 +399,7 @@ Fields
      - ``W``
      - applied frequency ``w`` of the most recent beat derotated, sign extended to 32 bits
 
-The two builds reset ``GAIN`` and ``APPLY_GAIN`` to different values, because every burst starts from the preamble's seed and needs no wide acquisition gear, while a continuous run starts from ``INIT_OFFSET`` alone. Legal gain settings are given in the capture analysis, and a write of either register with a ``kr`` not above its ``kw`` is refused.
+``GAIN`` resets to the same value in both builds, so the reference loop runs its gears from every clear and every seed. The two builds reset ``APPLY_GAIN`` to different values, because every burst starts from the preamble's seed and needs no wide acquisition gear, while a continuous run starts from ``INIT_OFFSET`` alone. ``CTRL.RATE_SEED`` resets clear in the burst build too, because the noise of the rate seed raises the payload BER of a static burst at SNR_ref above the acquisition target (capture chapter, Applied frequency on a sweep). A burst that sweeps, such as the 80 GHz/µs sweep of the chirp target, needs the bit set. Legal gain settings are given in the capture analysis, and a write of either register with a ``kr`` not above its ``kw`` is refused.
 
 Unlisted bits read as zero and ignore writes. The burst-build fields, the report FIFO and the interrupt of the burst build are defined in the burst chapter.
 

@@ -125,8 +125,8 @@ The burst chapter leaves the following open, and the model makes the choices bel
      - alignment and gate restart, and a burst cut off by the drain ends without a report
    * - sync search
      - symbols before ``kd`` + 65 never match, and with no sync the search stops at ``kd`` + 64 + ``SYNC_TIMEOUT``
-   * - zero-magnitude symbols in the preamble unit
-     - they enter ``S1``, ``S2`` and ``o(k)`` like any other symbol, only ``agree`` masks them
+   * - zero-magnitude, saturated and early symbols in the preamble unit
+     - a pair with a zero-magnitude symbol or a symbol ahead of the opening enters no step, ``agree`` or match, a pair with a saturated symbol only when neither polarization has a clean pair, and a lone polarization counts twice
    * - seed with ``CTRL.BYPASS``
      - ignored, the tracker stays at zero
    * - out-of-range reference
@@ -191,8 +191,8 @@ The self-test checks the model against facts that it does not compute itself. It
      - no bit error, ``W_EST`` within 2^14 LSB
    * - sync word against the shift register ``x^6 + x^5 + 1``
      - exact
-   * - preamble unit on ideal steps of 37 and -300 LSB, on a frequency ramp, and without sync word
-     - detection at symbol 51, seed in beat 2, sync in beat 5 lane 15, exact ``w_seed`` and ``r_seed``, no-sync in beat 10
+   * - preamble unit on ideal steps of 37 and -300 LSB, on a staircase and an exact frequency ramp, with the opening on lane 40, with late detection, with polarization 0 saturated on every third symbol, and without sync word
+     - detection at symbol 51, seeds in beat 2 (beat 3 for the opening on lane 40 and for detection at symbol 81), sync in beat 5 lane 15, exact ``w_seed`` and ``r_seed`` on the exact ramp, the same seeds with saturated symbols and with late detection, no-sync in beat 10
    * - gate on loud and quiet stretches
      - openings and closings at the symbols the rules give, a signal within the wait ignored
    * - burst register resets, masks, byte strobes, error responses, latency and ``BUILD``

@@ -172,9 +172,9 @@ Every test was run on both simulators at ``LANES`` = 48 and 4 with seed 1, and f
 Preamble unit
 -------------
 
-The preamble unit (``pcr_pream``) has the testbench ``tb_pcr_pream`` in ``dv/unit``, built like the two above. It drives converter beats of both polarizations and compares ``event_o`` at every rising edge. The event of a valid beat is due exactly ``PREAM_LAT`` edges after the beat enters, with the value of ``pcr_pream_model_beat``, and ``event_o`` must be zero at every other edge. The whole ``burst_sb_t`` is compared, so a field that the unit does not own must stay zero. The model is cleared with the beat's ``preamble_th``, ``sync_th``, ``sync_timeout`` and ``rate_seed`` when ``sb.first`` is set. After reset and before the first burst-start beat no event is expected.
+The preamble unit (``pcr_pream``) has the testbench ``tb_pcr_pream`` in ``dv/unit``, built like the two above. It drives converter beats of both polarizations and compares ``event_o`` at every rising edge. The event of a valid beat is due exactly ``PREAM_LAT`` edges after the beat enters, with the value of ``pcr_pream_model_beat``, and ``event_o`` must be zero at every other edge. The whole ``burst_sb_t`` is compared, so a field that the unit does not own must stay zero. The model is cleared with the beat's ``preamble_th``, ``sync_th``, ``sync_timeout`` and ``rate_seed`` when ``sb.first`` is set, and it takes the opening lane of that beat. After reset and before the first burst-start beat no event is expected.
 
-The stimulus is a symbol stream built from the burst format: guard of random phases, part A, part B with the sync word, and 16-QAM data with sub-point offsets of 0 and ±76 LSB. A carrier of 32 bits per polarization with a shared offset and sweep, uniform phase noise and random zero-magnitude symbols are added, and ``dphi`` and the zero flag are formed as the converter forms them. The opening symbol can lie anywhere in the burst-start beat, with guard ahead of it. Valid beats carry random envelopes and random ingress fields (``gate_close``, ``gate_close_lane``, ``sat_count``), which the unit must ignore, and the settings of their burst. Bubbles carry random data and a random sideband.
+The stimulus is a symbol stream built from the burst format: guard of random phases, part A, part B with the sync word, and 16-QAM data with sub-point offsets of 0 and ±76 LSB. A carrier of 32 bits per polarization with a shared offset and sweep, uniform phase noise, random zero-magnitude symbols and, per polarization, random saturated symbols with a phase error of their own are added, and ``dphi`` and the zero and saturation flags are formed as the converter forms them. The opening symbol can lie anywhere in the burst-start beat, with guard ahead of it, and ``open_lane`` of the burst-start beat gives its lane. Other beats carry a random ``open_lane``, which the unit must ignore. Valid beats carry random envelopes and random ingress fields (``gate_close``, ``gate_close_lane``, ``sat_count``), which the unit must ignore, and the settings of their burst. Bubbles carry random data and a random sideband.
 
 Besides the comparison with the model, some tests require the events that their stimulus must produce, for example a seed and a sync for every clean burst, or the sync on a given lane.
 
@@ -198,9 +198,13 @@ Besides the comparison with the model, some tests require the events that their 
    * - ``pream_bubbles``
      - the same two bursts without and with 40 % bubbles and gaps longer than the unit must give the same events
    * - ``pream_clear_mid``
-     - a burst start during detection, during the seed window and during the sync search of the burst before
+     - a burst start during detection, during the mean window and during the sync search of the burst before
    * - ``pream_reset_in_flight``
      - reset with beats in the unit, beats without a burst start after it, and a burst whose first beat comes in the first clock after a reset
+   * - ``pream_clipped``
+     - four bursts with polarization 0 saturated on 40 % and on every symbol with a phase error of up to ±100 LSB, both polarizations saturated without phase error, and both saturated on 30 % with noise and chirp, each must seed and sync
+   * - ``pream_seed_cancel``
+     - no sync word, part A detected at ``g`` + 51 and ``SYNC_TIMEOUT`` of 0, 12, 13, 14 and 40, so the no-sync event falls before, on and after the seed symbol ``g`` + 128, with three seeds and five no-sync events in all
    * - ``pream_random``
      - ten bursts with random thresholds, timeouts, offsets, chirp, noise, zero symbols and bubbles
 
