@@ -88,40 +88,40 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
      - 2e-3
-     - 1.729e-3 and 1.767e-3 (seeds 7 and 8)
+     - 1.752e-3 and 1.769e-3 (seeds 7 and 8)
      - ``acquisition``
      - 4.2 M per seed
      - met
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, QPSK
      - 2e-3
-     - 1.511e-3 and 1.475e-3 (seeds 7 and 8)
+     - 1.530e-3 and 1.488e-3 (seeds 7 and 8)
      - ``acquisition``
      - 2.1 M per seed
      - met
    * - burst static offsets across ±0.25 Rs, 16-QAM
      - 2 times the zero-offset BER
-     - worst 1.06 times
+     - worst 1.13 times
      - ``burst_capture``
      - 1.0 M per offset
      - met
    * - burst static offsets across ±0.25 Rs, QPSK
      - 2 times the zero-offset BER
-     - worst 1.16 times
+     - worst 1.11 times
      - ``burst_capture``
      - 0.5 M per offset
      - met
    * - 80 GHz/µs sweep over a burst payload, 16-QAM
      - no run above 16 symbols
-     - carrier lost in 3 of 8 bursts, longest run 10 symbols in the others
+     - longest run 15 symbols
      - ``burst_chirp``
      - 8.4 M per burst
-     - missed
+     - met
    * - 80 GHz/µs sweep over a burst payload, QPSK
      - no run above 16 symbols
-     - carrier lost in 7 of 8 bursts
+     - longest run 4 symbols
      - ``burst_chirp``
      - 4.2 M per burst
-     - missed
+     - met
    * - block look-ahead against the serial detector, L = 8
      - none stated
      - 0.10 dB for 16-QAM, -0.06 dB for QPSK
@@ -135,7 +135,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-Two targets are missed. ``chirp`` makes 16-QAM runs of 21, 24 and 17 symbols against the limit of 16 in 3 of 16 sweeps, two of them in the first 34 beats after the clear. In ``burst_chirp`` the rate seed of two half-window means is too noisy, and the tracker loses the carrier in 3 of 8 16-QAM bursts and in 7 of 8 QPSK bursts. Every other target with a limit is met. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+One target is missed. ``chirp`` makes 16-QAM runs of 21, 24 and 17 symbols against the limit of 16 in 3 of 16 sweeps, two of them in the first 34 beats after the clear. Every other target with a limit is met. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -275,9 +275,9 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
    * - burst payload after the preamble
      - seed error of each burst and frequency noise of the tracking pair, which applies from the seed
      - not measured
-     - 1.729e-3, 1.767e-3
+     - 1.752e-3, 1.769e-3
      - not measured
-     - 1.511e-3, 1.475e-3
+     - 1.530e-3, 1.488e-3
      - ``acquisition``
 
 The genie takes the quadrant step of symbol ``k`` against the true quadrant of symbol ``k-1``, while every decision-directed detector takes it against a decision, which doubles the quadrant errors as in the known-carrier chain. This is why the QPSK genie lies below the known-carrier chain, and it is the whole gap between the genie and the serial detector for QPSK, which has no sub-point to decide.
@@ -457,7 +457,7 @@ The 16-QAM target is missed in 3 of the 16 swept runs: 21 symbols on seed 8 upwa
 Burst build
 -----------
 
-The burst figures are measured on the model of the burst build, fed by the burst channel model (``dv/model/pcr_channel_burst.c``) with one beat on every clock. Each burst is the 256-symbol preamble and a payload, with its own carrier phase, and the laser phase restarts with every burst. Bursts are separated by guards of 192 symbols, the minimum, which carry noise of 3 LSB rms per component, and the run starts with 480 symbols of guard. The driver writes ``GATE_OPEN`` = 600, ``GATE_CLOSE`` = 400, ``GATE_HOLD`` = 47, ``PREAMBLE_TH`` = 100, ``SYNC_TH`` = 110, ``SYNC_TIMEOUT`` = 400, and ``PAYLOAD_LEN``, and leaves ``GAIN`` and ``APPLY_GAIN`` at the burst build's reset values. The reference loop then runs its tracking pair from the seed on. ``CTRL.RATE_SEED`` is set for ``burst_chirp`` only. Without it the applied loop also runs its tracking pair (8, 17) from the seed, and with it the gears from (3, 7), which absorb the noise of the rate seed. L is 8.
+The burst figures are measured on the model of the burst build, fed by the burst channel model (``dv/model/pcr_channel_burst.c``) with one beat on every clock. Each burst is the 256-symbol preamble and a payload, with its own carrier phase, and the laser phase restarts with every burst. Bursts are separated by guards of 192 symbols, the minimum, which carry noise of 3 LSB rms per component, and the run starts with 480 symbols of guard. The driver writes ``GATE_OPEN`` = 600, ``GATE_CLOSE`` = 400, ``GATE_HOLD`` = 47, ``PREAMBLE_TH`` = 100, ``SYNC_TH`` = 110, ``SYNC_TIMEOUT`` = 400, and ``PAYLOAD_LEN``, and leaves ``GAIN`` and ``APPLY_GAIN`` at the burst build's reset values. The reference loop then runs its gears from (2, 6) from the seed on. ``CTRL.RATE_SEED`` is set for ``burst_chirp`` only. Without it the applied loop runs its tracking pair (8, 17) from the seed, and with it the gears from (3, 7), which absorb the noise of the rate seed. L is 8.
 
 Every payload symbol of both polarizations is compared from payload symbol 0 on, whatever its lane. A burst is found by the lane of its start marker. A burst that does not deliver its whole payload, or a payload symbol that belongs to no burst, fails the target whatever the BER. Runs of symbol errors are counted per polarization within each payload. Every burst of every burst target delivered its whole payload, and no payload symbol fell outside a burst.
 
@@ -473,28 +473,28 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - bits
    * - 16-QAM
      - 7
-     - 1.729e-3
-     - 1.709e-3
+     - 1.752e-3
+     - 1.772e-3
      - 4,194,304
    * - 16-QAM
      - 8
-     - 1.767e-3
-     - 1.844e-3
+     - 1.769e-3
+     - 1.814e-3
      - 4,194,304
    * - QPSK
      - 7
-     - 1.511e-3
-     - 1.534e-3
+     - 1.530e-3
+     - 1.564e-3
      - 2,097,152
    * - QPSK
      - 8
-     - 1.475e-3
-     - 1.516e-3
+     - 1.488e-3
+     - 1.530e-3
      - 2,097,152
 
-The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. Both modulations meet the limit. The 16-QAM BER of the worse seed lies 11.7 % below it, and the two seeds differ by 2.2 %. Taking errors in events of three bits, one count of 4.2 M bits at 1.75e-3 has a relative standard deviation of about 2.0 %, so the margin is about six times the scatter expected of one count.
+The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. Both modulations meet the limit. The 16-QAM BER of the worse seed lies 11.6 % below it, and the two seeds differ by 1.0 %. Taking errors in events of three bits, one count of 4.2 M bits at 1.77e-3 has a relative standard deviation of about 2.0 %, so the margin is about six times the scatter expected of one count. With ``CTRL.RATE_SEED`` set the same bursts miss the limit (capture analysis), which is why the bit resets clear.
 
-``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (5.484e-4 for 16-QAM and 3.490e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.06 for 16-QAM (-0.20 Rs) and 1.16 for QPSK (+0.05 Rs).
+``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (5.331e-4 for 16-QAM and 3.643e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.13 for 16-QAM (-0.20 Rs) and 1.11 for QPSK (+0.05 Rs).
 
 ``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
 
@@ -513,115 +513,115 @@ The frequency seed of these bursts is the 64-symbol mean, and the applied loop h
      - up
      - 10
      - 252,719
-     - 5.14e-04
-     - 1.10e-03
+     - 5.13e-04
+     - 4.15e-03
    * - 16-QAM
      - 7
      - down
      - 10
      - 67,620
-     - 5.54e-04
-     - 5.74e-03
+     - 5.49e-04
+     - 4.88e-04
    * - 16-QAM
      - 8
      - up
      - 10
      - 870,321
-     - 5.18e-04
-     - 5.13e-03
+     - 5.12e-04
+     - 1.71e-03
    * - 16-QAM
      - 8
      - down
      - 8
      - 285,101
-     - 5.48e-04
-     - 6.84e-03
+     - 5.39e-04
+     - 1.22e-03
    * - 16-QAM
      - 9
      - up
-     - 12,349
-     - 60,562
-     - 5.21e-02
-     - 8.77e-02
+     - 10
+     - 3,012
+     - 5.66e-04
+     - 4.88e-04
    * - 16-QAM
      - 9
      - down
-     - 767,234
-     - 1,048,574
-     - 4.87e-01
-     - 2.10e-01
+     - 15
+     - 3,011
+     - 5.49e-04
+     - 2.44e-04
    * - 16-QAM
      - 10
      - up
-     - 6
-     - 348,019
-     - 5.24e-04
-     - 1.59e-03
+     - 5
+     - 231,024
+     - 5.26e-04
+     - 1.22e-03
    * - 16-QAM
      - 10
      - down
-     - 893,116
-     - 1,048,574
-     - 4.97e-01
-     - 1.96e-01
+     - 10
+     - 719,742
+     - 5.11e-04
+     - 7.32e-04
    * - QPSK
      - 7
      - up
-     - 884,268
-     - 1,048,574
-     - 9.04e-01
-     - 5.62e-03
+     - 2
+     - 86
+     - 3.49e-04
+     - 1.95e-03
    * - QPSK
      - 7
      - down
-     - 991,816
-     - 1,048,574
-     - 9.57e-01
-     - 1.46e-03
+     - 2
+     - 2,197
+     - 3.66e-04
+     - 0
    * - QPSK
      - 8
      - up
-     - 967,470
-     - 1,048,574
-     - 9.56e-01
-     - 2.93e-03
+     - 4
+     - 617,934
+     - 3.47e-04
+     - 0
    * - QPSK
      - 8
      - down
-     - 831,809
-     - 1,048,574
-     - 8.93e-01
-     - 8.30e-03
+     - 2
+     - 447
+     - 3.50e-04
+     - 1.95e-03
    * - QPSK
      - 9
      - up
-     - 835,757
-     - 1,048,574
-     - 8.94e-01
-     - 4.88e-03
+     - 2
+     - 1,229
+     - 3.63e-04
+     - 0
    * - QPSK
      - 9
      - down
      - 3
      - 286,334
-     - 3.64e-04
-     - 7.32e-04
+     - 3.63e-04
+     - 2.44e-04
    * - QPSK
      - 10
      - up
-     - 6,230
-     - 933,959
-     - 5.01e-01
-     - 4.49e-02
+     - 3
+     - 842,118
+     - 3.51e-04
+     - 4.88e-04
    * - QPSK
      - 10
      - down
-     - 27,091
-     - 41,097
-     - 4.97e-01
-     - 4.88e-04
+     - 3
+     - 345,990
+     - 3.69e-04
+     - 3.42e-03
 
-The tracker loses the carrier in 3 of 8 16-QAM bursts (seed 9 in both directions and seed 10 downwards) and in 7 of 8 QPSK bursts, because the rate seed from two half-window means is too noisy (see the capture analysis). The 16-QAM bursts that hold the carrier keep runs of at most 10 symbols and a payload BER between 5.1e-4 and 5.6e-4. A study on an earlier model, whose preamble fitted a quadratic to the part-A phase over 96 symbols for ``r_seed``, lost no burst, with runs of at most 14 symbols for 16-QAM and 4 for QPSK. The RTL does not build that fit, and no make target repeats the study.
+No burst loses the carrier. The longest runs are 15 symbols for 16-QAM (seed 9 downwards, at payload symbol 3,011) and 4 for QPSK, and the payload BER lies between 5.1e-4 and 5.7e-4 for 16-QAM and between 3.5e-4 and 3.7e-4 for QPSK. The rate seed is the quadratic fit over the 96 part-A symbols after the gate opening, and the reference loop runs its gears from the seed (capture analysis). Both are needed: on the same model with the reference loop in its tracking pair (7, 15) from the seed, a run that no make target repeats lost the carrier in 2 of 8 QPSK bursts whose rate seeds erred by 2 to 3 standard deviations. With the two half-window means that the fit replaces and the same ungeared reference loop, the previous run of this target lost it in 3 of 8 16-QAM and 7 of 8 QPSK bursts.
 
 Design review case
 ------------------

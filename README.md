@@ -89,10 +89,10 @@ Every figure below was produced by the make target named beside it. The performa
 | block look-ahead against the serial detector at BER 1e-3, L = 8, 16-QAM / QPSK | stated, no limit | 0.10 dB / -0.06 dB | `lookahead` |
 | estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.04 dB / 0.01 dB | `penalty` |
 | capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.11 / 1.10 times | `capture` |
-| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.06 / 1.16 times | `burst_capture` |
+| capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.13 / 1.11 times | `burst_capture` |
 | 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 24 (3 of 16 sweeps above 16) / 4 | `chirp` |
-| 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | carrier lost in 3 / 7 of 8 bursts | `burst_chirp` |
-| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.73e-3 and 1.77e-3 / 1.51e-3 and 1.48e-3 | `acquisition` |
+| 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | 15 / 4, carrier held in every burst | `burst_chirp` |
+| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.75e-3 and 1.77e-3 / 1.53e-3 and 1.49e-3 | `acquisition` |
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.042 times the bypassed block | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build on the RTL before the tracker and detector redesign, none on the current RTL (`syn/README.rst`) | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2, on the RTL before the redesign | `synth` |
@@ -113,7 +113,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | issue | reason |
 | --- | --- |
 | 16-QAM chirp target missed (`chirp`) | longest run 24, 3 of 16 sweeps above 16. Two of the runs (21 and 24) end by beat 34 in the acquisition gears, where the unswept runs make up to 32 symbols as well, so they come from the acquisition rather than the sweep. The third (17, seed 13 downwards) ends in beat 10463 under the tracking pair, and its cause is not found |
-| burst chirp target missed (`burst_chirp`) | the rate seed from two half-window means of part A is too noisy, so the tracker loses the carrier in 3 of 8 16-QAM and 7 of 8 QPSK bursts, and the 16-QAM bursts that hold it keep runs of at most 10 symbols. A quadratic fit to the part-A phase held every burst in a model study and is not built |
 | report offset of short noise-free bursts (tests `burst_back_to_back`, `burst_fifo_corners`, `burst_fifo_full`, `burst_gate_close_preamble`, `burst_open_lanes`, `burst_qpsk_offsets`, `burst_reset_mid`, `burst_reset_states`, `burst_ring_mix`, `burst_seed`, `burst_start_lanes`) | the report's offset, and `W_EST` in the payload, miss the channel's static offset by 0.001 to 0.004 Rs against the testbenches' 0.001 Rs. The model gives the same values, so RTL and model agree. The applied loop starts every burst from the seed in its tracking pair (8, 17), and the cause of the larger error than before the redesign is not found. Data and the other report fields match the model |
 | test `burst_disable_cut` | the second burst after a disable that cut the first delivers no payload and is not counted (`BURST_COUNT` 1, expected 2), and one `W_EST` read differs from the model (0x0007f28d against 0x0008273d). The cause is not found |
 | test `burst_regs_midburst` | after register writes in mid-burst the output keeps lanes outside the testbench's payload window and `m_tlast` is low on its last payload symbol. The cause is not found |
@@ -122,7 +121,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | setup slack not measured on the current RTL (`synth`) | the specification asks for no negative slack in two runs of each build, because slack moves by about 50 ps between runs. `make synth` was not run on the merged tracker and detector, because the machine ran out of memory with the test builds beside it. The last runs, on the RTL before the redesign, gave -49.3 ps in the continuous build (the old tracker's loop and the envelope refinement, since changed) and +20.6 ps in the burst build. The four-pass `pcr_msdd` synthesized alone misses 1667 ps by 142.8 ps in the netlist report (the opening lane and the saturation flag in front of the stage-1 anchor prefix, and the first stage of the normalizations), while the layout estimate meets it by 4 ps. The per-clock tracker has no figure yet |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
 | preamble seeds as built | the quadratic rate fit over 96 symbols after detection held the carrier in every burst of `burst_chirp` in a model study (longest runs 14 and 4), with the preamble unit's exclusion of saturated symbols and of the lanes ahead of the gate opening. Its RTL needs a lane rotator ahead of constant-weight trees and was not built, so the preamble keeps the window mean and the two half-window means, counts saturated symbols and takes the lanes ahead of the gate opening like any other symbol |
-| findings of the review of the zero-lag tracker (`doc/design_review.rst`) | the burst build's reset `GAIN` runs the reference loop in its tracking pair (7, 15) from the seed, so an error of the rate seed is corrected over about 256 beats, and `CTRL.RATE_SEED` resets clear, so a swept burst needs the bit written. Passes 2 and 3 take up to eight taps from the guard after the last payload symbol. None of these is changed yet |
+| findings of the review of the zero-lag tracker (`doc/design_review.rst`) | passes 2 and 3 take up to eight taps from the guard after the last payload symbol. This is not changed yet |
 | layout, equivalence and the gate-level test on the current RTL (`pnr`) | the figures of the results table come from the RTL before the tracker and detector redesign, and `make pnr` has not been run on the current RTL |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation not proved for the tracker, the delay line, the MSDD, the envelopes and the preamble seed | the burst registers of the ingress, the gate's count, the preamble detection and sync search, the egress and the slicer are proved. The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation |
