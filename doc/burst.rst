@@ -95,7 +95,7 @@ Seeds
     w_seed = (zf << 14) + ((Nw * 1619) >>> 27)                       (24 bit, wrapping)
     r_seed = (Nr * 759) >>> 13                                       (28 bit, wrapping)
 
-  and with it clear ``w_seed = w_sync`` and ``r_seed = 0``. The sums are exact integers, and they can be formed in any order and width that gives the exact value modulo 2^42. ``Nw / 679108640`` is the fitted frequency at the end of the window and ``Nr / 67910864`` its rate per symbol, both in deviation units of the two polarizations together. The constants 1619 / 2^27 and 759 / 2^13 scale them to ``w`` units and to ``R`` units per beat within 1e-4. A seed without a rate takes ``w_sync``, because a static offset is best estimated by the mean.
+  and with it clear ``w_seed = w_sync`` and ``r_seed = 0``. The sums are integers below 2^41 in magnitude, so they can be formed in any order and width that gives their value modulo 2^42, read as a signed number. ``Nw / 679108640`` is the fitted frequency at the end of the window and ``Nr / 67910864`` its rate per symbol, both in deviation units of the two polarizations together. The constants 1619 / 2^27 and 759 / 2^13 scale them to ``w`` units and to ``R`` units per beat within 1e-4. A seed without a rate takes ``w_sync``, because a static offset is best estimated by the mean.
 
 Seed binding
   The seeds are produced on symbol ``e = max(kd + 64, g + 128)``, which lies in beat ``m``, once both windows are complete. They are not produced when the sync search has ended with the no-sync event on a symbol before ``e``. A no-sync event on ``e`` itself comes with the seeds, and a sync found before ``e``, which only a low ``SYNC_TH`` allows, does not cancel them. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. With a rate seed, ``W0`` takes the fitted frequency one beat of rate beyond the end of the fit window. That is the centre of beat ``m + 1`` when the window ends on lane 23 and ``e = g + 128``, and it is off by at most 0.48 beats of rate otherwise. When part A is detected after ``g + 64``, the seeds wait for the mean window and ``W0`` lags by a further ``kd - g - 64`` symbols of rate, which the applied loop's acquisition gear removes. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
