@@ -444,7 +444,7 @@ The tracker's specification (algorithm chapter, sections Frequency tracker, Ramp
    * - seed with a wrong rate, fit window in part B
      - serious
      - The burst chapter reports that the 96-symbol fit window reached part B in 3 of 128 QPSK bursts at SNR_ref. A part-B step deviates from the part-A step by ±256 LSB on each polarization. One part-B step at the end of the window moves ``r_seed`` by 7.9e-4 Rs per beat whatever its sign. When the first sync bits are equal (the shift register read from its top bit) five steps move it by 1.1e-2 Rs per beat (``w_seed`` by 0.013 Rs) and the 33 steps of detection at burst symbol 128 by 4.8e-2 Rs per beat (``w_seed`` by 0.072 Rs). Over random words, 15 steps give a median of 1.3e-2 Rs per beat, so the bit order does not save the case. Because ``REF(n) = W0 + (n - m - 1)*r_seed`` for 13 beats, a rate error of 1.1e-2 alone puts the reference 0.13 Rs off by beat ``m + 13``, beyond the Rs/8 alias, so the burst is lost whatever the gains.
-     - The fit window is fixed to the gate opening (``g + 33 .. g + 128``) instead of the detection, so it lies inside part A whenever the gate opens between 32 symbols before and 63 symbols after the first preamble symbol, whatever ``kd``. A late detection delays the seeds to ``kd + 64`` and costs ``W0`` a lag of ``kd - g - 64`` symbols of rate, not a part-B step.
+     - The fit window is fixed to the gate opening (``g + 33 .. g + 128``) instead of the detection, so it lies inside part A whenever the gate opens between 32 symbols before and 63 symbols after the first preamble symbol, whatever ``kd``. A late detection delays the seeds to ``kd + 64`` and costs ``W0`` a lag of ``kd - g - 64`` symbols of rate, not a part-B step. In the bursts of ``acquisition`` (256 per modulation, traced with an instrumented copy of the model that is not kept) the gate opened on preamble symbol 0 in every burst, QPSK detected part A as late as preamble symbol 96, and a window of 96 symbols after ``kd`` would have reached part B in 2 of the 256 QPSK bursts.
      - model self-test (opening on lane 40, late detection), ``pream_seed_cancel``, ``burst_chirp``
    * - seed with a wrong rate, noise only
      - serious
