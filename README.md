@@ -117,6 +117,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | test `burst_disable_cut` | the second burst after a disable that cut the first delivers no payload and is not counted (`BURST_COUNT` 1, expected 2), and one `W_EST` read differs from the model (0x0007f28d against 0x0008273d). The cause is not found |
 | test `burst_regs_midburst` | after register writes in mid-burst the output keeps lanes outside the testbench's payload window and `m_tlast` is low on its last payload symbol. The cause is not found |
 | Verilator run of test `burst_saturated_roles` | it passes on the simulator since the preamble unit stands a clean polarization in for a clipped one, and the Verilator build of the burst testbench has not been run since |
+| rate seed when the gate opens far from the preamble start | with `CTRL.RATE_SEED` set both seeds come from the fit over the symbols 33 to 128 after the gate-opening symbol, which lie in part A only when the gate opens between 32 symbols before and 63 symbols after the first preamble symbol. Loud noise right ahead of a burst or a weak burst start can break that, and no test drives it. In the model runs of the burst targets the gate opened on preamble symbol 0 in every burst |
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
 | setup slack not measured on the current RTL (`synth`) | the specification asks for no negative slack in two runs of each build, because slack moves by about 50 ps between runs. `make synth` was not run on the merged tracker and detector, because the machine ran out of memory with the test builds beside it. The last runs, on the RTL before the redesign, gave -49.3 ps in the continuous build (the old tracker's loop and the envelope refinement, since changed) and +20.6 ps in the burst build. The four-pass `pcr_msdd` synthesized alone misses 1667 ps by 142.8 ps in the netlist report (the opening lane and the saturation flag in front of the stage-1 anchor prefix, and the first stage of the normalizations), while the layout estimate meets it by 4 ps. The per-clock tracker has no figure yet |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
