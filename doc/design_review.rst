@@ -349,13 +349,13 @@ A second read of the landed RTL, tests and documents found the cases below. Rows
    * - R-5
      - In a burst starting on lane 47, lanes 0 to 46 of the burst-start beat brought guard into the first beat's taps, tracker pairs, preamble agreements and envelope sample. The seed and the second envelope load hid it at the ports, so the noise-free tests passed.
      - minor
-     - The lanes ahead of the gate-opening symbol enter no estimate, exactly as if they had zero magnitude (burst chapter). The sideband carries the opening lane to the tracker, the detector, the envelope update and ``pcr_amp``, which use it. The preamble unit does not use it.
+     - The lanes ahead of the gate-opening symbol enter no estimate, exactly as if they had zero magnitude (burst chapter). The sideband carries the opening lane to the tracker, the detector, the envelope update, ``pcr_amp`` and the preamble unit, which use it.
      - ``burst_start_lanes``, ``burst_open_lanes``, ``burst_lane47``
    * - R-6
      - Clipped QPSK symbols and clipped middle-ring taps of passes 2 and 3 still entered the tracker's pairs and the detector's taps, although the envelope left them out.
      - minor
-     - Only usable symbols enter an estimate (algorithm chapter, flags). A saturated symbol keeps only its place as the quadrant reference of its successor. The tracker and the detector follow the rule, and the preamble unit keeps saturated symbols in its agreements (burst chapter).
-     - ``saturated_roles``, ``burst_saturated_roles`` (listed as failing on a seed a quarter of Rs away under clipping), ``saturation_exact``, ``burst_clipped_pol``
+     - Only usable symbols enter an estimate (algorithm chapter, flags). A saturated symbol keeps only its place as the quadrant reference of its successor. The tracker and the detector follow the rule. The preamble unit takes a saturated pair only when neither polarization has a clean one, and the other polarization stands in otherwise (burst chapter). The earlier rule, which kept saturated symbols in the preamble's agreements, lost part A detection of a QPSK burst at +0.14 Rs with one polarization clipped at 4.5 times, because the clipped points snap to the diagonals.
+     - ``saturated_roles``, ``burst_saturated_roles``, ``saturation_exact``, ``burst_clipped_pol``, ``pream_clipped``
    * - R-7
      - The specification gave no start symbol for exact decoding at an offset from ``INIT_OFFSET``, and the tests started their check at beat 96 by choice.
      - minor
