@@ -15,18 +15,29 @@ module pcr_pream
 );
 
   localparam int unsigned POS_W = 18;
+  localparam int unsigned STEP_W = PHASE_W + 1;
+  localparam int unsigned PARTS = 96 / LANES;
+  localparam int unsigned PART_W = PARTS > 1 ? $clog2(PARTS) : 1;
+  localparam int unsigned ROTATE_W = $clog2(LANES + 1);
+  localparam int unsigned FIT_LAT = 9;
+  localparam int unsigned SHORT_TIMEOUT = 32;
 
   logic [NUM_POL-1:0][LANES-1:0] zero;
+  logic [NUM_POL-1:0][LANES-1:0] sat;
 
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int lane = 0; lane < LANES; lane++) zero[pol][lane] = polar_i[pol][lane].zero;
+      for (int lane = 0; lane < LANES; lane++) begin
+        zero[pol][lane] = polar_i[pol][lane].zero;
+        sat[pol][lane]  = polar_i[pol][lane].sat;
+      end
     end
   end
 
   // part A detection, stages 1 to 3
   logic                                       detect_valid;
   logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] detect_dphi;
+  logic [NUM_POL-1:0][LANES-1:0]              detect_usable;
   logic                                       detect_first;
   logic                                       detect_found;
   logic [  LANES-1:0]                         detect_earliest;
@@ -41,6 +52,8 @@ module pcr_pream
       .rst_ni     (rst_ni),
       .valid_i    (valid_i),
       .zero_i     (zero),
+      .sat_i      (sat),
+      .open_lane_i(sb_i.burst.open_lane),
       .dphi_i     (dphi_i),
       .first_i    (sb_i.first),
       .threshold_i(sb_i.settings.preamble_th),
@@ -49,6 +62,7 @@ module pcr_pream
       .timeout_i  (sb_i.settings.sync_timeout),
       .valid_o    (detect_valid),
       .dphi_o     (detect_dphi),
+      .usable_o   (detect_usable),
       .first_o    (detect_first),
       .found_o    (detect_found),
       .earliest_o (detect_earliest),
@@ -57,49 +71,70 @@ module pcr_pream
       .timeout_o  (detect_timeout)
   );
 
-  // seed window, stages 4 to 7
+  // steps, the 64-symbol mean and the sync offset, stages 4 to 7
   logic                                              seed_valid;
   logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] seed_dphi;
+  logic        [NUM_POL-1:0][LANES-1:0]              seed_usable;
   logic                                              seed_first;
   logic                                              seed_detected;
   logic signed [  POS_W-1:0]                         seed_pos;
-  logic                                              seed_end;
-  logic signed [    W_W-1:0]                         seed_w;
-  logic signed [ FREQ_W-1:0]                         seed_r;
   logic        [PHASE_W-1:0]                         seed_offset;
   logic        [        7:0]                         seed_sync_th;
   logic        [       15:0]                         seed_timeout;
+  logic signed [    W_W-1:0]                         w_sync;
+  logic                                              fit_valid;
+  logic                                              fit_first;
+  logic        [  LANES-1:0][ STEP_W-1:0]            fit_step;
+  logic                                              fit_turn;
+  logic        [ PART_W-1:0]                         fit_part;
+  logic                                              fit_last;
+  logic        [ROTATE_W-1:0]                        fit_rotate;
+  logic        [PHASE_W-1:0]                         fit_zb;
+  logic                                              fit_rate_seed;
+  logic        [       15:0]                         fit_timeout;
 
   pcr_pream_seed #(
-      .LANES(LANES),
-      .POS_W(POS_W)
+      .LANES   (LANES),
+      .POS_W   (POS_W),
+      .STEP_W  (STEP_W),
+      .PARTS   (PARTS),
+      .PART_W  (PART_W),
+      .ROTATE_W(ROTATE_W)
   ) u_seed (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (detect_valid),
-      .dphi_i     (detect_dphi),
-      .first_i    (detect_first),
-      .found_i    (detect_found),
-      .earliest_i (detect_earliest),
-      .rate_seed_i(detect_rate_seed),
-      .sync_th_i  (detect_sync_th),
-      .timeout_i  (detect_timeout),
-      .valid_o    (seed_valid),
-      .dphi_o     (seed_dphi),
-      .first_o    (seed_first),
-      .detected_o (seed_detected),
-      .pos_o      (seed_pos),
-      .offset_o   (seed_offset),
-      .sync_th_o  (seed_sync_th),
-      .timeout_o  (seed_timeout),
-      .seed_o     (seed_end),
-      .w_seed_o   (seed_w),
-      .r_seed_o   (seed_r)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (detect_valid),
+      .dphi_i         (detect_dphi),
+      .usable_i       (detect_usable),
+      .first_i        (detect_first),
+      .found_i        (detect_found),
+      .earliest_i     (detect_earliest),
+      .rate_seed_i    (detect_rate_seed),
+      .sync_th_i      (detect_sync_th),
+      .timeout_i      (detect_timeout),
+      .valid_o        (seed_valid),
+      .dphi_o         (seed_dphi),
+      .usable_o       (seed_usable),
+      .first_o        (seed_first),
+      .detected_o     (seed_detected),
+      .pos_o          (seed_pos),
+      .offset_o       (seed_offset),
+      .sync_th_o      (seed_sync_th),
+      .timeout_o      (seed_timeout),
+      .w_sync_o       (w_sync),
+      .fit_valid_o    (fit_valid),
+      .fit_first_o    (fit_first),
+      .fit_step_o     (fit_step),
+      .fit_turn_o     (fit_turn),
+      .fit_part_o     (fit_part),
+      .fit_last_o     (fit_last),
+      .fit_rotate_o   (fit_rotate),
+      .fit_zb_o       (fit_zb),
+      .fit_rate_seed_o(fit_rate_seed),
+      .fit_timeout_o  (fit_timeout)
   );
 
   // sync search and timeout, stages 7 and 8
-  localparam int unsigned SYNC_LAT = 8;
-
   burst_sb_t sync_event;
 
   pcr_pream_sync #(
@@ -110,31 +145,101 @@ module pcr_pream
       .rst_ni    (rst_ni),
       .valid_i   (seed_valid),
       .dphi_i    (seed_dphi),
+      .usable_i  (seed_usable),
       .first_i   (seed_first),
       .detected_i(seed_detected),
       .pos_i     (seed_pos),
-      .seed_i    (seed_end),
-      .w_seed_i  (seed_w),
-      .r_seed_i  (seed_r),
       .offset_i  (seed_offset),
       .sync_th_i (seed_sync_th),
       .timeout_i (seed_timeout),
       .event_o   (sync_event)
   );
 
-  // the events wait for the seed fit, stages 9 and 10
-  burst_sb_t [PREAM_LAT:SYNC_LAT+1] event_q;
+  // quadratic fit over kd+1 .. kd+96, stages 5 to 9
+  logic                     fit_seed;
+  logic signed [   W_W-1:0] fit_w;
+  logic signed [FREQ_W-1:0] fit_r;
+
+  pcr_pream_fit #(
+      .LANES   (LANES),
+      .STEP_W  (STEP_W),
+      .PARTS   (PARTS),
+      .PART_W  (PART_W),
+      .ROTATE_W(ROTATE_W)
+  ) u_fit (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (fit_valid),
+      .first_i (fit_first),
+      .step_i  (fit_step),
+      .turn_i  (fit_turn),
+      .part_i  (fit_part),
+      .last_i  (fit_last),
+      .rotate_i(fit_rotate),
+      .zb_i    (fit_zb),
+      .seed_o  (fit_seed),
+      .w_seed_o(fit_w),
+      .r_seed_o(fit_r)
+  );
+
+  // the beat's own flags and w_sync meet the fit in stage 9
+  logic [FIT_LAT:5]                valid_line_q;
+  logic [FIT_LAT:5]                first_line_q;
+  logic [FIT_LAT:5]                rate_seed_line_q;
+  logic [FIT_LAT:5]                short_line_q;
+  logic [FIT_LAT:8][W_W-1:0]       w_sync_line_q;
+  burst_sb_t                       sync_event9_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_q <= '0;
+      valid_line_q  <= '0;
+      sync_event9_q <= '0;
     end else begin
-      event_q[SYNC_LAT+1] <= sync_event;
-      for (int stage = SYNC_LAT + 2; stage <= PREAM_LAT; stage++) event_q[stage] <= event_q[stage-1];
+      valid_line_q  <= {valid_line_q[FIT_LAT-1:5], fit_valid};
+      sync_event9_q <= sync_event;
     end
   end
 
-  assign event_o = event_q[PREAM_LAT];
+  always_ff @(posedge clk_i) begin
+    first_line_q     <= {first_line_q[FIT_LAT-1:5], fit_first};
+    rate_seed_line_q <= {rate_seed_line_q[FIT_LAT-1:5], fit_rate_seed};
+    short_line_q     <= {short_line_q[FIT_LAT-1:5], fit_timeout < 16'(SHORT_TIMEOUT)};
+    w_sync_line_q    <= {w_sync_line_q[FIT_LAT-1:8], w_sync};
+  end
+
+  // a no-sync at a symbol before kd+96 cancels the seed, which is the case for a no-sync up to
+  // the seed beat exactly when SYNC_TIMEOUT is below 32
+  logic nosync_seen_q;
+  logic nosync_before;
+  logic seed_kept;
+
+  assign nosync_before = (nosync_seen_q && !first_line_q[FIT_LAT]) || sync_event9_q.nosync;
+  assign seed_kept = fit_seed && !(short_line_q[FIT_LAT] && nosync_before);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nosync_seen_q <= 1'b0;
+    end else if (valid_line_q[FIT_LAT]) begin
+      nosync_seen_q <= (nosync_seen_q && !first_line_q[FIT_LAT]) || sync_event9_q.nosync;
+    end
+  end
+
+  // stage 10: events of the beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_o <= '0;
+    end else begin
+      event_o        <= sync_event9_q;
+      event_o.seed   <= seed_kept;
+      event_o.w_seed <= !seed_kept ? '0 : rate_seed_line_q[FIT_LAT] ? fit_w :
+          w_sync_line_q[FIT_LAT];
+      event_o.r_seed <= seed_kept && rate_seed_line_q[FIT_LAT] ? fit_r : '0;
+    end
+  end
+
+  if (PREAM_LAT != FIT_LAT + 1) begin : g_latency_check
+    $error("the seed must leave the preamble unit PREAM_LAT clocks after its beat");
+  end
 
   // checks
   logic [PREAM_LAT:1] valid_q;
@@ -146,6 +251,7 @@ module pcr_pream
 
   `PCR_ASSERT_KNOWN(valid_known_a, valid_i)
   `PCR_ASSERT(event_on_beat_a, event_o != '0 |-> valid_q[PREAM_LAT])
+  `PCR_ASSERT(seed_on_beat_a, fit_seed |-> valid_line_q[FIT_LAT])
   burst_sb_t other_fields;
 
   always_comb begin

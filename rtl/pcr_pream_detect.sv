@@ -9,6 +9,8 @@ module pcr_pream_detect
     input  logic                                       rst_ni,
     input  logic                                       valid_i,
     input  logic [NUM_POL-1:0][LANES-1:0]              zero_i,
+    input  logic [NUM_POL-1:0][LANES-1:0]              sat_i,
+    input  logic [        5:0]                         open_lane_i,
     input  logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
     input  logic                                       first_i,
     input  logic [        7:0]                         threshold_i,
@@ -17,6 +19,7 @@ module pcr_pream_detect
     input  logic [       15:0]                         timeout_i,
     output logic                                       valid_o,
     output logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_o,
+    output logic [NUM_POL-1:0][LANES-1:0]              usable_o,
     output logic                                       first_o,
     output logic                                       found_o,
     output logic [  LANES-1:0]                         earliest_o,
@@ -34,16 +37,21 @@ module pcr_pream_detect
 
   // stage 1: agreement of neighbouring steps
   logic [NUM_POL-1:0][PHASE_W-1:0] last_dphi_q;
-  logic [NUM_POL-1:0]              last_zero_q;
+  logic [NUM_POL-1:0]              last_bad_q;
   logic [NUM_POL-1:0]              last_usable_q;
+  logic [NUM_POL-1:0][  LANES-1:0] bad;
   logic [NUM_POL-1:0][  LANES-1:0] usable;
   logic [NUM_POL-1:0][  LANES-1:0] agree;
 
+  // a symbol without a phase, or ahead of the gate-opening lane
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
-      usable[pol][0] = !zero_i[pol][0] && !first_i && !last_zero_q[pol];
+      for (int lane = 0; lane < LANES; lane++) begin
+        bad[pol][lane] = zero_i[pol][lane] || sat_i[pol][lane] || 6'(lane) < open_lane_i;
+      end
+      usable[pol][0] = !bad[pol][0] && !first_i && !last_bad_q[pol];
       for (int lane = 1; lane < LANES; lane++) begin
-        usable[pol][lane] = !zero_i[pol][lane] && !zero_i[pol][lane-1];
+        usable[pol][lane] = !bad[pol][lane] && !bad[pol][lane-1];
       end
     end
   end
@@ -73,12 +81,12 @@ module pcr_pream_detect
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_dphi_q   <= '0;
-      last_zero_q   <= '1;
+      last_bad_q    <= '1;
       last_usable_q <= '0;
     end else if (valid_i) begin
       for (int pol = 0; pol < NUM_POL; pol++) begin
         last_dphi_q[pol]   <= dphi_i[pol][LANES-1];
-        last_zero_q[pol]   <= zero_i[pol][LANES-1];
+        last_bad_q[pol]    <= bad[pol][LANES-1];
         last_usable_q[pol] <= usable[pol][LANES-1];
       end
     end
@@ -107,6 +115,7 @@ module pcr_pream_detect
   logic [  LANES-1:0][      1:0]              pair1_q;
   logic [GROUP_TOP:0][      2:0]              group1_q;
   logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi1_q;
+  logic [NUM_POL-1:0][LANES-1:0]              usable1_q;
   logic [        7:0]                         threshold1_q;
   logic                                       rate_seed1_q;
   logic [        7:0]                         sync_th1_q;
@@ -121,6 +130,7 @@ module pcr_pream_detect
       pair1_q      <= pair;
       group1_q     <= group;
       dphi1_q      <= dphi_i;
+      usable1_q    <= usable;
       threshold1_q <= threshold_i;
     end
   end
@@ -155,6 +165,7 @@ module pcr_pream_detect
   logic                                             first2_q;
   logic [  LANES-1:0][COUNT_WORDS-1:0][COUNT_W-1:0] partial2_q;
   logic [NUM_POL-1:0][      LANES-1:0][PHASE_W-1:0] dphi2_q;
+  logic [NUM_POL-1:0][      LANES-1:0]              usable2_q;
   logic                                             rate_seed2_q;
   logic [        7:0]                               sync_th2_q;
   logic [       15:0]                               timeout2_q;
@@ -167,6 +178,7 @@ module pcr_pream_detect
       first2_q     <= first1_q;
       partial2_q   <= partial;
       dphi2_q      <= dphi1_q;
+      usable2_q    <= usable1_q;
     end
   end
 
@@ -296,6 +308,7 @@ module pcr_pream_detect
       found_o <= found;
       earliest_o <= earliest;
       dphi_o <= dphi2_q;
+      usable_o <= usable2_q;
       rate_seed_o <= rate_seed2_q;
       sync_th_o <= sync_th2_q;
       timeout_o <= timeout2_q;
@@ -316,9 +329,10 @@ module pcr_pream_detect
 
   // checks
   `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid1_q, valid2_q, valid_o})
-  `PCR_ASSERT_KNOWN(state_known_a, {search_q, last_zero_q, last_usable_q})
-  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({zero_i, dphi_i, first_i, threshold_i,
-                                                      rate_seed_i, sync_th_i, timeout_i}))
+  `PCR_ASSERT_KNOWN(state_known_a, {search_q, last_bad_q, last_usable_q})
+  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({zero_i, sat_i, open_lane_i, dphi_i, first_i,
+                                                      threshold_i, rate_seed_i, sync_th_i,
+                                                      timeout_i}))
   `PCR_ASSERT(window_range_a, valid2_q |-> count[LANES-1] <= COUNT_W'(NUM_POL * LANES))
   `PCR_ASSERT(found_once_a, valid2_q && found |=> !search_q)
   `PCR_ASSERT(search_hold_a, !valid2_q |=> $stable(search_q))

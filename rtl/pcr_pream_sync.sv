@@ -10,12 +10,10 @@ module pcr_pream_sync
     input  logic                                              rst_ni,
     input  logic                                              valid_i,
     input  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
+    input  logic        [NUM_POL-1:0][LANES-1:0]              usable_i,
     input  logic                                              first_i,
     input  logic                                              detected_i,
     input  logic signed [  POS_W-1:0]                         pos_i,
-    input  logic                                              seed_i,      // of the beat in stage 7
-    input  logic signed [    W_W-1:0]                         w_seed_i,
-    input  logic signed [ FREQ_W-1:0]                         r_seed_i,
     input  logic        [PHASE_W-1:0]                         offset_i,
     input  logic        [        7:0]                         sync_th_i,
     input  logic        [       15:0]                         timeout_i,
@@ -29,7 +27,7 @@ module pcr_pream_sync
   localparam int signed SEARCH_START = TAPS + 1;
   localparam logic [TAPS-1:0] SYNC_WORD = 64'h7D59_BB49_C5E5_1841;
 
-  // stage 7: quadrant step against the seed, one bit per tap value
+  // stage 7: quadrant step against w_sync, one bit per tap value and none for an unusable pair
   logic [NUM_POL-1:0][LANES-1:0] step_one;
   logic [NUM_POL-1:0][LANES-1:0] step_three;
 
@@ -41,7 +39,8 @@ module pcr_pream_sync
         logic [1:0] quadrant;
 
         // the top bits of dphi - offset, with the low byte reduced to a borrow
-        compared = detected_i && pos_i >= $signed(POS_W'(SEARCH_START - lane));
+        compared = usable_i[pol][lane] && detected_i &&
+            pos_i >= $signed(POS_W'(SEARCH_START - lane));
         borrow = dphi_i[pol][lane][PHASE_W-3:0] < offset_i[PHASE_W-3:0];
         quadrant = dphi_i[pol][lane][PHASE_W-1-:2] - offset_i[PHASE_W-1-:2] - 2'(borrow);
         step_one[pol][lane] = compared && quadrant == 2'd1;
@@ -208,9 +207,6 @@ module pcr_pream_sync
       if (valid7_q) done_q <= done_now || sync || nosync;
       event_o <= '0;
       if (valid7_q) begin
-        event_o.seed      <= seed_i;
-        event_o.w_seed    <= seed_i ? w_seed_i : '0;
-        event_o.r_seed    <= seed_i ? r_seed_i : '0;
         event_o.sync      <= sync;
         event_o.sync_lane <= sync ? sync_lane : '0;
         event_o.nosync    <= nosync;
@@ -230,9 +226,8 @@ module pcr_pream_sync
   `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid7_q})
   `PCR_ASSERT_KNOWN(state_known_a, {done_q, one_history_q, three_history_q})
   `PCR_ASSERT_KNOWN(event_known_a, event_o)
-  `PCR_ASSERT(seed_beat_a, seed_i |-> valid7_q)
-  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, first_i, detected_i, pos_i, offset_i,
-                                                      timeout_i}))
+  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, usable_i, first_i, detected_i, pos_i,
+                                                      offset_i, timeout_i}))
   `PCR_ASSERT(expire_once_a, valid_i |-> $onehot0(expired))
   `PCR_ASSERT(event_single_a, !(event_o.sync && event_o.nosync))
   `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({one_history_q, three_history_q}))
