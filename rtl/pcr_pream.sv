@@ -20,7 +20,6 @@ module pcr_pream
   localparam int unsigned PART_W = PARTS > 1 ? $clog2(PARTS) : 1;
   localparam int unsigned ROTATE_W = $clog2(LANES + 1);
   localparam int unsigned FIT_LAT = 9;
-  localparam int unsigned SHORT_TIMEOUT = 32;
 
   logic [NUM_POL-1:0][LANES-1:0] zero;
   logic [NUM_POL-1:0][LANES-1:0] sat;
@@ -39,6 +38,7 @@ module pcr_pream
   logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] detect_dphi;
   logic [NUM_POL-1:0][LANES-1:0]              detect_usable;
   logic                                       detect_first;
+  logic [        5:0]                         detect_open_lane;
   logic                                       detect_found;
   logic [  LANES-1:0]                         detect_earliest;
   logic                                       detect_rate_seed;
@@ -64,6 +64,7 @@ module pcr_pream
       .dphi_o     (detect_dphi),
       .usable_o   (detect_usable),
       .first_o    (detect_first),
+      .open_lane_o(detect_open_lane),
       .found_o    (detect_found),
       .earliest_o (detect_earliest),
       .rate_seed_o(detect_rate_seed),
@@ -87,11 +88,11 @@ module pcr_pream
   logic        [  LANES-1:0][ STEP_W-1:0]            fit_step;
   logic                                              fit_turn;
   logic        [ PART_W-1:0]                         fit_part;
-  logic                                              fit_last;
   logic        [ROTATE_W-1:0]                        fit_rotate;
-  logic        [PHASE_W-1:0]                         fit_zb;
+  logic        [PHASE_W-1:0]                         fit_zf;
+  logic                                              fit_due;
+  logic                                              fit_late;
   logic                                              fit_rate_seed;
-  logic        [       15:0]                         fit_timeout;
 
   pcr_pream_seed #(
       .LANES   (LANES),
@@ -107,6 +108,7 @@ module pcr_pream
       .dphi_i         (detect_dphi),
       .usable_i       (detect_usable),
       .first_i        (detect_first),
+      .open_lane_i    (detect_open_lane),
       .found_i        (detect_found),
       .earliest_i     (detect_earliest),
       .rate_seed_i    (detect_rate_seed),
@@ -127,11 +129,11 @@ module pcr_pream
       .fit_step_o     (fit_step),
       .fit_turn_o     (fit_turn),
       .fit_part_o     (fit_part),
-      .fit_last_o     (fit_last),
       .fit_rotate_o   (fit_rotate),
-      .fit_zb_o       (fit_zb),
-      .fit_rate_seed_o(fit_rate_seed),
-      .fit_timeout_o  (fit_timeout)
+      .fit_zf_o       (fit_zf),
+      .fit_seed_o     (fit_due),
+      .fit_late_o     (fit_late),
+      .fit_rate_seed_o(fit_rate_seed)
   );
 
   // sync search and timeout, stages 7 and 8
@@ -155,7 +157,7 @@ module pcr_pream
       .event_o   (sync_event)
   );
 
-  // quadratic fit over kd+1 .. kd+96, stages 5 to 9
+  // quadratic fit over g+33 .. g+128, stages 5 to 9
   logic                     fit_seed;
   logic signed [   W_W-1:0] fit_w;
   logic signed [FREQ_W-1:0] fit_r;
@@ -174,9 +176,9 @@ module pcr_pream
       .step_i  (fit_step),
       .turn_i  (fit_turn),
       .part_i  (fit_part),
-      .last_i  (fit_last),
       .rotate_i(fit_rotate),
-      .zb_i    (fit_zb),
+      .zf_i    (fit_zf),
+      .seed_i  (fit_due),
       .seed_o  (fit_seed),
       .w_seed_o(fit_w),
       .r_seed_o(fit_r)
@@ -186,7 +188,7 @@ module pcr_pream
   logic [FIT_LAT:5]                valid_line_q;
   logic [FIT_LAT:5]                first_line_q;
   logic [FIT_LAT:5]                rate_seed_line_q;
-  logic [FIT_LAT:5]                short_line_q;
+  logic [FIT_LAT:5]                late_line_q;
   logic [FIT_LAT:8][W_W-1:0]       w_sync_line_q;
   burst_sb_t                       sync_event9_q;
 
@@ -203,18 +205,18 @@ module pcr_pream
   always_ff @(posedge clk_i) begin
     first_line_q     <= {first_line_q[FIT_LAT-1:5], fit_first};
     rate_seed_line_q <= {rate_seed_line_q[FIT_LAT-1:5], fit_rate_seed};
-    short_line_q     <= {short_line_q[FIT_LAT-1:5], fit_timeout < 16'(SHORT_TIMEOUT)};
+    late_line_q      <= {late_line_q[FIT_LAT-1:5], fit_late};
     w_sync_line_q    <= {w_sync_line_q[FIT_LAT-1:8], w_sync};
   end
 
-  // a no-sync at a symbol before kd+96 cancels the seed, which is the case for a no-sync up to
-  // the seed beat exactly when SYNC_TIMEOUT is below 32
+  // a no-sync before the seed symbol cancels the seed, which is the case for a no-sync up to the
+  // seed beat exactly when the seed beat marks it late
   logic nosync_seen_q;
   logic nosync_before;
   logic seed_kept;
 
   assign nosync_before = (nosync_seen_q && !first_line_q[FIT_LAT]) || sync_event9_q.nosync;
-  assign seed_kept = fit_seed && !(short_line_q[FIT_LAT] && nosync_before);
+  assign seed_kept = fit_seed && !(late_line_q[FIT_LAT] && nosync_before);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

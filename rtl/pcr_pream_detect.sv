@@ -21,6 +21,7 @@ module pcr_pream_detect
     output logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_o,
     output logic [NUM_POL-1:0][LANES-1:0]              usable_o,
     output logic                                       first_o,
+    output logic [        5:0]                         open_lane_o,
     output logic                                       found_o,
     output logic [  LANES-1:0]                         earliest_o,
     output logic                                       rate_seed_o,
@@ -36,22 +37,57 @@ module pcr_pream_detect
   localparam int unsigned STEP_LIMIT_BIT = 7;
 
   // stage 1: agreement of neighbouring steps
+  // A kept symbol has a phase and is not ahead of the gate opening, and a clean one is also not
+  // saturated. Pairs and pairs of pairs take the clean class where a polarization has one and
+  // the kept class otherwise, and a polarization alone in its class counts twice.
   logic [NUM_POL-1:0][PHASE_W-1:0] last_dphi_q;
-  logic [NUM_POL-1:0]              last_bad_q;
-  logic [NUM_POL-1:0]              last_usable_q;
-  logic [NUM_POL-1:0][  LANES-1:0] bad;
+  logic [NUM_POL-1:0]              last_kept_q;
+  logic [NUM_POL-1:0]              last_clean_q;
+  logic [NUM_POL-1:0]              last_pair_kept_q;
+  logic [NUM_POL-1:0]              last_pair_clean_q;
+  logic [NUM_POL-1:0][  LANES-1:0] kept;
+  logic [NUM_POL-1:0][  LANES-1:0] clean;
+  logic [NUM_POL-1:0][  LANES-1:0] pair_kept;
+  logic [NUM_POL-1:0][  LANES-1:0] pair_clean;
   logic [NUM_POL-1:0][  LANES-1:0] usable;
-  logic [NUM_POL-1:0][  LANES-1:0] agree;
+  logic [NUM_POL-1:0][  LANES-1:0] agreeing;
+  logic [NUM_POL-1:0][  LANES-1:0] close;
 
-  // a symbol without a phase, or ahead of the gate-opening lane
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        bad[pol][lane] = zero_i[pol][lane] || sat_i[pol][lane] || 6'(lane) < open_lane_i;
+        kept[pol][lane]  = !zero_i[pol][lane] && !(first_i && 6'(lane) < open_lane_i);
+        clean[pol][lane] = kept[pol][lane] && !sat_i[pol][lane];
       end
-      usable[pol][0] = !bad[pol][0] && !first_i && !last_bad_q[pol];
+      pair_kept[pol][0]  = kept[pol][0] && !first_i && last_kept_q[pol];
+      pair_clean[pol][0] = clean[pol][0] && !first_i && last_clean_q[pol];
       for (int lane = 1; lane < LANES; lane++) begin
-        usable[pol][lane] = !bad[pol][lane] && !bad[pol][lane-1];
+        pair_kept[pol][lane]  = kept[pol][lane] && kept[pol][lane-1];
+        pair_clean[pol][lane] = clean[pol][lane] && clean[pol][lane-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [NUM_POL-1:0] twice_kept;
+      logic [NUM_POL-1:0] twice_clean;
+
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        if (lane == 0) begin
+          twice_kept[pol]  = pair_kept[pol][0] && last_pair_kept_q[pol];
+          twice_clean[pol] = pair_clean[pol][0] && last_pair_clean_q[pol];
+        end else begin
+          twice_kept[pol]  = pair_kept[pol][lane] && pair_kept[pol][lane-1];
+          twice_clean[pol] = pair_clean[pol][lane] && pair_clean[pol][lane-1];
+        end
+      end
+
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        usable[pol][lane] = (pair_clean[0][lane] || pair_clean[1][lane]) ?
+            pair_clean[pol][lane] : pair_kept[pol][lane];
+        agreeing[pol][lane] = (twice_clean[0] || twice_clean[1]) ? twice_clean[pol] :
+            twice_kept[pol];
       end
     end
   end
@@ -60,34 +96,31 @@ module pcr_pream_detect
   always_comb begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        logic               usable_before;
         logic [PHASE_W-1:0] change;
 
-        if (lane == 0) begin
-          usable_before = !first_i && last_usable_q[pol];
-          change = dphi_i[pol][0] - last_dphi_q[pol];
-        end else begin
-          usable_before = usable[pol][lane-1];
-          change = dphi_i[pol][lane] - dphi_i[pol][lane-1];
-        end
+        if (lane == 0) change = dphi_i[pol][0] - last_dphi_q[pol];
+        else change = dphi_i[pol][lane] - dphi_i[pol][lane-1];
 
-        agree[pol][lane] = usable[pol][lane] && usable_before
-            && (change[PHASE_W-1:STEP_LIMIT_BIT] == '0
-                || (change[PHASE_W-1:STEP_LIMIT_BIT] == '1 && change[STEP_LIMIT_BIT-1:0] != '0));
+        close[pol][lane] = change[PHASE_W-1:STEP_LIMIT_BIT] == '0
+            || (change[PHASE_W-1:STEP_LIMIT_BIT] == '1 && change[STEP_LIMIT_BIT-1:0] != '0);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_dphi_q   <= '0;
-      last_bad_q    <= '1;
-      last_usable_q <= '0;
+      last_dphi_q       <= '0;
+      last_kept_q       <= '0;
+      last_clean_q      <= '0;
+      last_pair_kept_q  <= '0;
+      last_pair_clean_q <= '0;
     end else if (valid_i) begin
       for (int pol = 0; pol < NUM_POL; pol++) begin
-        last_dphi_q[pol]   <= dphi_i[pol][LANES-1];
-        last_bad_q[pol]    <= bad[pol][LANES-1];
-        last_usable_q[pol] <= usable[pol][LANES-1];
+        last_dphi_q[pol]       <= dphi_i[pol][LANES-1];
+        last_kept_q[pol]       <= kept[pol][LANES-1];
+        last_clean_q[pol]      <= clean[pol][LANES-1];
+        last_pair_kept_q[pol]  <= pair_kept[pol][LANES-1];
+        last_pair_clean_q[pol] <= pair_clean[pol][LANES-1];
       end
     end
   end
@@ -102,7 +135,12 @@ module pcr_pream_detect
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      pair[lane] = 2'(agree[0][lane]) + 2'(agree[1][lane]);
+      unique case ({agreeing[1][lane], agreeing[0][lane]})
+        2'b11: pair[lane] = 2'(close[0][lane]) + 2'(close[1][lane]);
+        2'b01: pair[lane] = {close[0][lane], 1'b0};
+        2'b10: pair[lane] = {close[1][lane], 1'b0};
+        default: pair[lane] = '0;
+      endcase
     end
     group = '0;
     for (int index = 0; index < GROUPS; index++) begin
@@ -112,6 +150,7 @@ module pcr_pream_detect
 
   logic                                       valid1_q;
   logic                                       first1_q;
+  logic [        5:0]                         open_lane1_q;
   logic [  LANES-1:0][      1:0]              pair1_q;
   logic [GROUP_TOP:0][      2:0]              group1_q;
   logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi1_q;
@@ -127,6 +166,7 @@ module pcr_pream_detect
       sync_th1_q   <= sync_th_i;
       timeout1_q   <= timeout_i;
       first1_q     <= first_i;
+      open_lane1_q <= open_lane_i;
       pair1_q      <= pair;
       group1_q     <= group;
       dphi1_q      <= dphi_i;
@@ -163,6 +203,7 @@ module pcr_pream_detect
 
   logic                                             valid2_q;
   logic                                             first2_q;
+  logic [        5:0]                               open_lane2_q;
   logic [  LANES-1:0][COUNT_WORDS-1:0][COUNT_W-1:0] partial2_q;
   logic [NUM_POL-1:0][      LANES-1:0][PHASE_W-1:0] dphi2_q;
   logic [NUM_POL-1:0][      LANES-1:0]              usable2_q;
@@ -176,6 +217,7 @@ module pcr_pream_detect
       sync_th2_q   <= sync_th1_q;
       timeout2_q   <= timeout1_q;
       first2_q     <= first1_q;
+      open_lane2_q <= open_lane1_q;
       partial2_q   <= partial;
       dphi2_q      <= dphi1_q;
       usable2_q    <= usable1_q;
@@ -305,6 +347,7 @@ module pcr_pream_detect
   always_ff @(posedge clk_i) begin
     if (valid2_q) begin
       first_o <= first2_q;
+      open_lane_o <= open_lane2_q;
       found_o <= found;
       earliest_o <= earliest;
       dphi_o <= dphi2_q;
@@ -329,7 +372,8 @@ module pcr_pream_detect
 
   // checks
   `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid1_q, valid2_q, valid_o})
-  `PCR_ASSERT_KNOWN(state_known_a, {search_q, last_bad_q, last_usable_q})
+  `PCR_ASSERT_KNOWN(state_known_a, {search_q, last_kept_q, last_clean_q, last_pair_kept_q,
+                                    last_pair_clean_q})
   `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({zero_i, sat_i, open_lane_i, dphi_i, first_i,
                                                       threshold_i, rate_seed_i, sync_th_i,
                                                       timeout_i}))

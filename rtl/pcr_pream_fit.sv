@@ -16,15 +16,15 @@ module pcr_pream_fit
     input  logic        [   LANES-1:0][STEP_W-1:0] step_i,
     input  logic                                   turn_i,
     input  logic        [  PART_W-1:0]             part_i,
-    input  logic                                   last_i,
     input  logic        [ROTATE_W-1:0]             rotate_i,
-    input  logic        [ PHASE_W-1:0]             zb_i,
+    input  logic        [ PHASE_W-1:0]             zf_i,
+    input  logic                                   seed_i,
     output logic                                   seed_o,
     output logic signed [     W_W-1:0]             w_seed_o,
     output logic signed [  FREQ_W-1:0]             r_seed_o
 );
 
-  // w_seed takes bits 27 .. 50 of Nw * 1619 + (zb << 41), r_seed bits 13 .. 40 of Nr * 759.
+  // w_seed takes bits 27 .. 50 of Nw * 1619 + (zf << 41), r_seed bits 13 .. 40 of Nr * 759.
   // Both sums run modulo the width of their product, so no final add is needed before the scale.
   localparam longint SCALE_W = 1619;
   localparam int unsigned SHIFT_W = 27;
@@ -34,7 +34,7 @@ module pcr_pream_fit
   localparam int unsigned NR_W = SHIFT_R + FREQ_W;
   localparam int unsigned TREE_WORDS = 18;
 
-  // stage 5: virtual beat of steps kd + 1 + 48 v .. kd + 48 + 48 v, from this beat and the last
+  // stage 5: virtual beat v of steps i = 48 v + 1 .. 48 v + 48, from this beat and the last
   logic [LANES-1:0][STEP_W-1:0] last_step_q;
   logic [LANES-1:0][STEP_W-1:0] virtual_step;
 
@@ -56,8 +56,8 @@ module pcr_pream_fit
   logic                            first5_q;
   logic                            turn5_q;
   logic [   PARTS-1:0]             select5_q;
-  logic                            last5_q;
-  logic [ PHASE_W-1:0]             zb5_q;
+  logic                            seed5_q;
+  logic [ PHASE_W-1:0]             zf5_q;
   logic [   LANES-1:0][STEP_W-1:0] virtual5_q;
 
   always_ff @(posedge clk_i) begin
@@ -65,8 +65,8 @@ module pcr_pream_fit
       first5_q   <= first_i;
       turn5_q    <= turn_i;
       select5_q  <= turn_i ? PARTS'(1) << part_i : '0;
-      last5_q    <= last_i;
-      zb5_q      <= zb_i;
+      seed5_q    <= seed_i;
+      zf5_q      <= zf_i;
       virtual5_q <= virtual_step;
     end
   end
@@ -105,8 +105,8 @@ module pcr_pream_fit
   logic                            first6_q;
   logic                            turn6_q;
   logic                            start6_q;
-  logic                            last6_q;
-  logic [   PHASE_W-1:0]           zb6_q;
+  logic                            seed6_q;
+  logic [   PHASE_W-1:0]           zf6_q;
   logic [TREE_WORDS-1:0][NW_W-1:0] nw_words6_q;
   logic [TREE_WORDS-1:0][NR_W-1:0] nr_words6_q;
 
@@ -115,8 +115,8 @@ module pcr_pream_fit
       first6_q    <= first5_q;
       turn6_q     <= turn5_q;
       start6_q    <= select5_q[0];
-      last6_q     <= last5_q;
-      zb6_q       <= zb5_q;
+      seed6_q     <= seed5_q;
+      zf6_q       <= zf5_q;
       nw_words6_q <= nw_words;
       nr_words6_q <= nr_words;
     end
@@ -171,13 +171,13 @@ module pcr_pream_fit
   end
 
   logic               valid7_q;
-  logic               last7_q;
-  logic [PHASE_W-1:0] zb7_q;
+  logic               seed7_q;
+  logic [PHASE_W-1:0] zf7_q;
 
   always_ff @(posedge clk_i) begin
     if (valid6_q) begin
-      last7_q <= last6_q && turn6_q;
-      zb7_q   <= zb6_q;
+      seed7_q <= seed6_q;
+      zf7_q   <= zf6_q;
     end
   end
 
@@ -260,7 +260,7 @@ module pcr_pream_fit
     end
   end
 
-  assign w_operand[2*W_DIGITS]   = {zb7_q, (NW_W - PHASE_W)'(0)};
+  assign w_operand[2*W_DIGITS]   = {zf7_q, (NW_W - PHASE_W)'(0)};
   assign w_operand[2*W_DIGITS+1] = NW_W'(2 * naf_minus(SCALE_W));
 
   for (genvar index = 0; index < R_DIGITS; index++) begin : g_r_digit
@@ -301,7 +301,7 @@ module pcr_pream_fit
   );
 
   logic            valid8_q;
-  logic            last8_q;
+  logic            seed8_q;
   logic [NW_W-1:0] w_sum8_q;
   logic [NW_W-1:0] w_carry8_q;
   logic [NR_W-1:0] r_sum8_q;
@@ -309,7 +309,7 @@ module pcr_pream_fit
 
   always_ff @(posedge clk_i) begin
     if (valid7_q) begin
-      last8_q    <= last7_q;
+      seed8_q    <= seed7_q;
       w_sum8_q   <= w_sum;
       w_carry8_q <= w_carry;
       r_sum8_q   <= r_sum;
@@ -337,14 +337,14 @@ module pcr_pream_fit
       valid6_q <= valid5_q;
       valid7_q <= valid6_q;
       valid8_q <= valid7_q;
-      seed_o   <= valid8_q && last8_q;
+      seed_o   <= valid8_q && seed8_q;
     end
   end
 
   // checks
   `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid5_q, valid6_q, valid7_q, valid8_q, seed_o})
   `PCR_ASSERT_KNOWN(sums_known_a, {nw_sum_q, nw_carry_q, nr_sum_q, nr_carry_q})
-  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({first_i, turn_i, last_i}))
+  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({first_i, turn_i, seed_i}))
   `PCR_ASSERT(rotate_range_a, valid_i && turn_i |-> rotate_i >= ROTATE_W'(1)
                                                    && rotate_i <= ROTATE_W'(LANES))
   `PCR_ASSERT(sums_hold_a, !valid6_q |=> $stable({nw_sum_q, nw_carry_q, nr_sum_q, nr_carry_q}))

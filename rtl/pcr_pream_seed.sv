@@ -16,6 +16,7 @@ module pcr_pream_seed
     input  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
     input  logic        [NUM_POL-1:0][LANES-1:0]              usable_i,
     input  logic                                              first_i,
+    input  logic        [        5:0]                         open_lane_i,
     input  logic                                              found_i,
     input  logic        [  LANES-1:0]                         earliest_i,
     input  logic                                              rate_seed_i,
@@ -36,11 +37,11 @@ module pcr_pream_seed
     output logic        [  LANES-1:0][ STEP_W-1:0]            fit_step_o,
     output logic                                              fit_turn_o,
     output logic        [ PART_W-1:0]                         fit_part_o,
-    output logic                                              fit_last_o,
     output logic        [ROTATE_W-1:0]                        fit_rotate_o,
-    output logic        [PHASE_W-1:0]                         fit_zb_o,
-    output logic                                              fit_rate_seed_o,
-    output logic        [       15:0]                         fit_timeout_o
+    output logic        [PHASE_W-1:0]                         fit_zf_o,
+    output logic                                              fit_seed_o,
+    output logic                                              fit_late_o,
+    output logic                                              fit_rate_seed_o
 );
 
   localparam int unsigned WINDOW = 64;
@@ -52,19 +53,47 @@ module pcr_pream_seed
   localparam logic [SEED_W-1:0] OFFSET_BIAS = SEED_W'(128) << MEAN_SHIFT;
   localparam logic [PHASE_W-1:0] NO_BASE = PHASE_W'(1 << (PHASE_W - 1));
 
-  // stage 4: kd lane and the base phase, z(kd) of the first usable polarization
+  // the fit window starts after symbol g + 32 of the burst, g the gate-opening lane
+  localparam int unsigned FIT_START = 32;
+  localparam int unsigned ANCHOR_BEAT = FIT_START / LANES;
+  localparam int unsigned ANCHOR_LANE = FIT_START % LANES;
+  localparam int unsigned BEAT_END = ANCHOR_BEAT + PARTS + 2;
+  localparam int unsigned BEAT_W = $clog2(BEAT_END + 1);
+  localparam int unsigned LANE_W = $clog2(2 * LANES);
+
+  // stage 4: the lane of kd and of the fit anchor g + 32, and their references, z of the first
+  // usable polarization
+  logic [ LANE_W-1:0] anchor_sum;
+  logic [ LANE_W-1:0] open_anchor_lane;
+  logic [ BEAT_W-1:0] open_anchor_beat;
+  logic [ LANE_W-1:0] anchor_lane_q;
+  logic [ BEAT_W-1:0] anchor_beat_q;
+  logic [ LANE_W-1:0] anchor_lane;
+  logic [ BEAT_W-1:0] anchor_beat;
+
+  assign anchor_sum = LANE_W'(open_lane_i) + LANE_W'(ANCHOR_LANE);
+  assign open_anchor_lane = anchor_sum >= LANE_W'(LANES) ? anchor_sum - LANE_W'(LANES) : anchor_sum;
+  assign open_anchor_beat = BEAT_W'(ANCHOR_BEAT) + BEAT_W'(anchor_sum >= LANE_W'(LANES));
+  assign anchor_lane = first_i ? open_anchor_lane : anchor_lane_q;
+  assign anchor_beat = first_i ? open_anchor_beat : anchor_beat_q;
+
   logic [        5:0] found_lane;
   logic [PHASE_W-1:0] found_base;
+  logic [PHASE_W-1:0] anchor_base;
 
   always_comb begin
-    found_lane = '0;
-    found_base = '0;
+    found_lane  = '0;
+    found_base  = '0;
+    anchor_base = '0;
     for (int index = 0; index < LANES; index++) begin
       logic [PHASE_W-1:0] lane_base;
+      logic               anchor_here;
       lane_base = usable_i[0][index] ? dphi_i[0][index] :
                   usable_i[1][index] ? dphi_i[1][index] : NO_BASE;
+      anchor_here = anchor_lane == LANE_W'(index);
       found_lane = found_lane | ({6{earliest_i[index]}} & 6'(index));
       found_base = found_base | ({PHASE_W{earliest_i[index]}} & lane_base);
+      anchor_base = anchor_base | ({PHASE_W{anchor_here}} & lane_base);
     end
   end
 
@@ -80,68 +109,109 @@ module pcr_pream_seed
   assign base = found_i ? found_base : base_q;
 
   logic [LANES-1:0] in_mean;
+  logic             window_end;
 
   always_comb begin
+    window_end = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       in_mean[lane] = detected && pos >= $signed(POS_W'(1 - lane)) &&
           pos <= $signed(POS_W'(WINDOW - lane));
+      if (detected && pos == $signed(POS_W'(WINDOW - lane))) window_end = 1'b1;
     end
   end
 
-  // t = d0 + d1, or twice the deviation of the one usable polarization
+  // t = d0 + d1 about a reference, or twice the deviation of the one usable polarization
+  function automatic logic [STEP_W-1:0] step_of(input logic [PHASE_W-1:0] dphi0,
+                                                input logic [PHASE_W-1:0] dphi1,
+                                                input logic [1:0] usable,
+                                                input logic [PHASE_W-1:0] reference);
+    logic [PHASE_W-1:0] deviation0;
+    logic [PHASE_W-1:0] deviation1;
+    deviation0 = dphi0 - reference;
+    deviation1 = dphi1 - reference;
+    unique case (usable)
+      2'b11: return STEP_W'($signed(deviation0)) + STEP_W'($signed(deviation1));
+      2'b01: return {deviation0, 1'b0};
+      2'b10: return {deviation1, 1'b0};
+      default: return '0;
+    endcase
+  endfunction
+
+  // the fit runs on every burst, with beats counted from the burst start
+  logic [ BEAT_W-1:0] beat_q;
+  logic [ BEAT_W-1:0] beat;
+  logic [PHASE_W-1:0] fit_base_q;
+  logic [PHASE_W-1:0] fit_base;
+  logic               at_anchor;
+  logic               turn;
+  logic               fit_end;
+  logic [ PART_W-1:0] part;
+
+  assign beat = first_i ? '0 : beat_q;
+  assign at_anchor = beat == anchor_beat;
+  assign turn = beat > anchor_beat && beat <= anchor_beat + BEAT_W'(PARTS);
+  assign fit_end = beat == anchor_beat + BEAT_W'(PARTS);
+  assign part = PART_W'(beat - anchor_beat - BEAT_W'(1));
+  assign fit_base = at_anchor ? anchor_base : fit_base_q;
+
   logic [LANES-1:0][STEP_W-1:0] step;
+  logic [LANES-1:0][STEP_W-1:0] fit_step;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [PHASE_W-1:0] deviation0;
-      logic [PHASE_W-1:0] deviation1;
-      deviation0 = dphi_i[0][lane] - base;
-      deviation1 = dphi_i[1][lane] - base;
-      unique case ({
-        usable_i[1][lane], usable_i[0][lane]
-      })
-        2'b11:
-        step[lane] = STEP_W'($signed(deviation0)) + STEP_W'($signed(deviation1));
-        2'b01: step[lane] = {deviation0, 1'b0};
-        2'b10: step[lane] = {deviation1, 1'b0};
-        default: step[lane] = '0;
-      endcase
+      step[lane] = step_of(dphi_i[0][lane], dphi_i[1][lane], {usable_i[1][lane], usable_i[0][lane]},
+                           base);
+      fit_step[lane] = step_of(dphi_i[0][lane], dphi_i[1][lane],
+                               {usable_i[1][lane], usable_i[0][lane]}, fit_base);
     end
   end
 
-  // the fit window is cut into virtual beats of LANES steps starting at kd + 1, and a beat
-  // completes one of them when its lanes up to the kd lane are in
-  logic                fitting_q;
-  logic [  PART_W-1:0] part_q;
-  logic [ROTATE_W-1:0] rotate_q;
-  logic                turn;
-  logic                last;
+  // The seed falls on e = max(kd + 64, g + 128), once the mean and the fit are both complete. A
+  // no-sync at kd + 64 + SYNC_TIMEOUT comes before e only when e = g + 128 and the sum is below it,
+  // which is decided here, and the events of the sync search cancel the seed in stage 10.
+  logic seed_pending_q;
+  logic mean_done_q;
+  logic fit_done_q;
+  logic seed_pending;
+  logic mean_done;
+  logic fit_done;
+  logic seed;
+  logic late;
 
-  assign turn = fitting_q && !first_i && !found_i;
-  assign last = turn && part_q == PART_W'(PARTS - 1);
+  assign seed_pending = found_i || (!first_i && seed_pending_q);
+  assign mean_done = window_end || (!first_i && mean_done_q);
+  assign fit_done = fit_end || (!first_i && fit_done_q);
+  assign seed = seed_pending && mean_done && fit_done;
+  logic signed [POS_W:0] late_limit;
+  logic signed [POS_W:0] fit_end_position;
+
+  assign late_limit = $signed({3'b0, timeout_i}) + (POS_W + 1)'(signed'(WINDOW));
+  assign fit_end_position = (POS_W + 1)'(pos) + $signed({1'b0, POS_W'(anchor_lane)});
+  assign late = fit_end && late_limit < fit_end_position;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      detected_q <= 1'b0;
-      next_pos_q <= '0;
-      base_q     <= '0;
-      fitting_q  <= 1'b0;
-      part_q     <= '0;
-      rotate_q   <= '0;
+      detected_q     <= 1'b0;
+      next_pos_q     <= '0;
+      base_q         <= '0;
+      beat_q         <= BEAT_W'(BEAT_END);
+      anchor_beat_q  <= '0;
+      anchor_lane_q  <= '0;
+      fit_base_q     <= '0;
+      seed_pending_q <= 1'b0;
+      mean_done_q    <= 1'b0;
+      fit_done_q     <= 1'b0;
     end else if (valid_i) begin
-      detected_q <= detected;
-      next_pos_q <= pos >= POS_HOLD ? pos : pos + POS_W'(LANES);
-      base_q     <= base;
-      if (found_i) begin
-        fitting_q <= 1'b1;
-        part_q    <= '0;
-        rotate_q  <= ROTATE_W'(found_lane) + ROTATE_W'(1);
-      end else if (first_i || last) begin
-        fitting_q <= 1'b0;
-        part_q    <= '0;
-      end else if (turn) begin
-        part_q <= part_q + PART_W'(1);
-      end
+      detected_q     <= detected;
+      next_pos_q     <= pos >= POS_HOLD ? pos : pos + POS_W'(LANES);
+      base_q         <= base;
+      beat_q         <= beat == BEAT_W'(BEAT_END) ? beat : beat + BEAT_W'(1);
+      anchor_beat_q  <= anchor_beat;
+      anchor_lane_q  <= anchor_lane;
+      fit_base_q     <= fit_base;
+      seed_pending_q <= seed_pending && !seed;
+      mean_done_q    <= mean_done;
+      fit_done_q     <= fit_done;
     end
   end
 
@@ -152,13 +222,16 @@ module pcr_pream_seed
   logic signed [  POS_W-1:0]                         pos4_q;
   logic        [PHASE_W-1:0]                         base4_q;
   logic        [  LANES-1:0][ STEP_W-1:0]            step4_q;
+  logic        [  LANES-1:0][ STEP_W-1:0]            fit_step4_q;
   logic        [  LANES-1:0]                         in_mean4_q;
   logic        [NUM_POL-1:0][  LANES-1:0][PHASE_W-1:0] dphi4_q;
   logic        [NUM_POL-1:0][  LANES-1:0]              usable4_q;
   logic                                              turn4_q;
   logic        [ PART_W-1:0]                         part4_q;
-  logic                                              last4_q;
   logic        [ROTATE_W-1:0]                        rotate4_q;
+  logic        [PHASE_W-1:0]                         fit_base4_q;
+  logic                                              seed4_q;
+  logic                                              late4_q;
   logic                                              rate_seed4_q;
   logic        [        7:0]                         sync_th4_q;
   logic        [       15:0]                         timeout4_q;
@@ -171,30 +244,33 @@ module pcr_pream_seed
       pos4_q       <= pos;
       base4_q      <= base;
       step4_q      <= step;
+      fit_step4_q  <= fit_step;
       in_mean4_q   <= in_mean;
       dphi4_q      <= dphi_i;
       usable4_q    <= usable_i;
       turn4_q      <= turn;
-      part4_q      <= part_q;
-      last4_q      <= last;
-      rotate4_q    <= rotate_q;
+      part4_q      <= part;
+      rotate4_q    <= ROTATE_W'(anchor_lane) + ROTATE_W'(1);
+      fit_base4_q  <= fit_base;
+      seed4_q      <= seed;
+      late4_q      <= late;
       rate_seed4_q <= rate_seed_i;
       sync_th4_q   <= sync_th_i;
       timeout4_q   <= timeout_i;
     end
   end
 
-  // zb = z(kd) is the base phase with the top bit flipped
+  // a reference z is its base phase with the top bit flipped
   assign fit_valid_o     = valid4_q;
   assign fit_first_o     = first4_q;
-  assign fit_step_o      = step4_q;
+  assign fit_step_o      = fit_step4_q;
   assign fit_turn_o      = turn4_q;
   assign fit_part_o      = part4_q;
-  assign fit_last_o      = last4_q;
   assign fit_rotate_o    = rotate4_q;
-  assign fit_zb_o        = {~base4_q[PHASE_W-1], base4_q[PHASE_W-2:0]};
+  assign fit_zf_o        = {~fit_base4_q[PHASE_W-1], fit_base4_q[PHASE_W-2:0]};
+  assign fit_seed_o      = seed4_q;
+  assign fit_late_o      = late4_q;
   assign fit_rate_seed_o = rate_seed4_q;
-  assign fit_timeout_o   = timeout4_q;
 
   // stage 5: steps of the 64-symbol window down to six words
   // Each step enters as t + 1024 on eleven bits, and one constant takes LANES * 1024 off again.
@@ -360,14 +436,19 @@ module pcr_pream_seed
 
   // checks
   `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid4_q, valid5_q, valid6_q, valid_o})
-  `PCR_ASSERT_KNOWN(state_known_a, {detected_q, next_pos_q, base_q, fitting_q, part_q, rotate_q})
-  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, usable_i, first_i, found_i,
-                                                      earliest_i}))
+  `PCR_ASSERT_KNOWN(state_known_a, {detected_q, next_pos_q, base_q, beat_q, anchor_beat_q,
+                                    anchor_lane_q, fit_base_q, seed_pending_q, mean_done_q,
+                                    fit_done_q})
+  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, usable_i, first_i, open_lane_i,
+                                                      found_i, earliest_i, timeout_i}))
   `PCR_ASSERT(found_lane_a, valid_i && found_i |-> $onehot(earliest_i))
-  `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({detected_q, next_pos_q, base_q, fitting_q,
-                                                   part_q, rotate_q}))
+  `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({detected_q, next_pos_q, base_q, beat_q,
+                                                   anchor_beat_q, anchor_lane_q, fit_base_q,
+                                                   seed_pending_q, mean_done_q, fit_done_q}))
   `PCR_ASSERT(sums_hold_a, !valid5_q |=> $stable({mean_sum_q, mean_carry_q}))
-  `PCR_ASSERT(part_range_a, fitting_q |-> int'(part_q) < PARTS)
+  `PCR_ASSERT(part_range_a, valid_i && turn |-> int'(part) < PARTS)
+  `PCR_ASSERT(anchor_range_a, valid_i |-> int'(anchor_lane) < LANES)
+  `PCR_ASSERT(seed_once_a, valid_i && seed |=> !seed_pending_q)
   `PCR_ASSERT(position_hold_a,
               valid_i && detected_q && !first_i && !found_i |=> next_pos_q >= $past(next_pos_q))
 

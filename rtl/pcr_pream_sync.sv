@@ -27,24 +27,41 @@ module pcr_pream_sync
   localparam int signed SEARCH_START = TAPS + 1;
   localparam logic [TAPS-1:0] SYNC_WORD = 64'h7D59_BB49_C5E5_1841;
 
-  // stage 7: quadrant step against w_sync, one bit per tap value and none for an unusable pair
+  // stage 7: quadrant step against w_sync, one bit per tap value
+  // A polarization outside the class of its pair takes the bits of the other one, so a lone
+  // polarization counts twice, and a symbol without a usable pair never matches.
   logic [NUM_POL-1:0][LANES-1:0] step_one;
   logic [NUM_POL-1:0][LANES-1:0] step_three;
 
   always_comb begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        logic       compared;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic                     compared;
+      logic [NUM_POL-1:0]       one;
+      logic [NUM_POL-1:0]       three;
+
+      compared = detected_i && pos_i >= $signed(POS_W'(SEARCH_START - lane));
+      for (int pol = 0; pol < NUM_POL; pol++) begin
         logic       borrow;
         logic [1:0] quadrant;
 
         // the top bits of dphi - offset, with the low byte reduced to a borrow
-        compared = usable_i[pol][lane] && detected_i &&
-            pos_i >= $signed(POS_W'(SEARCH_START - lane));
         borrow = dphi_i[pol][lane][PHASE_W-3:0] < offset_i[PHASE_W-3:0];
         quadrant = dphi_i[pol][lane][PHASE_W-1-:2] - offset_i[PHASE_W-1-:2] - 2'(borrow);
-        step_one[pol][lane] = compared && quadrant == 2'd1;
-        step_three[pol][lane] = compared && quadrant == 2'd3;
+        one[pol] = compared && quadrant == 2'd1;
+        three[pol] = compared && quadrant == 2'd3;
+      end
+
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        if (usable_i[pol][lane]) begin
+          step_one[pol][lane]   = one[pol];
+          step_three[pol][lane] = three[pol];
+        end else if (usable_i[1-pol][lane]) begin
+          step_one[pol][lane]   = one[1-pol];
+          step_three[pol][lane] = three[1-pol];
+        end else begin
+          step_one[pol][lane]   = 1'b0;
+          step_three[pol][lane] = 1'b0;
+        end
       end
     end
   end
