@@ -11,7 +11,7 @@ bind pcr_pream_detect pcr_isolation_pream_check #(
     .valid_i     (valid_i),
     .first_i     (first_i),
     .usable_i    (usable),
-    .agree_i     (agree),
+    .agree_i     (agreeing),
     .valid1_i    (valid1_q),
     .first1_i    (first1_q),
     .threshold1_i(threshold1_q),

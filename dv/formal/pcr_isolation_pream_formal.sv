@@ -8,6 +8,8 @@ module pcr_isolation_pream_formal
     input logic                                              rst_ni,
     input logic                                              detect_valid_i,
     input logic        [NUM_POL-1:0][LANES-1:0]              zero_i,
+    input logic        [NUM_POL-1:0][LANES-1:0]              sat_i,
+    input logic        [        5:0]                         open_lane_i,
     input logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] detect_dphi_i,
     input logic                                              detect_first_i,
     input logic        [        7:0]                         threshold_i,
@@ -16,20 +18,20 @@ module pcr_isolation_pream_formal
     input logic        [       15:0]                         timeout_i,
     input logic                                              sync_valid_i,
     input logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] sync_dphi_i,
+    input logic        [NUM_POL-1:0][LANES-1:0]              sync_usable_i,
     input logic                                              sync_first_i,
     input logic                                              detected_i,
     input logic signed [  POS_W-1:0]                         pos_i,
-    input logic                                              seed_i,
-    input logic signed [    W_W-1:0]                         w_seed_i,
-    input logic signed [ FREQ_W-1:0]                         r_seed_i,
     input logic        [PHASE_W-1:0]                         offset_i
 );
 
-  // the detector and the sync search each take free inputs, so the seed between them, which
-  // holds no state of its own into the search, is left out
+  // the detector and the sync search each take free inputs, so the seed and the fit between
+  // them, which hold no state of their own into the search, are left out
   logic                                       valid;
   logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi;
+  logic [NUM_POL-1:0][LANES-1:0]              usable;
   logic                                       first;
+  logic [        5:0]                         open_lane;
   logic                                       found;
   logic [  LANES-1:0]                         earliest;
   logic                                       rate_seed;
@@ -49,6 +51,8 @@ module pcr_isolation_pream_formal
       .rst_ni     (rst_ni),
       .valid_i    (detect_valid_i),
       .zero_i     (zero_i),
+      .sat_i      (sat_i),
+      .open_lane_i(open_lane_i),
       .dphi_i     (detect_dphi_i),
       .first_i    (detect_first_i),
       .threshold_i(threshold_i),
@@ -57,7 +61,9 @@ module pcr_isolation_pream_formal
       .timeout_i  (timeout_i),
       .valid_o    (valid),
       .dphi_o     (dphi),
+      .usable_o   (usable),
       .first_o    (first),
+      .open_lane_o(open_lane),
       .found_o    (found),
       .earliest_o (earliest),
       .rate_seed_o(rate_seed),
@@ -73,12 +79,10 @@ module pcr_isolation_pream_formal
       .rst_ni    (rst_ni),
       .valid_i   (sync_valid_i),
       .dphi_i    (sync_dphi_i),
+      .usable_i  (sync_usable_i),
       .first_i   (sync_first_i),
       .detected_i(detected_i),
       .pos_i     (pos_i),
-      .seed_i    (seed_i),
-      .w_seed_i  (w_seed_i),
-      .r_seed_i  (r_seed_i),
       .offset_i  (offset_i),
       .sync_th_i (sync_th_i),
       .timeout_i (timeout_i),
