@@ -3,7 +3,7 @@ Preamble unit and delay line
 
 ``pcr_pream`` sits beside the delay line, takes every converter beat of both polarizations and returns the seed, sync and no-sync events of that beat exactly ``PREAM_LAT`` = 10 clocks after the beat entered. Two delay lines of ``LAT_DELAY`` = 10 clocks in ``pcr_top`` hold the same beats, one for the symbols and phase steps and one for the sideband, and the events replace the seed, sync and no-sync fields of the sideband as the beat leaves, so the seed rides beat ``m`` into the tracker. The preamble unit and these delay lines exist only in the burst build.
 
-The unit has ten register stages, split over three submodules and two event registers: ``pcr_pream_detect`` (stages 1 to 3), ``pcr_pream_seed`` (stages 4 to 7, the seeds alone in stage 7), ``pcr_pream_sync`` (stages 7 and 8) and the event registers of stages 9 and 10. ``pcr_pream_compress`` is the carry-save tree used for every multi-operand sum that stops at several words. The stages are clocked every cycle, as in the other units, and a bubble passes as a bubble. Every register that carries state from one beat to the next belongs to one stage and advances only when that stage holds a valid beat, so the events depend only on the sequence of valid beats. A beat with ``sb.first`` clears the state of each stage as it passes, and the clear applies to that beat.
+The unit has ten register stages, split over four submodules and two event registers: ``pcr_pream_detect`` (stages 1 to 3), ``pcr_pream_seed`` (stages 4 to 7, the steps of both references in stage 4 and ``w_sync`` in stage 7), ``pcr_pream_sync`` (stages 7 and 8), ``pcr_pream_fit`` (stages 5 to 9, with the trees of ``pcr_pream_fit_tree``) and the event registers of stages 9 and 10. ``pcr_pream_compress`` is the carry-save tree used for every multi-operand sum that stops at several words. The stages are clocked every cycle, as in the other units, and a bubble passes as a bubble. Every register that carries state from one beat to the next belongs to one stage and advances only when that stage holds a valid beat, so the events depend only on the sequence of valid beats. A beat with ``sb.first`` clears the state of each stage as it passes, and the clear applies to that beat.
 
 Ports
 -----
@@ -26,7 +26,7 @@ Ports
    * - ``polar_i``
      - in
      - ``polar_t [NUM_POL-1:0][LANES-1:0]``
-     - converter output, only the zero flag is used
+     - converter output, only the zero and saturation flags are used
    * - ``dphi_i``
      - in
      - ``logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0]``
@@ -34,7 +34,7 @@ Ports
    * - ``sb_i``
      - in
      - ``sideband_t``
-     - uses ``first`` and the settings ``preamble_th``, ``sync_th``, ``sync_timeout`` and ``rate_seed``
+     - uses ``first``, ``burst.open_lane`` of the burst-start beat and the settings ``preamble_th``, ``sync_th``, ``sync_timeout`` and ``rate_seed``
    * - ``event_o``
      - out
      - ``burst_sb_t``
@@ -52,8 +52,8 @@ Pipeline
      - logic
      - registered
    * - 1
-     - usable pairs, ``dphi(k) - dphi(k-1)`` per symbol (10 bits) and the test ``|change| < 128``, agreements of both polarizations per lane and per group of three lanes
-     - lane and group counts
+     - kept and clean symbols, pairs and pairs of pairs, the class of each, ``dphi(k) - dphi(k-1)`` per symbol (10 bits) and the test ``|change| < 128``, agreements of both polarizations per lane (a lone polarization counted twice) and per group of three lanes
+     - lane and group counts, usable pairs
    * - 2
      - agreements of lanes 0 .. j for every lane j from the group and lane counts, compressed to two words, tail count less ``PREAMBLE_TH`` for every lane (10 bit)
      - count words, tail count less threshold
@@ -61,53 +61,76 @@ Pipeline
      - sign of count plus tail count less ``PREAMBLE_TH`` for every lane (one carry-save level, one 10 bit adder), first lane at the threshold, tail counts of the next beat from the final counts
      - detection, one-hot lane of ``kd``, tail counts
    * - 4
-     - lane of ``kd`` and ``dphi(kd)`` of polarization 0 from the one-hot lane, position of every lane from ``kd``, ``dphi - dphi(kd)`` per symbol (10 bits), zero outside the window
-     - window terms, second-half terms
+     - lanes of ``kd`` and of the fit anchor ``g + 32`` and the base phase of each (one-hot select), position of every lane from ``kd``, steps ``t`` about both bases (10 bit differences, one 11 bit adder), window of the mean, beat count of the fit, seed beat and its no-sync limit (one 19 bit compare)
+     - steps of the mean and of the fit, fit controls
    * - 5
-     - two trees of ``2*LANES + 1`` operands, compressed to six words each
-     - term words
+     - tree of ``LANES + 1`` operands for the mean, compressed to six words, and the rotator of the fit steps into a virtual beat (six levels of 2:1 multiplexers)
+     - mean words, virtual beat
    * - 6
-     - accumulators (carry-save levels), step estimate less 128 (carry-save levels beside the accumulators, one 17 bit adder)
-     - window sums in carry-save form, step estimate
+     - accumulator of the mean (carry-save levels), step estimate less 128 (carry-save levels beside the accumulator, one 17 bit adder), first levels of the ``Nw`` and ``Nr`` trees
+     - mean sum in carry-save form, step estimate, 18 words of each fit tree
    * - 7
-     - ``w_seed`` and ``r_seed`` from the window sums (one 17 bit adder each), and the quadrant step of every symbol from an 8 bit compare and a 2 bit difference, correlation popcount of 128 bits at every end lane down to six words, searched lanes from the timeout
-     - seeds, statistics as six words, searched lanes
+     - ``w_sync`` from the mean sum (one 17 bit adder), and the quadrant step of every symbol from an 8 bit compare and a 2 bit difference, correlation popcount of 128 bits at every end lane down to six words, searched lanes from the timeout, rest of the fit trees with the sums of the earlier virtual beats
+     - ``w_sync``, statistics as six words, searched lanes, fit sums in carry-save form
    * - 8
-     - sign of the statistic less ``SYNC_TH`` (carry-save levels, one 10 bit adder), first searched lane at the threshold, timeout
+     - sign of the statistic less ``SYNC_TH`` (carry-save levels, one 10 bit adder), first searched lane at the threshold, timeout, scale of both fit sums (carry-save levels)
+     - sync and no-sync events, scaled sums in carry-save form
+   * - 9
+     - final adders of ``w_seed`` (51 bits) and ``r_seed`` (41 bits)
+     - fit seeds, events of stage 8
+   * - 10
+     - choice between the fit and ``w_sync`` by ``rate_seed``, cancel of the seed by a no-sync before it
      - ``event_o``
 
 No stage holds a wide tree behind a carry chain longer than a byte, and every tree that cannot finish in one clock stops at a few words, which the next stage adds with the operands it has to add anyway. Stage 7 replaces the 10 bit subtraction ahead of the correlation tree by a compare of the low bytes, whose borrow enters a 2 bit difference of the top bits.
 
-The z terms are never formed. ``wrap10(z(k) - z(k-1))`` equals ``wrap10(dphi(k) - dphi(k-1))`` and ``wrap10(z - zb)`` equals ``wrap10(dphi - dphi(kd))``, so stages 1 and 4 subtract phase steps directly, and ``zb`` is ``dphi(kd)`` with its top bit inverted.
+The z terms are never formed. ``wrap10(z(k) - z(k-1))`` equals ``wrap10(dphi(k) - dphi(k-1))`` and ``wrap10(z - zd)`` equals ``wrap10(dphi - dphi(kd))``, so stages 1 and 4 subtract phase steps directly. Each reference (``zd`` at ``kd``, ``zf`` at ``g + 32``) is held as its base phase, the ``dphi`` of the first usable polarization of its symbol, or 512 when neither pair is usable, and the reference itself is the base phase with its top bit inverted.
+
+A polarization that is not in the class of its pair is stood in for by the other one wherever the two are combined: the agreement bits of stage 1, the deviations of the steps in stage 4 and the quadrant bits of stage 7 take the other polarization's value, and both take zero when neither is in the class. The sums and the statistic then count a lone polarization twice, as the rule asks, with no change to the widths of the trees.
 
 Detection
 ---------
 
 ``C(k)`` is split at the beat boundary. Stage 1 counts the agreements of each lane and of each group of three lanes, so that stage 2 counts the agreements of lanes 0 .. j of the current beat from at most 17 operands, as two words. Stage 3 holds, for every ``c`` from 1 to 63, the tail count of the beat, which is the number of agreements in the last ``c`` symbols before the beat. Each beat forms the tail counts of the next beat from its own final counts, and for ``c`` larger than ``LANES`` from its own tail counts as well, so the window can span any number of beats. Lane j needs the tail count for ``c = 63 - j``. While the beat is in stage 2, each lane subtracts ``PREAMBLE_TH`` from its tail count, which stage 3 forms in the same clock for the beat before or holds from it, and registers the difference. A beat with ``sb.first`` takes zero for the tail count. Stage 3 adds the difference and the two count words in one carry-save level, and the sign of the 10 bit result decides. With the counts of the previous beat as operands, the test and the priority select of the first lane missed the clock by 60 ps in ``make synth``, and with the tail counts and the threshold as two further rows by 38 ps.
 
+Stage 1 forms the classes of the preamble rules from the zero and saturation flags and ``open_lane`` of the burst-start beat. Four flags per polarization carry them across the beat boundary (kept and clean for the last symbol and for the last pair), and a burst-start beat ignores them, so its lane 0 has no usable pair.
+
 A search flag in stage 3 is set by ``sb.first`` and cleared by the detection, so only the first symbol of a burst at the threshold counts, and nothing is detected after reset until the first burst-start beat.
 
-Seed
-----
+Mean step
+---------
 
-Stage 4 holds the position of lane 0 of the next beat relative to ``kd``, which starts at ``LANES - j(kd)`` after the detection beat and saturates above 65,664 so it never wraps. Each lane compares its position with constants to select the first half ``kd+1 .. kd+32`` and the second half ``kd+33 .. kd+64``, and terms outside the window are set to zero. Stage 5 compresses the terms of both halves and the terms of the second half to six words each (one level of counters fewer than four words, which missed the clock by 22 ps in ``make synth``). Every term enters its tree as ``term + 512``, a 10 bit number without sign, and one constant operand subtracts ``2*LANES*512`` again, so the upper columns of the trees hold no sign extensions. A term outside the window is zero and enters as 512 like any other. Stage 6 adds the words into two accumulators, which are kept in carry-save form, 18 bits wide, so no carry runs through the one-beat loop. The detection beat starts both accumulators from zero, and the sums stay constant after the window until the next detection.
+Stage 4 holds the position of lane 0 of the next beat relative to ``kd``, which starts at ``LANES - j(kd)`` after the detection beat and saturates above 65,664 so it never wraps. Each lane compares its position with constants to find the window ``kd+1 .. kd+64``, and steps outside the window enter as zero. Stage 5 compresses the steps to six words. Every step enters its tree as ``t + 1024``, an 11 bit number without sign, and one constant operand subtracts ``LANES*1024`` again, so the upper columns of the tree hold no sign extensions. Stage 6 adds the words into an accumulator, kept in carry-save form, 18 bits wide, so no carry runs through the one-beat loop. The detection beat starts it from zero, and the sum stays constant after the window until the next detection.
 
-The results are formed from the sums after the beat:
+The results are formed from the sum after the beat:
 
-* the step estimate less 128, bits 7 .. 16 of ``(zb << 7) + S1 + S2 - (128 << 7)``, in stage 6, because the sync search needs it for the same beat. Its tree takes the words and the accumulators of the beat rather than the new accumulator rows, which saves a level of counters in front of its adder,
-* ``w_seed = ((zb << 7) + S1 + S2) << 7`` in stage 7, since only bits 0 .. 16 of the inner sum reach the 24 bit result,
-* ``r_seed = (6*S2 - 3*(S1 + S2)) << 11`` in stage 7, which is ``((S2 - S1) << 12) + ((S2 - S1) << 11)`` modulo 2^28, or zero without ``rate_seed``.
+* the step estimate less 128, bits 7 .. 16 of ``(zd << 7) + S - (128 << 7)``, in stage 6, because the sync search needs it for the same beat. Its tree takes the words and the accumulator of the beat rather than the new accumulator rows, which saves a level of counters in front of its adder,
+* ``w_sync = ((zd << 7) + S) << 7`` in stage 7, since only bits 0 .. 16 of the inner sum reach the 24 bit result.
 
-The seeds of stage 7 are computed from the accumulators in the clock after the beat left stage 6, before the next beat can change them. The seed flag marks the beat that holds ``kd + 64``.
+Fit
+---
+
+The fit window ``i = 1 .. 96`` is fixed to the gate opening, symbols ``g + 33 .. g + 128`` of the burst, so its place in the beats is known on the burst-start beat. Stage 4 counts the beats of the burst and finds the beat and lane of the anchor ``g + 32`` (beat ``32 / LANES`` or the next, lane ``(g + 32) mod LANES``), takes ``zf`` there and forms the fit step of every lane about it. The window then covers whole virtual beats of ``LANES`` steps, each made of the lanes after the anchor lane in one beat and the lanes up to it in the next. The beat that completes virtual beat ``v`` is a turn beat, and stage 5 rotates its steps together with those of the beat before by the anchor lane plus one, so that lane ``j`` of the virtual beat holds step ``i = v*LANES + j + 1``. At 48 lanes there are two virtual beats.
+
+Every step then has a constant weight in each virtual beat, ``(i-1)(97-i)(475i - 18669)`` for ``Nw`` and ``(i-1)(i-49)(97-i)`` for ``Nr``. ``pcr_pream_fit_tree`` writes each weight in non-adjacent form with a function that runs at elaboration and gives every nonzero digit one operand, the step shifted by the digit's position and complemented for a negative digit. An operand position serves the same lane in every virtual beat, so a lane has as many operands as its largest digit count and a one-hot select of the virtual beat picks the shifted step of its own digit, or zero. At 48 lanes this is 439 operands for ``Nw`` and 261 for ``Nr``. The steps enter as ``t + 1024`` as in the mean, and one operand per virtual beat holds the constant that removes the offsets of all its digits.
+
+Stage 6 runs the first levels of both trees down to 18 words, and stage 7 adds those words to the carry-save sums of the earlier virtual beats (none for the first). The sums are not added out. ``Nw`` runs modulo 2^51 and ``Nr`` modulo 2^41, the widths of the scaled products, so stage 8 scales the two carry-save words directly: ``Nw*1619 + (zf << 41)`` and ``Nr*759`` as sums of shifted words and complements (the non-adjacent digits of 1619 and 759), and stage 9 takes bits 27 .. 50 and 13 .. 40 of the final sums as ``w_seed`` and ``r_seed``. Adding ``zf << 41`` before the shift is exact, because it is a multiple of 2^27.
+
+The fit sums are set to zero when a burst-start beat passes stage 7, and no turn beat of a burst reads the rotator's last beat before the burst began.
+
+Seed event
+----------
+
+The seed falls on ``e = max(kd + 64, g + 128)``, so stage 4 marks the first beat of the burst in which the mean window and the fit window have both ended, after a detection. The scaled fit sums do not change after the last turn beat, so a seed beat after it reads the same result. When ``e = g + 128``, stage 4 also compares ``kd + 64 + SYNC_TIMEOUT`` with ``e`` and marks the seed as late when the timeout symbol lies before ``e``. Stage 10 drops a late seed when a no-sync event has come in the burst up to and including the seed beat. A no-sync can only fall on ``kd + 64 + SYNC_TIMEOUT``, so this is exactly the rule that a no-sync before ``e`` cancels the seed, and a no-sync on ``e`` gives both events. With ``rate_seed`` set the event carries the fit seeds, and otherwise ``w_sync`` and a zero ``r_seed``.
 
 Sync search
 -----------
 
-Stage 7 forms ``o(k)`` as the top two bits of ``dphi(k)`` less the step estimate less 128 and keeps two bits per symbol, ``o = 1`` and ``o = 3``. Symbols before ``kd + 65`` give zero on both. A 63 symbol history per polarization, cleared on ``sb.first``, supplies the symbols before the beat. For end lane j, tap i reads the ``o = 3`` bit of symbol ``k - 63 + i`` when bit i of the sync constant is 1 and the ``o = 1`` bit otherwise, so the taps are wires and the 128 bits go straight into a carry-save tree. The tree stops at six words of 8 bits, which saves three levels in stage 7. Every partial sum of the tree is at most 128, so the words never overflow, and stage 8 adds them together with the complement of ``SYNC_TH`` and takes the sign.
+Stage 7 forms ``o(k)`` as the top two bits of ``dphi(k)`` less the step estimate less 128 and keeps two bits per symbol, ``o = 1`` and ``o = 3``. Symbols before ``kd + 65`` give zero on both, and a polarization outside the class of its pair takes the bits of the other one. A 63 symbol history per polarization, cleared on ``sb.first``, supplies the symbols before the beat. For end lane j, tap i reads the ``o = 3`` bit of symbol ``k - 63 + i`` when bit i of the sync constant is 1 and the ``o = 1`` bit otherwise, so the taps are wires and the 128 bits go straight into a carry-save tree. The tree stops at six words of 8 bits, which saves three levels in stage 7. Every partial sum of the tree is at most 128, so the words never overflow, and stage 8 adds them together with the complement of ``SYNC_TH`` and takes the sign.
 
 A lane is searched when its position lies in ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. Stage 7 forms ``64 + SYNC_TIMEOUT`` less the position of lane 0 once per beat, and each lane compares it with its own index. Stage 8 sets ``sync`` at the first searched lane whose statistic reaches ``SYNC_TH`` and ``nosync`` on the beat whose lane holds ``kd + 64 + SYNC_TIMEOUT`` when no lane found the sync word. A done flag, cleared by ``sb.first``, blocks every event after a sync or no-sync until the next burst.
 
-The seed event of a burst never comes after its sync or no-sync event, and both can fall on beat ``m``. With ``SYNC_TIMEOUT`` = 0 no symbol is searched and the no-sync event falls on beat ``m``.
+With ``SYNC_TIMEOUT`` = 0 no symbol is searched and the no-sync event falls on ``kd + 64``.
 
 Delay line
 ----------
@@ -135,9 +158,12 @@ Checks
    * - ``search_hold_a``, ``window_hold_a``, ``state_hold_a``, ``sums_hold_a``
      - all submodules
      - state changes only on valid beats of its stage
-   * - ``halves_apart_a``
-     - ``pcr_pream_seed``
-     - no lane is in both halves of the seed window
+   * - ``part_range_a``, ``anchor_range_a``, ``rotate_range_a``
+     - ``pcr_pream_seed``, ``pcr_pream_fit``
+     - the virtual beat, the anchor lane and the rotation stay in range
+   * - ``seed_once_a``, ``seed_on_beat_a``
+     - ``pcr_pream_seed``, ``pcr_pream``
+     - a burst has at most one seed, and it is carried by a valid beat
    * - ``expire_once_a``
      - ``pcr_pream_sync``
      - at most one lane of a beat holds the timeout symbol
