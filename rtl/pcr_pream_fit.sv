@@ -300,28 +300,40 @@ module pcr_pream_fit
       .carry_o  (r_carry)
   );
 
-  logic            valid8_q;
-  logic            seed8_q;
-  logic [NW_W-1:0] w_sum8_q;
-  logic [NW_W-1:0] w_carry8_q;
-  logic [NR_W-1:0] r_sum8_q;
-  logic [NR_W-1:0] r_carry8_q;
+  // the carries out of the bits below each result are added here, so stage 9 adds only the
+  // result bits
+  logic [SHIFT_W:0] w_low;
+  logic [SHIFT_R:0] r_low;
+
+  assign w_low = (SHIFT_W + 1)'(w_sum[SHIFT_W-1:0]) + (SHIFT_W + 1)'(w_carry[SHIFT_W-1:0]);
+  assign r_low = (SHIFT_R + 1)'(r_sum[SHIFT_R-1:0]) + (SHIFT_R + 1)'(r_carry[SHIFT_R-1:0]);
+
+  logic              valid8_q;
+  logic              seed8_q;
+  logic [   W_W-1:0] w_sum8_q;
+  logic [   W_W-1:0] w_carry8_q;
+  logic              w_low8_q;
+  logic [FREQ_W-1:0] r_sum8_q;
+  logic [FREQ_W-1:0] r_carry8_q;
+  logic              r_low8_q;
 
   always_ff @(posedge clk_i) begin
     if (valid7_q) begin
       seed8_q    <= seed7_q;
-      w_sum8_q   <= w_sum;
-      w_carry8_q <= w_carry;
-      r_sum8_q   <= r_sum;
-      r_carry8_q <= r_carry;
+      w_sum8_q   <= w_sum[NW_W-1:SHIFT_W];
+      w_carry8_q <= w_carry[NW_W-1:SHIFT_W];
+      w_low8_q   <= w_low[SHIFT_W];
+      r_sum8_q   <= r_sum[NR_W-1:SHIFT_R];
+      r_carry8_q <= r_carry[NR_W-1:SHIFT_R];
+      r_low8_q   <= r_low[SHIFT_R];
     end
   end
 
   // stage 9: final adders
   always_ff @(posedge clk_i) begin
     if (valid8_q) begin
-      w_seed_o <= W_W'((w_sum8_q + w_carry8_q) >> SHIFT_W);
-      r_seed_o <= FREQ_W'((r_sum8_q + r_carry8_q) >> SHIFT_R);
+      w_seed_o <= w_sum8_q + w_carry8_q + W_W'(w_low8_q);
+      r_seed_o <= r_sum8_q + r_carry8_q + FREQ_W'(r_low8_q);
     end
   end
 
