@@ -11,11 +11,15 @@ read_slang -D SYNTHESIS -G LANES=4 --top pcr_pream_detect +incdir+rtl rtl/pcr_pk
 prep -flatten -top pcr_pream_detect
 sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w
 
-# the last step and its usable flag stay inside one partition, so that the proof sees them load together
+# the last step and the flags of the last symbol and pair stay inside one partition, so that the proof
+# sees them load together
 [match *]
 nodefault
 gold-nomatch last_dphi_q
-gold-nomatch last_usable_q
+gold-nomatch last_kept_q
+gold-nomatch last_clean_q
+gold-nomatch last_pair_kept_q
+gold-nomatch last_pair_clean_q
 gold-match *_q
 
 [strategy sat]
