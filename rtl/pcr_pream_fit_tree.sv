@@ -111,19 +111,20 @@ module pcr_pream_fit_tree
 
   localparam int unsigned OPERANDS = lane_offset(LANES) + 1;
 
-  logic [   LANES-1:0][STEP_W-1:0] biased;
-  logic [   LANES-1:0][STEP_W-1:0] complement;
-  logic [OPERANDS-1:0][ WIDTH-1:0] operand;
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      biased[lane]     = {~step_i[lane][STEP_W-1], step_i[lane][STEP_W-2:0]};
-      complement[lane] = ~biased[lane];
-    end
-  end
+  logic [OPERANDS-1:0][WIDTH-1:0] operand;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned BASE = lane_offset(lane);
+
+    logic [STEP_W-1:0] biased;
+
+    assign biased = {~step_i[lane][STEP_W-1], step_i[lane][STEP_W-2:0]};
+
+    // a step whose weight is zero in every virtual beat has no operand
+    if (lane_operands(lane) == 0) begin : g_unused
+      logic unused_step;
+      assign unused_step = ^biased;
+    end
 
     for (genvar index = 0; index < lane_operands(lane); index++) begin : g_operand
       logic [PARTS-1:0][WIDTH-1:0] choice;
@@ -135,9 +136,11 @@ module pcr_pream_fit_tree
           localparam int unsigned SHIFT = naf_shift(WEIGHT, index);
 
           if (naf_negative(WEIGHT, index)) begin : g_minus
-            assign choice[part] = WIDTH'(complement[lane]) << SHIFT;
+            logic [STEP_W-1:0] flipped;
+            assign flipped = ~biased;
+            assign choice[part] = WIDTH'(flipped) << SHIFT;
           end else begin : g_plus
-            assign choice[part] = WIDTH'(biased[lane]) << SHIFT;
+            assign choice[part] = WIDTH'(biased) << SHIFT;
           end
         end else begin : g_none
           assign choice[part] = '0;
