@@ -209,8 +209,7 @@ module pcr_pream
     w_sync_line_q    <= {w_sync_line_q[FIT_LAT-1:8], w_sync};
   end
 
-  // a no-sync before the seed symbol cancels the seed, which is the case for a no-sync up to the
-  // seed beat exactly when the seed beat marks it late
+  // a late seed is dropped after a no-sync in its burst up to its own beat
   logic nosync_seen_q;
   logic nosync_before;
   logic seed_kept;

@@ -166,9 +166,7 @@ module pcr_pream_seed
     end
   end
 
-  // The seed falls on e = max(kd + 64, g + 128), once the mean and the fit are both complete. A
-  // no-sync at kd + 64 + SYNC_TIMEOUT comes before e only when e = g + 128 and the sum is below it,
-  // which is decided here, and the events of the sync search cancel the seed in stage 10.
+  // seed on e = max(kd + 64, g + 128), once the mean and the fit have both ended
   logic seed_pending_q;
   logic mean_done_q;
   logic fit_done_q;
@@ -176,14 +174,18 @@ module pcr_pream_seed
   logic mean_done;
   logic fit_done;
   logic seed;
-  logic late;
 
   assign seed_pending = found_i || (!first_i && seed_pending_q);
   assign mean_done = window_end || (!first_i && mean_done_q);
   assign fit_done = fit_end || (!first_i && fit_done_q);
   assign seed = seed_pending && mean_done && fit_done;
+
+  // A no-sync can only fall on kd + 64 + SYNC_TIMEOUT, which lies before e only when e = g + 128
+  // and the sum is below it. Such a seed is marked late here, and a no-sync up to its beat cancels
+  // it in stage 10.
   logic signed [POS_W:0] late_limit;
   logic signed [POS_W:0] fit_end_position;
+  logic                  late;
 
   assign late_limit = $signed({3'b0, timeout_i}) + (POS_W + 1)'(signed'(WINDOW));
   assign fit_end_position = (POS_W + 1)'(pos) + $signed({1'b0, POS_W'(anchor_lane)});
