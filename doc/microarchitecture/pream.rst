@@ -73,10 +73,10 @@ Pipeline
      - ``w_sync`` from the mean sum (one 17 bit adder), and the quadrant step of every symbol from an 8 bit compare and a 2 bit difference, correlation popcount of 128 bits at every end lane down to six words, searched lanes from the timeout, rest of the fit trees with the sums of the earlier virtual beats
      - ``w_sync``, statistics as six words, searched lanes, fit sums in carry-save form
    * - 8
-     - sign of the statistic less ``SYNC_TH`` (carry-save levels, one 10 bit adder), first searched lane at the threshold, timeout, scale of both fit sums (carry-save levels)
+     - sign of the statistic less ``SYNC_TH`` (carry-save levels, one 10 bit adder), first searched lane at the threshold, timeout, scale of both fit sums (carry-save levels), carries out of the bits below both seeds (one 27 bit and one 13 bit adder)
      - sync and no-sync events, scaled sums in carry-save form
    * - 9
-     - final adders of ``w_seed`` (51 bits) and ``r_seed`` (41 bits)
+     - final adders of ``w_seed`` (24 bits) and ``r_seed`` (28 bits), each with the carry from below
      - fit seeds, events of stage 8
    * - 10
      - choice between the fit and ``w_sync`` by ``rate_seed``, cancel of the seed by a no-sync before it
@@ -114,7 +114,7 @@ The fit window ``i = 1 .. 96`` is fixed to the gate opening, symbols ``g + 33 ..
 
 Every step then has a constant weight in each virtual beat, ``(i-1)(97-i)(475i - 18669)`` for ``Nw`` and ``(i-1)(i-49)(97-i)`` for ``Nr``. ``pcr_pream_fit_tree`` writes each weight in non-adjacent form with a function that runs at elaboration and gives every nonzero digit one operand, the step shifted by the digit's position and complemented for a negative digit. An operand position serves the same lane in every virtual beat, so a lane has as many operands as its largest digit count and a one-hot select of the virtual beat picks the shifted step of its own digit, or zero. At 48 lanes this is 439 operands for ``Nw`` and 261 for ``Nr``. The steps enter as ``t + 1024`` as in the mean, and one operand per virtual beat holds the constant that removes the offsets of all its digits.
 
-Stage 6 runs the first levels of both trees down to 18 words, and stage 7 adds those words to the carry-save sums of the earlier virtual beats (none for the first). The sums are not added out. ``Nw`` runs modulo 2^51 and ``Nr`` modulo 2^41, the widths of the scaled products, so stage 8 scales the two carry-save words directly: ``Nw*1619 + (zf << 41)`` and ``Nr*759`` as sums of shifted words and complements (the non-adjacent digits of 1619 and 759), and stage 9 takes bits 27 .. 50 and 13 .. 40 of the final sums as ``w_seed`` and ``r_seed``. Adding ``zf << 41`` before the shift is exact, because it is a multiple of 2^27.
+Stage 6 runs the first levels of both trees down to 18 words, and stage 7 adds those words to the carry-save sums of the earlier virtual beats (none for the first). The sums are not added out. ``Nw`` runs modulo 2^51 and ``Nr`` modulo 2^41, the widths of the scaled products, so stage 8 scales the two carry-save words directly: ``Nw*1619 + (zf << 41)`` and ``Nr*759`` as sums of shifted words and complements (the non-adjacent digits of 1619 and 759), and ``w_seed`` and ``r_seed`` are bits 27 .. 50 and 13 .. 40 of the final sums. Stage 8 also adds the bits below each seed, so that stage 9 adds only the seed bits and the carry out of them. Adding ``zf << 41`` before the shift is exact, because it is a multiple of 2^27.
 
 The fit sums are set to zero when a burst-start beat passes stage 7, and no turn beat of a burst reads the rotator's last beat before the burst began.
 
