@@ -131,10 +131,8 @@ module pcr_msdd
   // pass 1 window
   logic valid_taps_1;
   logic [LANES-1:0][TAPS_1-1:0][DIFF_W-1:0] diff_1;
-  logic [LANES-1:0][TAPS_1-1:0] tap_1;
-  ring_e [LANES-1:0][TAPS_1-1:0] ring_1_taps;
+  logic [LANES-1:0][TAPS_1-1:0][NUM_RINGS-1:0] tap_ring_1;
   logic [LANES-1:0][TOTAL_W-1:0] total_1;
-  logic [LANES-1:0] subpoint_1;
   logic [LANES-1:0][PHASE_W-1:0] offset_1;
 
   // results of each pass: error e = psi - C, decided phase and ring, and -C for the next window
@@ -195,10 +193,8 @@ module pcr_msdd
       .qpsk_i  (sb_i.settings.modulation == MOD_QPSK),
       .valid_o (valid_taps_1),
       .diff_o  (diff_1),
-      .tap_o   (tap_1),
-      .ring_o  (ring_1_taps),
+      .tap_ring_o(tap_ring_1),
       .total_o   (total_1),
-      .subpoint_o(subpoint_1),
       .offset_o  (offset_1)
   );
 
@@ -213,10 +209,8 @@ module pcr_msdd
       .rst_ni  (rst_ni),
       .valid_i (valid_q[STAGE_TAPS_1]),
       .diff_i  (diff_1),
-      .tap_i   (tap_1),
-      .ring_i  (ring_1_taps),
+      .tap_ring_i(tap_ring_1),
       .total_i   (total_1),
-      .subpoint_i(subpoint_1),
       .offset_i  (offset_1),
       .valid_o (valid_norm[1]),
       .phase_o (error[1])

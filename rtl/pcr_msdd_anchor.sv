@@ -19,10 +19,8 @@ module pcr_msdd_anchor
     input  logic                                       qpsk_i,
     output logic                                       valid_o,
     output logic  [LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_o,
-    output logic  [LANES-1:0][   TAPS-1:0]             tap_o,
-    output ring_e [LANES-1:0][   TAPS-1:0]             ring_o,
+    output logic  [LANES-1:0][   TAPS-1:0][NUM_RINGS-1:0] tap_ring_o,
     output logic  [LANES-1:0][TOTAL_W-1:0]             total_o,
-    output logic  [LANES-1:0]                          subpoint_o,
     output logic  [LANES-1:0][PHASE_W-1:0]             offset_o
 );
 
@@ -30,7 +28,8 @@ module pcr_msdd_anchor
   localparam int unsigned PREFIX_LEVELS = $clog2(LANES + 1);
   localparam int unsigned PREFIX_SPLIT = PREFIX_LEVELS - 1;  // levels done in stage 1
 
-  // no pass-1 tap is middle, so its total is the inner count plus the shifted outer count
+  // a pass-1 tap is middle only in sub-point mode, so its total is the inner count plus the
+  // shifted outer count
   localparam int unsigned OUTER_WEIGHT_SHIFT = $clog2(WEIGHT[RING_OUTER]);
 
   if (WEIGHT[RING_INNER] != 1 || WEIGHT[RING_OUTER] != 1 << OUTER_WEIGHT_SHIFT) begin : g_bad_weight
@@ -88,7 +87,7 @@ module pcr_msdd_anchor
   logic                                                 qpsk_q;
   prefix_entry_t                                        last_tap_d;
   prefix_entry_t                                        last_tap_q;
-  logic          [  LANES-1:0]                          subpoint_d;
+  logic          [  LANES-1:0]                          subpoint;
   anchor_entry_t [   TAPS-1:0]                          anchor_history_q;
   anchor_entry_t [ WINDOW-1:0]                          anchor_window;
   anchor_entry_t [ WINDOW-1:0]                          window_q;
@@ -101,16 +100,21 @@ module pcr_msdd_anchor
   logic          [PHASE_W-1:0]                          anchor_start;
   logic          [PHASE_W-1:0]                          anchor_q;
   logic          [  LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_d;
-  logic          [  LANES-1:0][   TAPS-1:0]             tap_d;
-  ring_e         [  LANES-1:0][   TAPS-1:0]             ring_d;
+  logic          [  LANES-1:0][   TAPS-1:0][NUM_RINGS-1:0] tap_ring_d;
   logic          [  LANES-1:0][TOTAL_W-1:0]             total_d;
   logic          [  LANES-1:0][PHASE_W-1:0]             offset_d;
 
   // stage 1: window and all but the last level of the prefix within the beat
+  // The modulation reaches every lane late, so each prefix is formed for both modulations and
+  // the modulation selects behind it. A QPSK tap symbol is always diagonal and never outer.
   always_comb begin
-    prefix_entry_t [LANES:0] entries;
+    prefix_entry_t [LANES:0] diagonal_entries;
     prefix_entry_t [LANES:0] tap_entries;
-    prefix_entry_t [WINDOW-1:0] outer_entries;
+    prefix_entry_t [LANES:0] qam_prefix;
+    prefix_entry_t [LANES:0] tap_prefix;
+    prefix_entry_t [LANES:0] tap_latest;
+    prefix_entry_t [WINDOW-1:0] qam_outer_entries;
+    prefix_entry_t [WINDOW-1:0] qpsk_outer_entries;
 
     for (int tap = 0; tap < TAPS; tap++) begin
       anchor_window[tap] = first_i ? '0 : anchor_history_q[tap];
@@ -123,32 +127,43 @@ module pcr_msdd_anchor
     end
 
     // entry n + 1 is lane n, and entry 0 stands for the anchor, which joins in stage 2
-    entries[0] = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      entries[lane+1] = '{
-          found: anchor_window[TAPS+lane].diagonal,
-          phase: anchor_window[TAPS+lane].phase
-      };
-    end
-    prefix_d = select_latest(entries, 0, PREFIX_SPLIT);
-
-    // last tap symbol of the beat, which is middle when the beat has no diagonal one
+    diagonal_entries[0] = '0;
     tap_entries[0] = '0;
     for (int lane = 0; lane < LANES; lane++) begin
+      diagonal_entries[lane+1] = '{
+          found: tap_i[lane] && class_i[lane] != RING_MIDDLE,
+          phase: phase_i[lane]
+      };
       tap_entries[lane+1] = '{found: tap_i[lane], phase: phase_i[lane]};
     end
-    tap_entries = select_latest(tap_entries, 0, PREFIX_LEVELS);
-    last_tap_d  = tap_entries[LANES];
+    qam_prefix = select_latest(diagonal_entries, 0, PREFIX_SPLIT);
+    tap_prefix = select_latest(tap_entries, 0, PREFIX_SPLIT);
+    prefix_d = qpsk_i ? tap_prefix : qam_prefix;
+
+    // last tap symbol of the beat, which is middle when the beat has no diagonal one
+    tap_latest = select_latest(tap_prefix, PREFIX_SPLIT, PREFIX_LEVELS);
+    last_tap_d = tap_latest[LANES];
 
     // latest outer symbol among the taps before each lane, four prefix levels over the window
-    for (int index = 0; index < WINDOW; index++) begin
-      outer_entries[index] = '{
+    for (int index = 0; index < TAPS; index++) begin
+      qam_outer_entries[index] = '{
           found: anchor_window[index].tap && anchor_window[index].ring == RING_OUTER,
           phase: anchor_window[index].phase
       };
+      qpsk_outer_entries[index] = qam_outer_entries[index];
     end
-    outer_entries = select_outer(outer_entries);
-    for (int lane = 0; lane < LANES; lane++) outer_d[lane] = outer_entries[TAPS+lane-1];
+    for (int lane = 0; lane < LANES; lane++) begin
+      qam_outer_entries[TAPS+lane] = '{
+          found: tap_i[lane] && class_i[lane] == RING_OUTER,
+          phase: phase_i[lane]
+      };
+      qpsk_outer_entries[TAPS+lane] = '{found: 1'b0, phase: phase_i[lane]};
+    end
+    qam_outer_entries  = select_outer(qam_outer_entries);
+    qpsk_outer_entries = select_outer(qpsk_outer_entries);
+    for (int lane = 0; lane < LANES; lane++) begin
+      outer_d[lane] = qpsk_i ? qpsk_outer_entries[TAPS+lane-1] : qam_outer_entries[TAPS+lane-1];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,17 +208,18 @@ module pcr_msdd_anchor
         middle[tap] = window_q[TAPS+lane-tap-1].tap;
       end
 
-      // with no diagonal tap in its window a 16-QAM lane averages its middle taps at the
-      // sub-point nearest base1, weight 1 each
-      subpoint_d[lane] = !qpsk_q && (inner | outer) == '0;
+      // With no diagonal tap in its window a 16-QAM lane averages its middle taps at the
+      // sub-point nearest base1, weight 1 each. Each such tap is enabled on the middle ring,
+      // which marks it for the normalization, because a lane-wide mode flag fanned out to every
+      // tap term missed the clock there.
+      subpoint[lane] = !qpsk_q && (inner | outer) == '0;
       for (int tap = 0; tap < TAPS; tap++) begin
-        anchor_entry_t entry;
-        entry = window_q[TAPS+lane-tap-1];
-        diff_d[lane][tap] = DIFF_W'(entry.phase - base);
-        tap_d[lane][tap] = entry.diagonal || (subpoint_d[lane] && entry.tap);
-        ring_d[lane][tap] = subpoint_d[lane] ? RING_INNER : entry.ring;
+        diff_d[lane][tap] = DIFF_W'(window_q[TAPS+lane-tap-1].phase - base);
+        tap_ring_d[lane][tap][RING_INNER]  = inner[tap];
+        tap_ring_d[lane][tap][RING_MIDDLE] = subpoint[lane] && middle[tap];
+        tap_ring_d[lane][tap][RING_OUTER]  = outer[tap];
       end
-      total_d[lane] = subpoint_d[lane] ? count_taps(middle) :
+      total_d[lane] = subpoint[lane] ? count_taps(middle) :
           count_taps(inner) + (count_taps(outer) << OUTER_WEIGHT_SHIFT);
     end
   end
@@ -232,10 +248,8 @@ module pcr_msdd_anchor
     end
     if (valid_q) begin
       diff_o   <= diff_d;
-      tap_o    <= tap_d;
-      ring_o   <= ring_d;
+      tap_ring_o <= tap_ring_d;
       total_o  <= total_d;
-      subpoint_o <= subpoint_d;
       offset_o <= offset_d;
     end
   end

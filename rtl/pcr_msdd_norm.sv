@@ -15,10 +15,8 @@ module pcr_msdd_norm
     input  logic                                       rst_ni,
     input  logic                                       valid_i,
     input  logic  [LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_i,
-    input  logic  [LANES-1:0][   TAPS-1:0]             tap_i,
-    input  ring_e [LANES-1:0][   TAPS-1:0]             ring_i,
+    input  logic  [LANES-1:0][   TAPS-1:0][NUM_RINGS-1:0] tap_ring_i,
     input  logic  [LANES-1:0][TOTAL_W-1:0]             total_i,
-    input  logic  [LANES-1:0]                          subpoint_i,
     input  logic  [LANES-1:0][PHASE_W-1:0]             offset_i,
     output logic                                       valid_o,
     output logic  [LANES-1:0][PHASE_W-1:0]             phase_o
@@ -136,40 +134,35 @@ module pcr_msdd_norm
   endfunction
 
   // 127 - diff, so every term of the weighted sum is positive
-  function automatic logic [SUM_W-1:0] weighted_term(input logic [DIFF_W-1:0] diff,
-                                                     input ring_e ring, input int unsigned part);
-    logic [SUM_W-1:0] term;
-    term = SUM_W'({diff[DIFF_W-1], ~diff[DIFF_W-2:0]});
-    unique case (ring)
-      RING_MIDDLE: return weight_part(term, WEIGHT[RING_MIDDLE], part);
-      RING_OUTER:  return weight_part(term, WEIGHT[RING_OUTER], part);
-      default:     return weight_part(term, WEIGHT[RING_INNER], part);
-    endcase
+  function automatic logic [SUM_W-1:0] positive_term(input logic [DIFF_W-1:0] diff);
+    return SUM_W'({diff[DIFF_W-1], ~diff[DIFF_W-2:0]});
   endfunction
 
-  function automatic int unsigned ring_weight(input ring_e ring);
-    unique case (ring)
-      RING_MIDDLE: return WEIGHT[RING_MIDDLE];
-      RING_OUTER:  return WEIGHT[RING_OUTER];
-      default:     return WEIGHT[RING_INNER];
-    endcase
+  // a middle tap of pass 1 is a sub-point tap of weight 1
+  function automatic int unsigned ring_weight(input int unsigned ring);
+    if (SUBPOINT && ring == int'(RING_MIDDLE)) return 1;
+    return WEIGHT[ring];
   endfunction
 
   // correction of the algorithm, written out plainly for the checks
   function automatic int reference_correction(
-      input logic [TAPS-1:0][DIFF_W-1:0] diff, input logic [TAPS-1:0] tap,
-      input ring_e [TAPS-1:0] ring, input logic [TOTAL_W-1:0] total, input logic subpoint);
+      input logic [TAPS-1:0][DIFF_W-1:0] diff, input logic [TAPS-1:0][NUM_RINGS-1:0] tap_ring,
+      input logic [TOTAL_W-1:0] total);
     int             weighted;
     logic [M_W-1:0] m;
     logic [S_W-1:0] s;
     weighted = 0;
     for (int index = 0; index < TAPS; index++) begin
-      if (tap[index] && subpoint) begin
+      if (SUBPOINT && tap_ring[index][RING_MIDDLE]) begin
         weighted += 32'($signed(diff[index])) +
             (diff[index][DIFF_W-1] ? MIDDLE_OFFSET : -MIDDLE_OFFSET);
-      end else if (tap[index]) begin
-        for (int count = 0; count < ring_weight(ring[index]); count++) begin
-          weighted += 32'($signed(diff[index]));
+      end else begin
+        for (int ring = 0; ring < NUM_RINGS; ring++) begin
+          if (tap_ring[index][ring]) begin
+            for (int count = 0; count < WEIGHT[ring]; count++) begin
+              weighted += 32'($signed(diff[index]));
+            end
+          end
         end
       end
     end
@@ -178,12 +171,14 @@ module pcr_msdd_norm
     return (scale_by_m(weighted, m) + (32'sd1 <<< (s - 1'b1))) >>> s;
   endfunction
 
-  function automatic logic [TOTAL_W-1:0] reference_total(input logic [TAPS-1:0] tap,
-                                                         input ring_e [TAPS-1:0] ring);
+  function automatic logic [TOTAL_W-1:0] reference_total(
+      input logic [TAPS-1:0][NUM_RINGS-1:0] tap_ring);
     logic [TOTAL_W-1:0] total;
     total = '0;
     for (int index = 0; index < TAPS; index++) begin
-      if (tap[index]) total += TOTAL_W'(ring_weight(ring[index]));
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        if (tap_ring[index][ring]) total += TOTAL_W'(ring_weight(ring));
+      end
     end
     return total;
   endfunction
@@ -222,8 +217,13 @@ module pcr_msdd_norm
     always_comb begin
       for (int tap = 0; tap < TAPS; tap++) begin
         for (int part = 0; part < PARTS; part++) begin
-          tap_term[PARTS*tap+part] = tap_i[lane][tap] ?
-              weighted_term(diff_i[lane][tap], ring_i[lane][tap], part) : '0;
+          tap_term[PARTS*tap+part] = '0;
+          for (int ring = 0; ring < NUM_RINGS; ring++) begin
+            if (tap_ring_i[lane][tap][ring]) begin
+              tap_term[PARTS*tap+part] |= weight_part(positive_term(diff_i[lane][tap]),
+                                                      WEIGHT[ring], part);
+            end
+          end
         end
       end
 
@@ -233,7 +233,7 @@ module pcr_msdd_norm
       if (SUBPOINT) begin
         for (int tap = 0; tap < TAPS; tap++) begin
           tap_term[TAPS*PARTS+tap] = '0;
-          if (tap_i[lane][tap] && subpoint_i[lane]) begin
+          if (tap_ring_i[lane][tap][RING_MIDDLE]) begin
             tap_term[PARTS*tap] = SUM_W'({~diff_i[lane][tap][DIFF_W-2:0]});
             for (int part = 1; part < PARTS; part++) tap_term[PARTS*tap+part] = '0;
             tap_term[TAPS*PARTS+tap] = diff_i[lane][tap][DIFF_W-1] ? SUM_W'(NEAR_NEGATIVE) :
@@ -297,7 +297,10 @@ module pcr_msdd_norm
 
       always_comb begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          weight[tap] = tap_i[lane][tap] ? TOTAL_W'(ring_weight(ring_i[lane][tap])) : '0;
+          weight[tap] = '0;
+          for (int ring = 0; ring < NUM_RINGS; ring++) begin
+            if (tap_ring_i[lane][tap][ring]) weight[tap] |= TOTAL_W'(ring_weight(ring));
+          end
         end
       end
 
@@ -416,8 +419,7 @@ module pcr_msdd_norm
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       int correction;
-      correction = reference_correction(diff_i[lane], tap_i[lane], ring_i[lane], total_weight[lane],
-                                        SUBPOINT && subpoint_i[lane]);
+      correction = reference_correction(diff_i[lane], tap_ring_i[lane], total_weight[lane]);
       expected_in[lane] = offset_i[lane] - PHASE_W'(correction);
       bounded_in[lane] = correction >= CORRECTION_MIN && correction <= CORRECTION_MAX;
     end
@@ -442,7 +444,10 @@ module pcr_msdd_norm
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     `PCR_ASSERT(TotalMatches,
-                valid_i |-> total_weight[lane] == reference_total(tap_i[lane], ring_i[lane]))
+                valid_i |-> total_weight[lane] == reference_total(tap_ring_i[lane]))
+    for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+      `PCR_ASSERT(OneRing, valid_i |-> $onehot0(tap_ring_i[lane][tap]))
+    end
     `PCR_ASSERT(CorrectionBounded, valid_tree_q |-> bounded_q[lane])
     `PCR_ASSERT(PhaseMatches, valid_o |-> phase_o[lane] == expected_q[lane])
   end

@@ -50,10 +50,8 @@ module pcr_msdd_refine
   decided_entry_t [WINDOW-1:0]                          decided_window;
   logic           [ LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_d;
   logic           [ LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_q;
-  logic           [ LANES-1:0][   TAPS-1:0]             tap_d;
-  logic           [ LANES-1:0][   TAPS-1:0]             tap_q;
-  ring_e          [ LANES-1:0][   TAPS-1:0]             ring_d;
-  ring_e          [ LANES-1:0][   TAPS-1:0]             ring_q;
+  logic           [ LANES-1:0][   TAPS-1:0][NUM_RINGS-1:0] tap_ring_d;
+  logic           [ LANES-1:0][   TAPS-1:0][NUM_RINGS-1:0] tap_ring_q;
   logic           [ LANES-1:0][PHASE_W-1:0]             offset_d;
   logic           [ LANES-1:0][PHASE_W-1:0]             offset_q;
 
@@ -71,13 +69,16 @@ module pcr_msdd_refine
     end
 
     // x - C with -C = e - psi of the pass before, in the low eight bits that fold8 keeps
+    // The ring of each tap is decoded here, ahead of the weight tree, because the decode and its
+    // fan-out to every term missed the clock in the stage after.
     for (int lane = 0; lane < LANES; lane++) begin
       for (int tap = 0; tap < TAPS; tap++) begin
         decided_entry_t entry;
         entry = decided_window[tap_entry(lane, tap)];
-        ring_d[lane][tap] = entry.ring;
         diff_d[lane][tap] = DIFF_W'(entry.phase) + negated_estimate_i[lane];
-        tap_d[lane][tap] = entry.usable && limit_i[tap];
+        for (int ring = 0; ring < NUM_RINGS; ring++) begin
+          tap_ring_d[lane][tap][ring] = entry.usable && limit_i[tap] && entry.ring == ring_e'(ring);
+        end
       end
       offset_d[lane] = error_i[lane];
     end
@@ -102,8 +103,7 @@ module pcr_msdd_refine
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       diff_q   <= diff_d;
-      tap_q    <= tap_d;
-      ring_q   <= ring_d;
+      tap_ring_q <= tap_ring_d;
       offset_q <= offset_d;
     end
   end
@@ -119,10 +119,8 @@ module pcr_msdd_refine
       .rst_ni  (rst_ni),
       .valid_i (valid_q),
       .diff_i  (diff_q),
-      .tap_i   (tap_q),
-      .ring_i  (ring_q),
+      .tap_ring_i(tap_ring_q),
       .total_i ('0),
-      .subpoint_i('0),
       .offset_i(offset_q),
       .valid_o (valid_o),
       .phase_o (phase_o)

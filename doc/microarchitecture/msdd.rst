@@ -99,7 +99,7 @@ A pass takes six stages, so pass ``p`` decides in stage ``6p`` and its normaliza
      - window, partial prefix, outer base, last tap symbol, anchor history
    * - 2
      - last prefix level, selection of ``base1``, ``fold8`` differences to ``base1`` (8 bit), ``psi - base1`` (10 bit), sub-point mode and total weight ``Wt1``, new anchor
-     - differences, tap enables and classes, sub-point flags, ``Wt1``, offset, anchor
+     - differences, tap enables by ring, ``Wt1``, offset, anchor
    * - 3
      - weighted tap terms and sub-point constants, carry-save tree of 32 terms, scale table read
      - sum and carry rows (15 bit), ``m``, ``s``, table constant
@@ -114,7 +114,7 @@ A pass takes six stages, so pass ``p`` decides in stage ``6p`` and its normaliza
      - ``x1``, ``ring_1``, ``e1``, ``e1 - psi``
    * - 7
      - usable flags, pass-2 window over 16 taps, ``x1 + (e1 - psi)`` per tap (8 bit)
-     - differences, tap enables and rings, ``e1``, pass-2 history
+     - differences, tap enables by ring, ``e1``, pass-2 history
    * - 8
      - tap weights in a carry-save tree and their final add (8 bit), weighted tap terms, carry-save tree of 32 terms (two per tap)
      - ``Wt2``, sum and carry rows (16 bit), ``e1``
@@ -140,7 +140,7 @@ A pass takes six stages, so pass ``p`` decides in stage ``6p`` and its normaliza
      - balanced select of the nearest predecessor within ``L`` that is not absent, 10 bit subtraction, quadrant add
      - ``d``, ring and passed fields, output history
 
-Every stage holds at most one adder of up to 22 bits in series, or two of up to 10 bits, with their muxes. Stage 1 holds no adder. Its path runs from the input ports through the absent, tap and diagonal flags, whose modulation bit and opening lane reach all lanes, and five levels of 2:1 muxes in the anchor prefix at 48 lanes. The last prefix level and the selection of ``base1`` sit in front of the subtractions of stage 2. The decided phase ``x4`` is not used, because the quadrant comes from ``x3``, so its register is removed in synthesis and ``x3`` travels with the beat from stage 18 to stage 24 instead. The tap limits of ``L`` and the clear of the output window reach all 48 lanes, so they are decoded one stage ahead of their use and registered.
+Every stage holds at most one adder of up to 22 bits in series, or two of up to 10 bits, with their muxes. Stage 1 holds no adder. Its path runs from the input ports through the absent and tap flags, whose opening lane reaches all lanes, and five levels of 2:1 muxes in the anchor prefix at 48 lanes. The prefixes of stage 1 are formed for both modulations, since a QPSK tap symbol is always diagonal and never outer, and the modulation bit, which reaches every lane late, only selects behind them. The last prefix level and the selection of ``base1`` sit in front of the subtractions of stage 2. The decided phase ``x4`` is not used, because the quadrant comes from ``x3``, so its register is removed in synthesis and ``x3`` travels with the beat from stage 18 to stage 24 instead. The tap limits of ``L`` and the clear of the output window reach all 48 lanes, so they are decoded one stage ahead of their use and registered.
 
 The thresholds depend only on the envelope of the beat. They are computed once per beat and carried in the beat pipeline from stage 5 to stage 23, where each decision selects the pair of its lane's bin.
 
@@ -153,7 +153,7 @@ For 16-QAM, ``base1`` of a lane is the phase of the latest outer-class tap symbo
 
 When a lane has no outer tap symbol in its window, and always for QPSK, ``base1`` is the phase of the latest diagonal tap symbol on an earlier lane of the beat, or the anchor register when there is none. A parallel prefix over ``LANES + 1`` entries finds that lane, with entry ``n + 1`` holding lane ``n`` and entry 0 never found. It takes ``ceil(log2(LANES + 1))`` levels (six at 48 lanes, three at 4 lanes), all but the last in stage 1. The anchor register is phase 0 on the beat with ``sb.first``. A third prefix in stage 1 finds the last tap symbol of the beat. The anchor register then takes, in this order, the phase of the last diagonal tap symbol of the beat, or for a beat with a tap symbol but no diagonal one (16-QAM) the sub-point of its last middle symbol that lies nearest the old anchor (``p - 76`` when ``fold8(p - anchor)`` is at least 0, else ``p + 76``), or keeps its value. Stage 2 forms both sums of ``p`` beside the 8 bit subtraction and selects one, so the loop of the register holds one subtraction and two muxes.
 
-A tap of pass 1 is enabled when its symbol is diagonal, at every distance from 1 to 16 and for every ``L``. Its weight (``weight1``) is 1 for inner and 8 for outer in 16-QAM and 1 in QPSK, so ``Wt1`` is the count of inner taps plus eight times the count of outer taps and reaches 128 when all 16 taps are outer. A 16-QAM lane whose window holds no diagonal tap symbol is in sub-point mode. Its taps are the tap symbols of the window (all of middle class), each with weight 1 and the difference ``h = v - 76`` for ``v >= 0`` and ``v + 76`` otherwise, where ``v = fold8(psi - base1)``, so ``Wt1`` is their count. Stage 2 registers ``v`` and the mode, and the normalization adds the 76. The normalization receives ``psi - base1`` as its offset and returns ``e1 = psi - C1``.
+A tap of pass 1 is enabled when its symbol is diagonal, at every distance from 1 to 16 and for every ``L``. Its weight (``weight1``) is 1 for inner and 8 for outer in 16-QAM and 1 in QPSK, so ``Wt1`` is the count of inner taps plus eight times the count of outer taps and reaches 128 when all 16 taps are outer. A 16-QAM lane whose window holds no diagonal tap symbol is in sub-point mode. Its taps are the tap symbols of the window (all of middle class), each with weight 1 and the difference ``h = v - 76`` for ``v >= 0`` and ``v + 76`` otherwise, where ``v = fold8(psi - base1)``, so ``Wt1`` is their count. Stage 2 registers ``v`` and enables each tap of such a lane on the middle ring, which no other tap of pass 1 uses, and the normalization adds the 76 to every middle tap. A mode flag per lane, fanned out to every term of the lane's tree, missed the clock in stage 3. The normalization receives ``psi - base1`` as its offset and returns ``e1 = psi - C1``.
 
 Decisions
 ---------
@@ -180,12 +180,12 @@ With ``a`` the pass-3 decided phase ``x3`` of the nearest predecessor within ``L
 Normalization
 -------------
 
-``pcr_msdd_norm`` computes ``offset - corr(S, Wt)`` per lane with ``corr(S, Wt) = (S * m + 2^(s-1)) >>> s`` and ``S`` the weighted sum of the tap differences ``v``. It never forms ``S`` or the correction in binary. Every tap enters the tree as ``127 - v`` (``v`` with its low seven bits inverted), so every term is positive and the tree needs no sign extension. A weight is split into its set bits, and each tap contributes one shifted copy of its term per set bit, selected by its ring (one copy per tap for the weights 1, 4 and 8 of pass 1, two for the weights 1, 5 and 9 of the refinements). A sub-point tap of pass 1 enters as the low seven bits of ``127 - v`` and a constant of 76 for ``v >= 0`` or 52 (128 - 76) otherwise, which together equal ``127 - h`` and keep both operands positive. The tree sum ``T`` equals ``127 * Wt - S``. Since ``offset - floor(z / 2^s) = floor((offset * 2^s - z + 2^s - 1) / 2^s)`` for every integer ``z``, the result is::
+``pcr_msdd_norm`` computes ``offset - corr(S, Wt)`` per lane with ``corr(S, Wt) = (S * m + 2^(s-1)) >>> s`` and ``S`` the weighted sum of the tap differences ``v``. It never forms ``S`` or the correction in binary. Every tap enters the tree as ``127 - v`` (``v`` with its low seven bits inverted), so every term is positive and the tree needs no sign extension. A weight is split into its set bits, and each tap contributes one shifted copy of its term per set bit, selected by its ring (one copy per tap for the weights 1, 4 and 8 of pass 1, two for the weights 1, 5 and 9 of the refinements). Each tap arrives as one enable per ring, decoded in the stage before, so that neither the tap tree nor the weight tree waits for a ring decode and its fan-out. A sub-point tap of pass 1 enters as the low seven bits of ``127 - v`` and a constant of 76 for ``v >= 0`` or 52 (128 - 76) otherwise, which together equal ``127 - h`` and keep both operands positive. The tree sum ``T`` equals ``127 * Wt - S``. Since ``offset - floor(z / 2^s) = floor((offset * 2^s - z + 2^s - 1) / 2^s)`` for every integer ``z``, the result is::
 
     phase = ((offset << s) + T * m + K) >> s        modulo 2^10
     K     = 2^(s-1) - 1 - 127 * Wt * m              modulo 2^21
 
-``K`` depends on ``Wt`` alone. A constant table of ``m``, ``s`` and ``K``, indexed by the total weight (256 entries), is filled at elaboration. Pass 1 hands its total over in binary from stage 2, and the table is read in stage 3 beside the tree. A refinement hands over only the tap enables and rings (``SPLIT_TABLE``): its first stage sums the tap weights in a carry-save tree and one 8 bit adder beside the tap tree, and the table is read from the registered total in the next stage. With the weight tree of 16 taps in the window stage, a synthesis of the refinement alone missed the clock there, and moved into the first stage of the normalization it met. With the final add and the table read in one stage ``make synth`` missed the clock by 44 ps at full size. The product ``T * m`` with ``m`` in 8 .. 16 is formed from ``m``'s bits as at most four shifted copies of each of the two rows of the tree, which are compressed with ``offset << s`` and ``K`` into one 21 bit add. Only bits ``s + 9`` .. ``s`` of the sum are kept, and every sum may wrap at 21 bits because ``s`` is at most 11.
+``K`` depends on ``Wt`` alone. A constant table of ``m``, ``s`` and ``K``, indexed by the total weight (256 entries), is filled at elaboration. Pass 1 hands its total over in binary from stage 2, and the table is read in stage 3 beside the tree. A refinement hands over only the tap enables (``SPLIT_TABLE``): its first stage sums the tap weights in a carry-save tree and one 8 bit adder beside the tap tree, and the table is read from the registered total in the next stage. With the weight tree of 16 taps in the window stage, a synthesis of the refinement alone missed the clock there, and moved into the first stage of the normalization it met. With the final add and the table read in one stage ``make synth`` missed the clock by 44 ps at full size. The product ``T * m`` with ``m`` in 8 .. 16 is formed from ``m``'s bits as at most four shifted copies of each of the two rows of the tree, which are compressed with ``offset << s`` and ``K`` into one 21 bit add. Only bits ``s + 9`` .. ``s`` of the sum are kept, and every sum may wrap at 21 bits because ``s`` is at most 11.
 
 The table follows the algorithm's formula for ``recip`` (``s = floor(log2 Wt) + 4`` and the largest ``m`` with ``2 * Wt * m <= 2^(s+1) + Wt``) for every total from 1 to 255, and it equals ``pcr_pkg::recip`` for the totals 1 .. 127, which the simulation checks for every total at its start. A total of zero takes ``m`` = 8, ``s`` = 10, as ``recip`` does.
 
