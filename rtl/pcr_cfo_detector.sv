@@ -29,7 +29,7 @@ module pcr_cfo_detector
     output logic                                              measure_o,
     output logic signed [ FREQ_W-1:0]                         eps_o,
     output logic signed [LOOPS-1:0][FREQ_W-1:0]               eps_coarse_o,
-    output logic        [LOOPS-1:0][GAIN_SHIFT_W-1:0]              kr_o,
+    output logic signed [LOOPS-1:0][FREQ_W-1:0]               eps_r_coarse_o,
     output split_t      [LOOPS-1:0]                           kw_split_o,
     output split_t      [LOOPS-1:0]                           kr_split_o,
     output logic        [ FREQ_W-1:0]                         ndref_o,
@@ -705,10 +705,10 @@ module pcr_cfo_detector
     end
   end
 
-  // d8 eps = (e2*m) << (12 - s), and its first shift step by kw[4:2] for each loop
+  // d8 eps = (e2*m) << (12 - s), and its first shift steps by kw[4:2] and kr[4:2] for each loop
   // Each shift is formed alone, since an unsigned operand beside it would make it logical.
-  // The loops read eps >>> kw a clock ahead. The shift is cut in two one-hot steps, by four
-  // here behind the adder and by one in front of the step tree, and the first step is cleared
+  // The loops read eps >>> kw and eps >>> kr a clock ahead. Each shift is cut in two one-hot
+  // steps, by four here behind the adder and by one in the loop, and the first step is cleared
   // for a beat without a live measurement.
   logic [FREQ_W-1:0]                     second_sum;
   logic [FREQ_W-1:0]                     second_carry;
@@ -717,6 +717,7 @@ module pcr_cfo_detector
   split_t      [LOOPS-1:0]               kw_split;
   split_t      [LOOPS-1:0]               kr_split;
   logic signed [LOOPS-1:0][FREQ_W-1:0]   eps_coarse;
+  logic signed [LOOPS-1:0][FREQ_W-1:0]   eps_r_coarse;
 
   pcr_cfo_csa #(
       .OPERANDS(3),
@@ -737,10 +738,12 @@ module pcr_cfo_detector
       kr_split[loop].coarse = select_live ? 8'(1) << kr7_q[loop][4:2] : '0;
       kr_split[loop].fine   = 4'(1) << kr7_q[loop][1:0];
       eps_coarse[loop] = '0;
+      eps_r_coarse[loop] = '0;
       for (int step = 0; step < 8; step++) begin
         logic signed [FREQ_W-1:0] moved;
         moved = $signed(eps) >>> (4 * step);
         if (kw_split[loop].coarse[step]) eps_coarse[loop] |= moved;
+        if (kr_split[loop].coarse[step]) eps_r_coarse[loop] |= moved;
       end
     end
   end
@@ -751,7 +754,7 @@ module pcr_cfo_detector
   logic signed [    LOOPS-1:0][FREQ_W-1:0] eps_coarse8_q;
   logic                                 measure8_q;
   logic        [   FREQ_W-1:0]          ndref8_q;
-  logic        [    LOOPS-1:0][GAIN_SHIFT_W-1:0] kr8_q;
+  logic signed [    LOOPS-1:0][FREQ_W-1:0] eps_r_coarse8_q;
   split_t      [    LOOPS-1:0]          kw_split8_q;
   split_t      [    LOOPS-1:0]          kr_split8_q;
 
@@ -761,7 +764,7 @@ module pcr_cfo_detector
       eps_coarse8_q <= eps_coarse;
       measure8_q    <= select_live;
       ndref8_q      <= ndref7_q;
-      kr8_q         <= kr7_q;
+      eps_r_coarse8_q <= eps_r_coarse;
       kw_split8_q   <= kw_split;
       kr_split8_q   <= kr_split;
       carry8_q      <= carry7_q;
@@ -798,7 +801,7 @@ module pcr_cfo_detector
   assign measure_o    = measure8_q;
   assign eps_o        = eps8_q;
   assign eps_coarse_o = eps_coarse8_q;
-  assign kr_o         = kr8_q;
+  assign eps_r_coarse_o = eps_r_coarse8_q;
   assign kw_split_o   = kw_split8_q;
   assign kr_split_o   = kr_split8_q;
   assign ndref_o      = ndref8_q;

@@ -11,7 +11,7 @@ module pcr_cfo_loop
     input  logic        [FREQ_W-1:0] rate_i,
     input  logic signed [FREQ_W-1:0] eps_i,
     input  logic signed [FREQ_W-1:0] eps_coarse_i,
-    input  logic        [ GAIN_SHIFT_W-1:0] kr_i,
+    input  logic signed [FREQ_W-1:0] eps_r_coarse_i,
     input  split_t                   kw_split_i,
     input  split_t                   kr_split_i,
     input  logic        [FREQ_W-1:0] ndref_i,
@@ -58,24 +58,22 @@ module pcr_cfo_loop
     return fine;
   endfunction
 
-  // l1 the second shift step of eps, and eps >>> kr
+  // l1 the second shift steps of eps >>> kw and eps >>> kr, whose first steps clear a beat
+  // without a measurement
   logic signed [FREQ_W-1:0] eps_w;
   logic signed [FREQ_W-1:0] eps_r;
 
   always_comb begin
     logic signed [FREQ_W-1:0] moved;
     eps_w = '0;
+    eps_r = '0;
     for (int step = 0; step < $bits(kw_split_i.fine); step++) begin
       moved = eps_coarse_i >>> step;
       if (kw_split_i.fine[step]) eps_w |= moved;
+      moved = eps_r_coarse_i >>> step;
+      if (kr_split_i.fine[step]) eps_r |= moved;
     end
   end
-
-  // shifted alone, since the unsigned zero beside it would make the shift logical
-  logic signed [FREQ_W-1:0] eps_shifted;
-
-  assign eps_shifted = eps_i >>> kr_i;
-  assign eps_r = measure_i ? eps_shifted : '0;
 
   // loop state
   logic signed [FREQ_W-1:0] v_q;
@@ -138,15 +136,63 @@ module pcr_cfo_loop
 
   assign step_next = add_fast(step_sum, step_carry, 1'b1);
 
-  // A restart replaces the state instead of a shifted copy: the copies take the whole state
-  // and eps_r takes the restart rate, so the loop adders give V = step and R = R0 + eps_r.
-  logic [FREQ_W-1:0] restart_eps_r;
+  // A restart replaces the state instead of a shifted copy. V takes its whole state as copy, R
+  // a zero copy and the rate operand R0 + eps_r - R(n-1), so the loop adders give V = step and
+  // R = R0 + eps_r. Taking R(n-1) out of the operand keeps it off the end of the V copies.
+  // eps_r comes last from its shift, so it joins the other operands in the last 3:2 level
+  localparam logic [FREQ_W-1:0] TWO = FREQ_W'(2);
 
-  assign restart_eps_r = add_fast(rate_i, eps_r, 1'b0);
+  logic [4:0][FREQ_W-1:0] restart_operand;
+  logic [FREQ_W-1:0]      restart_sum;
+  logic [FREQ_W-1:0]      restart_carry;
+  logic [FREQ_W-1:0]      restart_eps_sum;
+  logic [FREQ_W-1:0]      restart_eps_carry;
+  logic [FREQ_W-1:0]      restart_eps_r;
+
+  assign restart_operand = {rate_i, ~r_q, ~eps_r_q, v_shift_r_q, TWO};
+
+  pcr_cfo_csa #(
+      .OPERANDS(5),
+      .WIDTH   (FREQ_W)
+  ) u_restart_tree (
+      .operand_i(restart_operand),
+      .sum_o    (restart_sum),
+      .carry_o  (restart_carry)
+  );
+
+  pcr_cfo_csa #(
+      .OPERANDS(3),
+      .WIDTH   (FREQ_W)
+  ) u_restart_eps_tree (
+      .operand_i({eps_r, restart_carry, restart_sum}),
+      .sum_o    (restart_eps_sum),
+      .carry_o  (restart_eps_carry)
+  );
+
+  assign restart_eps_r = add_fast(restart_eps_sum, restart_eps_carry, 1'b0);
 
   logic              valid9_q;
   logic              restart9_q;
   logic [FREQ_W-1:0] rate9_q;
+
+  // A clock without a beat clears both copies and a restart copies the whole V. Both are folded
+  // into the shift selects, away from the loop adders.
+  localparam split_t WHOLE = '{coarse: 8'd1, fine: 4'd1};
+
+  split_t w_select;
+  split_t r_select;
+
+  always_comb begin
+    w_select = kw_split_i;
+    r_select = kr_split_i;
+    if (!valid_i) begin
+      w_select.coarse = '0;
+      r_select.coarse = '0;
+    end else if (restart_i) begin
+      w_select = WHOLE;
+      r_select.coarse = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,22 +202,15 @@ module pcr_cfo_loop
       v_shift_w_q <= '0;
       v_shift_r_q <= '0;
     end else begin
-      valid9_q <= valid_i;
+      valid9_q    <= valid_i;
+      v_shift_w_q <= shift_split(v_next, w_select);
+      v_shift_r_q <= shift_split(v_next, r_select);
       if (!valid_i) begin
-        v_step_q    <= '0;
-        eps_r_q     <= '0;
-        v_shift_w_q <= '0;
-        v_shift_r_q <= '0;
-      end else if (restart_i) begin
-        v_step_q    <= step_next;
-        eps_r_q     <= restart_eps_r;
-        v_shift_w_q <= v_next;
-        v_shift_r_q <= r_next;
+        v_step_q <= '0;
+        eps_r_q  <= '0;
       end else begin
-        v_step_q    <= step_next;
-        eps_r_q     <= eps_r;
-        v_shift_w_q <= shift_split(v_next, kw_split_i);
-        v_shift_r_q <= shift_split(v_next, kr_split_i);
+        v_step_q <= step_next;
+        eps_r_q  <= restart_i ? restart_eps_r : eps_r;
       end
     end
   end
@@ -213,11 +252,13 @@ module pcr_cfo_loop
   `PCR_ASSERT(split_one_hot_a, valid_i |-> $onehot(kw_split_i.fine) && $onehot(kr_split_i.fine)
                                && $onehot0(kw_split_i.coarse) && $onehot0(kr_split_i.coarse))
   `PCR_ASSERT(eps_w_a, valid_i |-> eps_w == (measure_i ? shift_split(eps_i, kw_split_i) : '0))
+  `PCR_ASSERT(eps_r_a, valid_i |-> eps_r == (measure_i ? shift_split(eps_i, kr_split_i) : '0))
 
   // the state wraps modulo 2^28 and never saturates
   `PCR_ASSERT(v_wrap_a, valid9_q |=> v_q == FREQ_W'($past(v_q + v_step_q - v_shift_w_q)))
   `PCR_ASSERT(r_wrap_a, valid9_q |=> r_q == FREQ_W'($past(r_q + eps_r_q - v_shift_r_q)))
-  `PCR_ASSERT(restart_state_a, valid9_q && restart9_q |=> r_q == FREQ_W'($past(eps_r_q))
+  `PCR_ASSERT(restart_state_a, valid9_q && restart9_q |=> r_q == FREQ_W'($past(r_q + eps_r_q))
                                && v_q == $past(v_step_q))
+  `PCR_ASSERT(restart_rate_a, valid_i && restart_i |=> r_next == $past(FREQ_W'(rate_i + eps_r)))
 
 endmodule

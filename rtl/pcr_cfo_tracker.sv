@@ -241,7 +241,7 @@ module pcr_cfo_tracker
   logic                                   detector_measure;
   logic signed [FREQ_W-1:0]               detector_eps;
   logic signed [ LOOPS-1:0][ FREQ_W-1:0]  detector_eps_coarse;
-  logic        [ LOOPS-1:0][GAIN_SHIFT_W-1:0]  detector_kr;
+  logic signed [ LOOPS-1:0][ FREQ_W-1:0]  detector_eps_r_coarse;
   split_t      [ LOOPS-1:0]               detector_kw_split;
   split_t      [ LOOPS-1:0]               detector_kr_split;
   logic        [FREQ_W-1:0]               detector_ndref;
@@ -276,7 +276,7 @@ module pcr_cfo_tracker
       .measure_o    (detector_measure),
       .eps_o        (detector_eps),
       .eps_coarse_o (detector_eps_coarse),
-      .kr_o         (detector_kr),
+      .eps_r_coarse_o(detector_eps_r_coarse),
       .kw_split_o   (detector_kw_split),
       .kr_split_o   (detector_kr_split),
       .ndref_o      (detector_ndref),
@@ -300,7 +300,7 @@ module pcr_cfo_tracker
         .rate_i      (detector_rate),
         .eps_i       (detector_eps),
         .eps_coarse_i(detector_eps_coarse[loop]),
-        .kr_i        (detector_kr[loop]),
+        .eps_r_coarse_i(detector_eps_r_coarse[loop]),
         .kw_split_i  (detector_kw_split[loop]),
         .kr_split_i  (detector_kr_split[loop]),
         .ndref_i     (detector_ndref),

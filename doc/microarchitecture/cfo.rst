@@ -92,7 +92,7 @@ Clock 0 is the clock in which beat ``n`` is valid at the input. The register of 
      - ``e2 = e1 + 16384*(c_lo - c_hi)`` with one 3:2 level and a 24 bit adder, its three copies by the selects of d3
    * - 7
      - d8
-     - 3:2 level and 28 bit adder, ``eps = (e2*m) << (12 - s)``, ``eps`` shifted by four times ``kw[4:2]`` for each loop
+     - 3:2 level and 28 bit adder, ``eps = (e2*m) << (12 - s)``, ``eps`` shifted by four times ``kw[4:2]`` and by four times ``kr[4:2]`` for each loop
    * - 8
      - l1
      - for each loop: ``eps >>> kw``, ``eps >>> kr``, the step ``R(n-1) - dref(n) + (eps >>> kw)`` and the shifted copies of ``V`` for beat ``n``
@@ -136,7 +136,9 @@ Both loops take the same ``eps``, ``dref``, restart and measurement flag and dif
 
 The loop registers update only when stage l2 holds a beat. Stage l1 forms, for the beat it holds, the step ``R(n-1) - dref(n) + (eps >>> kw)`` and the copies ``V(n-1) >>> kw`` and ``V(n-1) >>> kr``. ``V(n-1)`` and ``R(n-1)`` are the results that the loop adders form in the same clock for the beat ahead, which keeps the new ``R`` out of the step tree. A clock without a beat at l1 loads zero into step, copies and ``eps >>> kr``, and the loop adders then return the state unchanged, so the next beat needs no select between old and new state.
 
-A restart beat replaces the state in the same adders. l1 forms its step from ``R0``, loads the whole ``V`` and the whole ``R`` as the two copies and ``R0 + (eps >>> kr)`` as the rate operand, so l2 gives ``V(n0) = R0 - dref + (eps >>> kw)`` and ``R(n0) = R0 + (eps >>> kr)``. Beats ahead of the restart finish with the state they started with.
+A restart beat replaces the state in the same adders. l1 forms its step from ``R0``, loads the whole ``V`` as its copy, zero as the copy of ``R`` and ``R0 + (eps >>> kr) - R(n-1)`` as the rate operand, with ``R(n-1)`` taken from the operands of the R adder, so l2 gives ``V(n0) = R0 - dref + (eps >>> kw)`` and ``R(n0) = R0 + (eps >>> kr)``. Beats ahead of the restart finish with the state they started with.
+
+The zero copies of a clock without a beat and the whole ``V`` of a restart are made by the selects of the shifts, which are formed from registered flags beside the loop adders. The loop path from ``V`` back to its copies therefore holds one 3:2 level, the 28 bit adder and the two select levels, and no mux behind them.
 
 The gear of each loop comes from one beat counter that restarts with a clear or seed and saturates at 65535. After a seed with ``RATE_SEED`` clear, a flag forces gear 15 on the applied loop until the next clear, which is its tracking pair.
 
@@ -198,13 +200,13 @@ Checks
    * - ``v_wrap_a``, ``r_wrap_a``
      - ``pcr_cfo_loop``
      - ``V`` and ``R`` take the sum of their operands modulo 2^28
-   * - ``restart_state_a``
+   * - ``restart_state_a``, ``restart_rate_a``
      - ``pcr_cfo_loop``
      - a restart beat leaves ``V`` equal to its step and ``R`` equal to ``R0 + (eps >>> kr)``
    * - ``bubble_zero_a``, ``loop_hold_a``
      - ``pcr_cfo_loop``
      - a clock without a beat leaves zero operands and the state unchanged
-   * - ``eps_w_a``, ``split_one_hot_a``
+   * - ``eps_w_a``, ``eps_r_a``, ``split_one_hot_a``
      - ``pcr_cfo_loop``
      - the split shift of ``eps`` equals the plain shift, and the selects are one-hot
    * - ``refold_total_a``
