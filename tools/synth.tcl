@@ -87,7 +87,10 @@ if {[dict get $options reset] ne {}} {
 
 # Buffer trees are built into the netlist rather than left to placement, so that
 # the timing reports of the netlist itself include them.
-set_layout_estimate -figures {hand_over 0}
+# The build aims at 95% of the period. At the full period the tool gives back every picosecond
+# that its layout estimate spares for area, and the netlist figure, which is the more
+# pessimistic one, then misses the clock by up to 70 ps on paths that the estimate meets.
+set_layout_estimate -figures {hand_over 0 aim 0.95}
 
 read_sdc [dict get $options sdc]
 
