@@ -228,7 +228,7 @@ Gear
        - (2, 6) from 0, (3, 8) from 64, (4, 10) from 128, (5, 12) from 256, (6, 14) from 512, (7, 15) from 1024
      * - continuous
        - applied
-       - (1, 4) from 0, (2, 6) from 32, (3, 8) from 64, (4, 10) from 128, (5, 12) from 256, (6, 14) from 512, (7, 16) from 1024, (8, 18) from 2048, (9, 19) from 4096
+       - (1, 3) from 0, (2, 5) from 16, (3, 7) from 32, (4, 9) from 64, (5, 11) from 128, (6, 13) from 256, (7, 15) from 512, (8, 17) from 1024, (9, 19) from 2048
      * - burst
        - reference
        - (7, 15) from the seed

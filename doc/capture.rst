@@ -34,11 +34,23 @@ The loop is of type 2, so a linear sweep leaves no steady-state error once ``R``
      - damping
      - used in (reset gains)
    * - 1
+     - 3
+     - 0.75 ± 0.25 j
+     - 4.3 beats
+     - 0.71
+     - applied loop, continuous gear 0
+   * - 1
      - 4
      - 0.75 (double)
      - 3.5 beats
      - 1.00
-     - applied loop, continuous gear 0
+     -
+   * - 2
+     - 5
+     - 0.875 ± 0.125 j
+     - 8.1 beats
+     - 0.71
+     -
    * - 2
      - 6
      - 0.875 (double)
@@ -58,16 +70,34 @@ The loop is of type 2, so a linear sweep leaves no steady-state error once ``R``
      - 1.00
      -
    * - 4
+     - 9
+     - 0.96875 ± 0.03125 j
+     - 32.0 beats
+     - 0.71
+     -
+   * - 4
      - 10
      - 0.96875 (double)
      - 31.5 beats
      - 1.00
      -
    * - 5
+     - 11
+     - 0.984375 ± 0.015625 j
+     - 64.0 beats
+     - 0.71
+     -
+   * - 5
      - 12
      - 0.984375 (double)
      - 63.5 beats
      - 1.00
+     -
+   * - 6
+     - 13
+     - 0.9921875 ± 0.0078125 j
+     - 128 beats
+     - 0.71
      -
    * - 6
      - 14
@@ -106,9 +136,9 @@ The loop is of type 2, so a linear sweep leaves no steady-state error once ``R``
      - 0.71
      - applied loop, continuous tracking
 
-Every gear adds one to ``kw`` and two to ``kr``, so the gears between the acquisition and the tracking pair keep the damping of the acquisition pair. The burst gears of the applied loop, (3, 7) to (7, 15), keep a damping of 0.71.
+Every gear adds one to ``kw`` and two to ``kr``, so the gears between the acquisition and the tracking pair keep the damping of the acquisition pair. The gears of the applied loop, (1, 3) to (9, 19) in the continuous build and (3, 7) to (7, 15) in the burst build, keep a damping of 0.71.
 
-The standard deviation of ``F`` per unit of white measurement noise is 0.59 for (1, 4), 0.30 for (3, 7), 0.077 for (7, 15), 0.054 for (8, 17) and 0.038 for (9, 19). The applied loop's tracking pairs thus carry 0.71 (burst) and 0.50 (continuous) times the frequency noise of (7, 15), and they need the fifth bit of ``APPLY_GAIN.TRK_KR``. The continuous gears reach (9, 19) at beat 4096. The burst build keeps (8, 17), because a seed's frequency error decays with the time constant of the tracking pair, 512 beats against 1024.
+The standard deviation of ``F`` per unit of white measurement noise is 0.61 for (1, 3), 0.42 for (2, 5), 0.30 for (3, 7), 0.077 for (7, 15), 0.054 for (8, 17) and 0.038 for (9, 19). The applied loop's tracking pairs thus carry 0.71 (burst) and 0.50 (continuous) times the frequency noise of (7, 15), and they need the fifth bit of ``APPLY_GAIN.TRK_KR``. The continuous gears reach (9, 19) at beat 2048. The burst build keeps (8, 17), because a seed's frequency error decays with the time constant of the tracking pair, 512 beats against 1024.
 
 Legal gain settings
 -------------------
@@ -120,7 +150,7 @@ The gear rule takes ``kw`` from ``ACQ_KW`` towards ``TRK_KW`` and ``kr`` from ``
 * ``ACQ_KR > ACQ_KW``
 * ``TRK_KR > TRK_KW``
 
-Any values of the fields that meet these conditions are legal, and ``GEAR_LEN`` may take any value. A setting that breaks either condition would make a loop marginal or unstable in at least one gear, so the register refuses it (interface chapter, APB4 access). A gear schedule is also slow enough only when each gear lasts several time constants of its pair. The acquisition gear holds for ``GEAR_LEN`` beats, which should be at least four time constants (16 beats for (1, 4), 32 for (2, 6)). Near the edge of the blind range the applied loop follows a measurement that the fold still biases while the reference loop pulls in, and there it needs more: with ``GEAR_LEN`` 16 the applied loop narrowed before the pull-in of 0.12 Rs ended and ``capture`` failed at ±0.12 Rs for 16-QAM, and 32 is the reset value. A shorter schedule hands a loop that has not settled to a narrower gear, which then carries the error for hundreds of beats.
+Any values of the fields that meet these conditions are legal, and ``GEAR_LEN`` may take any value. A setting that breaks either condition would make a loop marginal or unstable in at least one gear, so the register refuses it (interface chapter, APB4 access). A gear schedule must also hand a settled loop to the next gear. The reference loop's acquisition gear holds for 64 beats, about eight time constants of (2, 6). Near the edge of the blind range the applied loop takes measurements that alias while the reference still lies about 0.12 Rs away, for the first 13 beats, and that the fold biases while the reference pulls in. Its acquisition gear learns a false rate from them, and a gear that narrows before the pull-in has ended carries that rate for hundreds of beats. The applied acquisition gear therefore lasts until the pull-in is over. With (1, 3) and ``GEAR_LEN`` 10, ``capture`` failed for 16-QAM at -0.12 Rs about 0 and at +0.12 Rs about 0.3 (ratios 8.0 and 2.1), and 16 is the reset value.
 
 The normalization ``recip`` approximates ``1/N`` within about 6 %, so the measurement is ``g f + (1 - g) REF`` with ``g`` between 0.94 and 1.07, and the stale reference leaks in with a weight of at most 0.07. The conditions above still hold with this leak. On a linear sweep the extrapolated reference equals the true frequency in the steady state, so the leak leaves no steady-state error.
 
@@ -167,7 +197,7 @@ The sign is towards the reference. The bias slows the reference loop while it la
 Applied frequency on a sweep
 ----------------------------
 
-The applied frequency takes the measurement of its own beat, so on a sweep it errs only by the transient of the applied loop and by noise, never by the reference latency. With an exact measurement, the continuous gains and a sweep from symbol 0 from ``W0 = R0 = 0``, ``|F(n) - y(n)|`` peaks at 0.0039 Rs in beat 3 and never exceeds 0.008 Rs. The previous tracker, which applied ``W(n-8) + 7 R(n-8)``, lagged by 0.042 Rs in beat 11 and stayed above 0.008 Rs until beat 33.
+The applied frequency takes the measurement of its own beat, so on a sweep it errs only by the transient of the applied loop and by noise, never by the reference latency. With an exact measurement, the continuous gains and a sweep from symbol 0 from ``W0 = R0 = 0``, ``|F(n) - y(n)|`` peaks at 0.0036 Rs in beat 3 and never exceeds 0.008 Rs. The previous tracker, which applied ``W(n-8) + 7 R(n-8)``, lagged by 0.042 Rs in beat 11 and stayed above 0.008 Rs until beat 33.
 
 In the burst build the rate seed, the difference of two 32-symbol means of part A, has a standard deviation of about 2.8e-3 Rs per beat for QPSK at SNR_ref (white phase noise, both polarizations), more than half of the sweep rate of 80 GHz/µs. The applied loop's gear (3, 7) removes such an error within about 20 beats, where the tracking pair (8, 17) would let it build up to several hundredths of Rs over a 4,096 symbol payload. A seed without a rate has no rate error, and the applied loop then runs its tracking pair from the seed on. A least-squares fit of a quadratic to the accumulated part-A phase over 96 symbols would give a rate seed with an eighth of that standard deviation, but it is not built.
 
@@ -176,14 +206,16 @@ Detector tolerance
 
 The MSDD estimator is far less tolerant of a residual frequency than the tracker's detector. Its reference is a weighted mean of past symbols whose mean lag is about 4.5 symbols at L = 8, so a residual ``d`` (in Rs) turns it by about ``360° × 4.5 d``. The margin of the 16-QAM middle ring is about 13°, so the detector tolerates a residual of about 0.008 Rs at L = 8.
 
-The noise of the measurement sets the other limit. At SNR_ref + 1 dB the weighted mean of a 16-QAM beat has a standard deviation of about 0.005 Rs, computed from the phase noise of each ring, and the applied loop's acquisition pair (1, 4) passes 0.59 of it, so the first beats of a run see a residual near the detector's tolerance whatever the structure. QPSK measures about as precisely, but its detector has no middle ring and tolerates several times more.
+The noise of the measurement sets the other limit. At SNR_ref + 1 dB the weighted mean of a 16-QAM beat has a standard deviation of about 0.005 Rs, computed from the phase noise of each ring, and the applied loop's acquisition pair (1, 3) passes 0.61 of it, so the first beats of a run see a residual near the detector's tolerance whatever the structure. QPSK measures about as precisely, but its detector has no middle ring and tolerates several times more.
 
 Gear change
 -----------
 
 The frequency noise of the applied ``w`` turns the MSDD reference in the same way as a residual, so it sets the tracker penalty. The noise bandwidth of a loop halves with every step of ``kw``, and it is the quantity to keep small. The acquisition pair pulls in and learns the sweep rate, but its frequency noise alone turns the reference by about as much as the middle-ring margin.
 
-A single switch from the acquisition pair to a narrow tracking pair leaves the rate ``R`` with the noise of the acquisition pair. A rate error ``dR`` moves ``W`` by about ``dR / a`` before the narrow loop corrects it over hundreds of beats, so the switch itself makes a long burst of errors. The gears avoid this. Each gear lasts as long as all gears before it, which is four or more of its own time constants with the reset gains. Each state that a gear hands on then carries only that gear's noise before the next one halves the bandwidth again.
+A single switch from the acquisition pair to a narrow tracking pair leaves the rate ``R`` with the noise of the acquisition pair. A rate error ``dR`` moves ``W`` by about ``dR / a`` before the narrow loop corrects it over hundreds of beats, so the switch itself makes a long burst of errors. The gears avoid this. Each gear lasts as long as all gears before it, which with the reset gains is four of its own time constants in the reference loop and two in the applied loop. Each state that a gear hands on then carries only that gear's noise before the next one halves the bandwidth again.
+
+The applied loop's gears follow the least-squares fit of a line to all measurements since the clear, which is the best estimate of a sweep of unknown frequency and rate from white measurement noise. The gains of that fit fall as about 4/n and 6/n² after n beats. (1, 3) matches them near beat 8, and each later doubling of n halves ``a`` and quarters ``b`` as a gear does, so ``GEAR_LEN`` 8 would follow the fit. The reset value of 16 keeps every gear one doubling longer than the fit, for the capture edge described under Legal gain settings. No loop does much better than the fit in the first beats after a clear. With the measurement noise of about 0.005 Rs per beat of 16-QAM at SNR_ref + 1 dB (see Detector tolerance), the fit's frequency has a standard deviation of 0.0042 Rs at beat 3 and 0.0032 Rs at beat 7, about half the detector's tolerance. The chirp figures of the performance chapter show what this costs.
 
 Ramp rate
 ---------

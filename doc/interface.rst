@@ -204,7 +204,7 @@ Register map
    * - 0x02C
      - ``APPLY_GAIN``
      - RW
-     - 0x0201_3941 (continuous), 0x0401_1873 (burst)
+     - 0x0101_3931 (continuous), 0x0401_1873 (burst)
      - both
    * - 0x040
      - ``GATE_OPEN``

@@ -190,7 +190,7 @@ package pcr_pkg;
   localparam logic [APB_DATA_W-1:0] CTRL_RESET = 32'h0000_000C;
   localparam logic [APB_DATA_W-1:0] GAIN_RESET = 32'h0040_F762;
   localparam logic [APB_DATA_W-1:0] GAIN_RESET_BURST = 32'h0000_F762;
-  localparam logic [APB_DATA_W-1:0] APPLY_GAIN_RESET_CONT = 32'h0201_3941;
+  localparam logic [APB_DATA_W-1:0] APPLY_GAIN_RESET_CONT = 32'h0101_3931;
   localparam logic [APB_DATA_W-1:0] APPLY_GAIN_RESET_BURST = 32'h0401_1873;
 
   localparam int unsigned CTRL_ENABLE_BIT = 0;

@@ -899,7 +899,7 @@ static void test_registers(void) {
     unsigned value;
   } resets[] = {{0x000, 0x50435201u}, {0x004, 48u << 8}, {0x008, 0xCu}, {0x00C, 0},
                 {0x010, 0x0040F762u}, {0x014, 0},        {0x018, 0},    {0x01C, 0},
-                {0x020, 0},           {0x024, 0},        {0x028, 0},    {0x02C, 0x02013941u}};
+                {0x020, 0},           {0x024, 0},        {0x028, 0},    {0x02C, 0x01013931u}};
   static const int bad_addr[] = {0x001, 0x00A, 0x030, 0x03C, 0x040, 0x058, 0x074, 0x090, 0xFFC};
   size_t index;
   char name[96];
@@ -943,7 +943,7 @@ static void test_registers(void) {
   check(data == 0xFFF1FEFEu, "APPLY_GAIN reads bits 19:17 as zero");
   check(bench_write(&bench, 0x02C, 0x0000DEE1u, 0xF) == 1, "APPLY_GAIN with five-bit TRK_KR below TRK_KW is refused");
   check(bench_write(&bench, 0x02C, 0x00010E21u, 0xF) == 0, "APPLY_GAIN uses the fifth bit of TRK_KR");
-  bench_write(&bench, 0x02C, 0x02013941u, 0xF);
+  bench_write(&bench, 0x02C, 0x01013931u, 0xF);
   bench_write(&bench, 0x008, 0xFFFFFFC0u, 0xF);
   bench_read(&bench, 0x008, &data);
   check(data == 0, "CTRL unlisted bits read zero");

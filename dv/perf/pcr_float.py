@@ -170,7 +170,7 @@ def gear_gains(beat, gains):
 
 # gains of the two loops after reset in the continuous build
 REFERENCE_GAINS = (2, 6, 7, 15, 64)
-APPLIED_GAINS = (1, 4, 9, 19, 32)
+APPLIED_GAINS = (1, 3, 9, 19, 16)
 TRACK_LAG = 13
 # weights of outer-outer and outer-inner 16-QAM pairs; inner-inner pairs weigh 1
 PAIR_WEIGHTS = (4, 2)
