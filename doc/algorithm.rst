@@ -51,7 +51,7 @@ Flags
   Only usable symbols enter an estimate of the tracker, the detector or the envelope. A saturated symbol, like a zero-magnitude one, is never diagonal (in QPSK neither), forms no tracker pair as predecessor or successor, is never the pass-1 base or anchor, is no tap of any pass and enters no envelope sample. Clipping shortens the magnitude and can turn the phase by up to 45°, which a short window would follow. A saturated symbol still gives the quadrant reference of its successor at the output of the detector, because the differential code ties the successor's step to it.
 
 Magnitude estimate
-  With ``mx = max(|I|, |Q|)`` and ``mn = min(|I|, |Q|)`` (11 bit, so |-512| = 512)::
+  With ``mx = max(|I|, |Q|)`` and ``mn = min(|I|, |Q|)`` (11 bit, so ``|-512|`` = 512)::
 
     a = max(mx, (30*mx + 12*mn) >> 5, (25*mx + 20*mn) >> 5)
 
@@ -141,7 +141,7 @@ Each symbol is converted by a shift-add vectoring converter with a pre-rotation 
     phase = uwrap10((Z + 8) >> 4)        with Z taken modulo 16384
     rho   = min(511, (13*X + 64) >> 7)
 
-``A = 2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5, 3, 1`` is atan(2^-i) in units of 2π/16384. X and Y need 15 bit signed registers. A symbol with zero magnitude gives phase 0, ``rho`` 0 and the zero flag, whatever the iterations produce. Each iteration floors ``Y`` by up to one LSB of the scaled input, so the phase error is within 1 + 489/|v| LSB for an input of magnitude |v| (below 1.12 LSB above |v| = 256).
+``A = 2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5, 3, 1`` is atan(2^-i) in units of 2π/16384. X and Y need 15 bit signed registers. A symbol with zero magnitude gives phase 0, ``rho`` 0 and the zero flag, whatever the iterations produce. Each iteration floors ``Y`` by up to one LSB of the scaled input, so the phase error is within ``1 + 489/|v|`` LSB for an input of magnitude ``|v|`` (below 1.12 LSB above ``|v|`` = 256).
 
 Tentative ring class
   For 16-QAM, with ``T1 = (ENV*49) >> 9`` and ``T2 = (ENV*83) >> 9``, the class is inner when ``rho < T1``, outer when ``rho >= T2`` and middle otherwise, so it takes only these three values. ``T1`` lies midway between the inner and middle rings. ``T2`` lies at 3.88 d, closer to the outer ring than midway, because a middle-ring symbol taken for a diagonal one enters the tracker's pairs and the pass-1 reference 26.6° off, while an outer symbol taken for a middle one is only left out. It keeps a margin of 8 % below the outer ring for the error of the envelope, which is estimated from the data. A saturated symbol has class middle whatever its magnitude, because clipping shortens the magnitude and moves the phase towards the diagonal, so a clipped symbol never enters the tracker's pairs or the pass-1 reference. A symbol is *diagonal* when it is usable and its class is inner or outer. For QPSK every usable symbol is diagonal.

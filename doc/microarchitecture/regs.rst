@@ -1,7 +1,7 @@
 Registers
 =========
 
-``pcr_regs`` is the APB4 slave of the block. It holds the data-path settings (``CTRL``, ``ALIGN``, ``GAIN`` and ``INIT_OFFSET``), the three beat counters and the read-only identification and status registers of the interface chapter, and gives the current settings to the ingress, which copies them into the active copy when a run starts. In the burst build it also holds the gate controls, the burst settings, the burst counters, the report FIFO and the interrupt of the burst chapter. The register map, fields and reset values are those of the interface and burst chapters, and ``sw/pcr_regs.h`` gives them to software.
+``pcr_regs`` is the APB4 slave of the block. It holds the data-path settings (``CTRL``, ``ALIGN``, ``GAIN``, ``APPLY_GAIN`` and ``INIT_OFFSET``), the three beat counters and the read-only identification and status registers of the interface chapter, and gives the current settings to the ingress, which copies them into the active copy when a run starts. In the burst build it also holds the gate controls, the burst settings, the burst counters, the report FIFO and the interrupt of the burst chapter. The register map, fields and reset values are those of the interface and burst chapters, and ``sw/pcr_regs.h`` gives them to software.
 
 Ports
 -----
@@ -43,7 +43,8 @@ Ports
      - ``CTRL.ENABLE``
    * - ``settings_o``
      - out
-     - current values of ``CTRL``, ``ALIGN``, ``GAIN``, ``INIT_OFFSET``, ``PAYLOAD_LEN``, ``PREAMBLE_TH``, ``SYNC_TH`` and ``SYNC_TIMEOUT``
+     - ``settings_t``
+     - current values of ``CTRL``, ``ALIGN``, ``GAIN``, ``APPLY_GAIN``, ``INIT_OFFSET``, ``PAYLOAD_LEN``, ``PREAMBLE_TH``, ``SYNC_TH`` and ``SYNC_TIMEOUT``
    * - ``active_i``, ``draining_i``
      - in
      - ``logic``

@@ -164,7 +164,7 @@ The self-test checks the model against facts that it does not compute itself. It
    * - check
      - limit
    * - converter phase against ``atan2`` on a grid that contains -512 and every small value
-     - 1 + 489/|v| LSB
+     - ``1 + 489/|v|`` LSB
    * - converter magnitude against 0.669 ``hypot``
      - 1.5 LSB + 0.2 %
    * - magnitude estimate against ``hypot``
@@ -216,4 +216,4 @@ The bursts come from a transmitter written in the self-test from the burst forma
 
 The links compare the decoded nibbles with a transmitter written in the self-test from the transmitter convention of the algorithm chapter. Bits are compared from symbol 1 on. With an offset away from ``INIT_OFFSET`` the first 64 beats (the acquisition gear of the reset ``GAIN``) are skipped, and with the reset gains the last error falls in beat 42. For 16-QAM, comparison also starts only after the first diagonal symbol plus L symbols. Before that symbol pass 1 has no reference, so a middle-ring symbol can take the wrong sub-point offset and spoil the symbols that use it in pass 2. With lane alignment in 16-QAM the first 64 beats are also skipped, because the zero symbols ahead of the data hold the envelope low for about 20 beats.
 
-The converter limit follows from the arithmetic. Each of the 12 steps floors ``Y`` by up to one LSB of the four times scaled input, which is about 1/(4|v|) rad, and rounding adds less than one LSB. At |v| = 1 the error reaches 28 LSB, and above |v| = 256 it stays below 1.12 LSB.
+The converter limit follows from the arithmetic. Each of the 12 steps floors ``Y`` by up to one LSB of the four times scaled input, which is about ``1/(4|v|)`` rad, and rounding adds less than one LSB. At ``|v|`` = 1 the error reaches 28 LSB, and above ``|v|`` = 256 it stays below 1.12 LSB.
