@@ -39,7 +39,7 @@ Whole-block interface
 
 The testbench counts rising edges from time 0 and passes that count with every event. The events of one edge are passed in a fixed order: first ``pcr_model_beat_in`` when ``s_tvalid_i`` is high outside reset, then the APB access that completes at that edge. Events must arrive with edge numbers that never decrease. ``pcr_model_reset`` is called while ``rst_ni`` is low. It returns every register to its reset value, makes the block idle and discards every expected beat not yet popped.
 
-The model decides on its own whether a beat is accepted, from the state of the run at that edge. In the continuous build an accepted beat at edge *t* queues one expected output beat for edge *t* + 36. In the burst build (``pcr_model_new(lanes, 1)``) only delivered beats are queued, each for edge *t* + 44. ``pcr_model_beat_out`` returns them in order with that edge number and with ``tlast``. When the queue is empty the function returns 0 and still writes zeros to its outputs, because the simulator copies output arguments back after every call. ``pcr_model_latency`` returns 36 or 44.
+The model decides on its own whether a beat is accepted, from the state of the run at that edge. In the continuous build an accepted beat at edge *t* queues one expected output beat for edge *t* + ``LATENCY_CONT``. In the burst build (``pcr_model_new(lanes, 1)``) only delivered beats are queued, each for edge *t* + ``LATENCY_BURST``. ``pcr_model_beat_out`` returns them in order with that edge number and with ``tlast``. When the queue is empty the function returns 0 and still writes zeros to its outputs, because the simulator copies output arguments back after every call. ``pcr_model_latency`` returns 61 or 71, the values of the interface chapter.
 
 ``pcr_model_irq(h, edge)`` returns the expected level of ``irq_o`` after that edge, and 0 in the continuous build. It must be called after the APB access of the same edge, because a pop and a push in one clock are ordered pop first.
 
@@ -48,7 +48,7 @@ Bit vectors are passed as 32 bit words, least significant word first. DPI import
 Register reads
 --------------
 
-A read that completes at edge *E* returns the register contents that the block holds after edge *E* - 2, which is the counter rule of the interface chapter. The model applies the same rule to ``STATUS`` and ``W_EST``, where the interface chapter gives no edge. The report FIFO and the registers that follow it are read one edge later, as described below.
+A read that completes at edge *E* returns the register contents that the block holds after edge *E* - 2, which is the counter rule of the interface chapter. ``STATUS`` is read one edge later, and the report FIFO and the registers that follow it as well. The edges below are those of the interface and burst chapters.
 
 .. list-table::
    :header-rows: 1
@@ -60,19 +60,19 @@ A read that completes at edge *E* returns the register contents that the block h
    * - ``STATUS``
      - the run state that decides acceptance of a beat at edge *E* - 1
    * - ``W_EST``
-     - ``w`` of the last beat accepted up to edge *E* - 21, or *E* - 29 in the burst build
+     - ``w`` of the last beat accepted up to edge *E* - 31, or *E* - 41 in the burst build
    * - ``BURST_COUNT``
-     - gate openings in beats accepted up to edge *E* - 5 and after the last clear
+     - gate openings in beats accepted up to edge *E* - 12 and after the last clear
    * - ``STATUS.GATE``
-     - the gate after the last beat accepted up to edge *E* - 5
+     - the gate after the last beat accepted up to edge *E* - 11
    * - ``REPORT_*``, ``IRQ_STATUS``, ``LOST_COUNT``, ``NOSYNC_COUNT``
      - the FIFO after edge *E* - 1
    * - every other register
      - the value after the last write
 
-The ``W_EST`` delay corresponds to ``w`` being loaded into a register 19 clocks after the beat is accepted (the second tracker stage) and read by the register block without a further stage. The first choice of the model was one clock later, and the top-level testbench showed that the block as built answers at *E* - 21, so the model was set to that value. In the burst build the delay line adds ``LAT_DELAY`` clocks. The interface chapter should state both. The delays are constants at the top of ``pcr_model.c``.
+The ``W_EST`` delay is ``LAT_INGRESS`` + ``LAT_CORDIC`` + 11 clocks to the tracker stage that registers ``w`` of the beat, plus the two clocks of the counter rule. In the burst build the delay line adds ``LAT_DELAY`` clocks. The delays are constants at the top of ``pcr_model.c``.
 
-A report is pushed by its end-of-burst beat. When that beat's output edge is *t* (input edge + 44, whether or not the beat is delivered), the report enters the FIFO at edge *t* + 1. It is visible to reads that complete at edge *t* + 2 or later, and ``irq_o`` is high from edge *t* + 1 when ``IRQ_EN`` is set. A write to ``IRQ_EN`` that completes at edge *E* acts on ``irq_o`` from edge *E*. A write to ``REPORT_POP`` that completes at edge *E* removes the oldest report at edge *E*, ahead of a push at the same edge. ``LOST_COUNT`` and ``NOSYNC_COUNT`` count at the push, and a clear at the edge of a push discards that increment. ``BURST_COUNT`` and ``STATUS.GATE`` follow the input counters: a burst-start beat accepted at edge *t* is counted at edge *t* + 3. The burst chapter gives none of these edges, and it should take them over.
+A report is pushed by its end-of-burst beat. When that beat's output edge is *t* (input edge + ``LATENCY_BURST``, whether or not the beat is delivered), the report enters the FIFO at edge *t* + 1. It is visible to reads that complete at edge *t* + 2 or later, and ``irq_o`` is high from edge *t* + 1 when ``IRQ_EN`` is set. A write to ``IRQ_EN`` that completes at edge *E* acts on ``irq_o`` from edge *E*. A write to ``REPORT_POP`` that completes at edge *E* removes the oldest report at edge *E*, ahead of a push at the same edge. ``LOST_COUNT`` and ``NOSYNC_COUNT`` count at the push, and a clear at the edge of a push discards that increment. A burst-start beat accepted at edge *t* is counted in ``BURST_COUNT`` at edge *t* + 10, and the gate state that a beat accepted at edge *t* decides is shown from edge *t* + 9.
 
 Interpretations
 ---------------
@@ -104,7 +104,7 @@ Phases are exchanged as their 10 bit patterns (0 to 1023). Phase and phase-step 
 Burst build
 -----------
 
-The burst build runs every accepted beat through the data path. The gate works on the aligned symbols of every beat, and a beat that holds a gate-opening symbol clears the envelope, converter predecessor, tracker, ramp, preamble unit, detector, slicer predecessor, egress and saturation count before its own symbols are processed. The tracker takes the seed after the beat that carries it (``pcr_cfo_model_seed``), so its lag line holds ``W = (w_seed << 4) + (j - 7) r_seed`` for slot ``j``, ``V`` is 0, ``R`` is ``r_seed`` and the gear count restarts. The egress delivers the payload lanes and builds the report of the end-of-burst beat. Ahead of the tracker the model runs the tracker's own payload window on the same sync, no-sync and gate-close events and passes ``pcr_cfo_model_beat`` the first lane from which the beat carries no measurement (``LANES`` except at the end of a payload). A new run restarts the lane alignment, the gate and the egress, and keeps the converter's predecessor and the payload window, which only a burst start clears.
+The burst build runs every accepted beat through the data path. The gate works on the aligned symbols of every beat, and a beat that holds a gate-opening symbol clears the envelope, converter predecessor, tracker, ramp, preamble unit, detector, slicer predecessor, egress and saturation count before its own symbols are processed. The tracker takes the seed after the beat that carries it (``pcr_cfo_model_seed``). It fills the 13 history slots of the reference loop so that ``REF`` follows ``W0 + (n - m - 1) r_seed`` of the burst chapter, sets ``V`` and ``V2`` to 0 and ``R`` and ``R2`` to ``r_seed``, and restarts the gear count. The egress delivers the payload lanes and builds the report of the end-of-burst beat. Ahead of the tracker the model runs the tracker's own payload window on the same sync, no-sync and gate-close events and passes ``pcr_cfo_model_beat`` the first lane from which the beat carries no measurement (``LANES`` except at the end of a payload). A new run restarts the lane alignment, the gate and the egress, and keeps the converter's predecessor and the payload window, which only a burst start clears.
 
 The burst chapter leaves the following open, and the model makes the choices below.
 
@@ -143,15 +143,11 @@ The burst chapter leaves the following open, and the model makes the choices bel
      - the burst ends on the beat that holds the last sync symbol and delivers nothing
    * - ``REPORT_SAT``
      - saturated symbols of every input beat from the burst-start beat to the end-of-burst beat, before alignment
-   * - ``W_EST`` before the first burst after reset
-     - 0, because the reset state of the tracker is not specified, so a testbench should not compare it
 
 Envelope at a late burst start
 ------------------------------
 
-The burst-start beat restarts the envelope with ``E(0) = u(0) << 4`` although its lanes before the gate-opening symbol hold guard. When the burst starts late in the beat, ``u(0)`` is far below the burst level, five beats of the fast gain leave up to a quarter of that error, and the slow gain then needs tens of beats to remove it. With noise-free 16-QAM the payload has bit errors for bursts that start on lane 42 or later, up to 660 symbols into the payload, for every L. QPSK does not use the envelope and is not affected. The back-to-back bursts of the self-test start 16-QAM bursts below lane 42 for that reason, and the check ``envelope`` (run as ``selftest envelope``) shows the failure for lanes 42, 44 and 47.
-
-Loading the envelope again on the beat after the burst-start beat, so that beat takes the place of ``n = 0``, removes every error in a sweep over all lanes and all L. The model follows the burst chapter as written until it changes.
+When a burst starts late in a beat, the burst-start beat holds mostly guard. The model loads the envelope on the burst-start beat and again on the beat after it, as the burst chapter specifies, and a burst-start beat that opens above lane 0 takes no sample. The check ``envelope`` (run as ``selftest envelope``) sends noise-free 16-QAM bursts at L = 4 that start on lanes 36, 42, 44 and 47 and expects every payload symbol right. With a single load on the burst-start beat it failed from lane 42 on. ``make test`` does not run this check, and the back-to-back bursts of the self-test still start 16-QAM bursts below lane 42.
 
 Self-test
 ---------
