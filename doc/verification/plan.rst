@@ -48,7 +48,7 @@ The tests below reach cases that the other tests leave out. They run in the top-
      - a pop of the empty report FIFO, after which ``LOST_COUNT`` is 0 and the FIFO is empty, then two noise-free QPSK bursts of 96 payload symbols with a pop write timed so that it meets the push of the second report while the first is stored. ``LOST_COUNT`` stays 0 and the one report left is that of the second burst.
    * - ``burst_long_lead``
      - 63
-     - the same as ``burst_fifo_corners`` with 100 guard beats ahead of the first burst after reset. It fails and is listed in ``dv/known_failures.txt``: a ``W_EST`` read in that guard returns the RTL tracker's ``w``, where the burst chapter keeps the reset value until the first burst-start beat.
+     - the same as ``burst_fifo_corners`` with 100 guard beats ahead of the first burst after reset. A ``W_EST`` read in that guard must return the reset value, which the burst chapter keeps until the first burst-start beat has passed the tracker.
    * - ``burst_out_of_range``
      - 62
      - a burst of 4800 payload symbols under a chirp of 30 GHz/us, which moves the carrier by about 0.18 Rs between the seed and the end of the burst, then the same burst without chirp. The first report has the out-of-range flag and the second does not. Decoding is not checked, since the tracking gains are not designed for this chirp.

@@ -492,7 +492,7 @@ The file lists ``dv/tb/burst_sim.f`` and ``dv/tb/burst_verilator.f`` hold the so
 Results
 -------
 
-The burst tests in ``dv/known_failures.txt`` are ``burst_short_payload`` (seed 60) and ``burst_long_lead`` (seed 63). The first decodes the last two symbols of the 24-symbol payload of burst 3 (counted from 0, 16-QAM at L = 2 and -0.05 Rs) wrongly, because the RTL envelope still runs the fast gain on burst beats 2 to 6, and its data and reliabilities differ from the model there. The second reads a ``W_EST`` value before the first burst after reset where the specification keeps 0. ``burst_clipped_pol`` was taken off the list with the refined envelope sample of the algorithm chapter (commit 0fa549e), which the burst build uses for 16-QAM on a polarization whose beat holds a saturated symbol. No result of the current commit is recorded in this chapter.
+No simulator run of a burst test is listed in ``dv/known_failures.txt``. The Verilator runs of the burst tests that the README's known-issues table names are listed, because they pass on the simulator only since fixes that came after the last Verilator build of the burst testbench. ``burst_short_payload`` (seed 60) and ``burst_long_lead`` (seed 63) left the list when their simulator runs passed. They had failed on the fast envelope gain of burst beats 2 to 6 and on a ``W_EST`` read before the first burst after reset. ``burst_clipped_pol`` was taken off the list with the refined envelope sample of the algorithm chapter (commit 0fa549e), which the burst build uses for 16-QAM on a polarization whose beat holds a saturated symbol. No result of the current commit is recorded in this chapter.
 
 The following paragraphs record earlier runs and do not describe the present design. They name only the tests that were run, and ``burst_ring_mix``, ``burst_qpsk_offsets``, ``burst_short_payload``, ``burst_open_lanes`` and ``burst_out_of_range`` did not exist then.
 
