@@ -320,7 +320,8 @@ synth-one: tools $(RTL_F) $(SYN_SDC)
 
 PERF_DIR := $(BUILD)/perf
 PERF_DRIVER := $(PERF_DIR)/pcr_perf
-PERF_TARGETS := theory penalty capture chirp lookahead review genie acquisition burst_capture burst_chirp
+PERF_TARGETS := theory penalty capture chirp lookahead review genie acquisition acquisition_rate_seed burst_capture \
+  burst_chirp
 # targets with a stated limit also run in make test
 PERF_TESTS := theory penalty capture chirp review acquisition burst_capture burst_chirp
 

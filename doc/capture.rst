@@ -201,7 +201,7 @@ The applied frequency takes the measurement of its own beat, so on a sweep it er
 
 In the burst build the rate seed is a quadratic fit to the accumulated part-A phase over 96 symbols. Its error had a standard deviation of 7.0e-4 Rs per beat over 256 QPSK bursts at SNR_ref + 1 dB under an 80 GHz/µs sweep with 100 kHz linewidth, measured with an instrumented copy of the model that is not kept. The difference of two 32-symbol half-window means, which it replaces, had about 2.8e-3 Rs per beat at SNR_ref, more than half of the sweep rate of 4.6e-3 Rs per beat. The applied loop's gear (3, 7) removes a rate error within about 20 beats, where the tracking pair (8, 17) would let it build up to several hundredths of Rs over a 4,096 symbol payload. The reference loop runs the gears (2, 6) to (7, 15) from every clear and every seed, in both builds. With (7, 15) alone its time constant is 256 beats, and by the calculation with exact measurements in the design review a rate error of 1e-3 Rs per beat makes the reference lag by 0.091 Rs near beat 200, where the gears keep the lag at 0.014 Rs. A seed without a rate has no rate error, and the applied loop then runs its tracking pair from the seed on.
 
-The rate seed is not the reset choice of the burst build, because its noise costs a static burst more than it saves. The measurement of ``make acquisition``, repeated with the bit set in every burst by a copy of the driver that is not kept, gave 16-QAM BER 6.7e-3 and QPSK 2.4e-3 against the limit of 2e-3. A payload of 85 beats then runs almost entirely in the applied loop's acquisition gears, and narrower acquisition pairs, (4, 9) and (5, 11), left the rate error in place longer and did worse. A swept burst needs the bit set.
+The rate seed is not the reset choice of the burst build, because its noise costs a static burst more than it saves. ``make acquisition_rate_seed`` sends the bursts of ``acquisition`` with the bit set and gives a 16-QAM BER of 6.7e-3 and 6.9e-3 and a QPSK BER of 2.4e-3 and 2.3e-3 (seeds 7 and 8) against the limit of 2e-3. A payload of 85 beats then runs almost entirely in the applied loop's acquisition gears, and narrower acquisition pairs, (4, 9) and (5, 11), left the rate error in place longer and did worse. A swept burst needs the bit set.
 
 Detector tolerance
 ------------------

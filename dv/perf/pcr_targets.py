@@ -420,17 +420,21 @@ def target_review(driver):
     return []
 
 
-def target_acquisition(driver):
-    misses = []
+def acquisition_runs(driver, rate_seed):
     print(f"burst payload BER from payload symbol 0 at SNR_ref, {ACQUISITION_BURSTS} bursts of {BURST_PAYLOAD} "
           f"symbols per seed, guard {BURST_GUARD}, offsets 0, +{ACQUISITION_STEP_RS}, 0, -{ACQUISITION_STEP_RS} Rs "
-          f"in turn, L = 8, gains at their reset values")
+          f"in turn, L = 8, gains at their reset values, rate seed {'on' if rate_seed else 'off'}")
     print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'BER':>10} {'first 1024':>11} {'limit':>8} {'missed':>6} "
           f"{'bits':>9}")
     calls = [((driver, modulation, snr_ref(modulation), ACQUISITION_BURSTS),
-              {"seed": seed, "step": ACQUISITION_STEP_RS})
+              {"seed": seed, "step": ACQUISITION_STEP_RS, "rate_seed": rate_seed})
              for modulation in MODULATIONS for seed in ACQUISITION_SEEDS]
-    results = iter(run_all(run_burst, calls))
+    return iter(run_all(run_burst, calls))
+
+
+def target_acquisition(driver):
+    misses = []
+    results = acquisition_runs(driver, False)
     for modulation in MODULATIONS:
         esn0 = snr_ref(modulation)
         for seed in ACQUISITION_SEEDS:
@@ -442,6 +446,22 @@ def target_acquisition(driver):
                 faults.append(f"BER {fields['ber']:.3e} exceeds {ACQUISITION_BER:.0e}")
             misses += [f"{LABEL[modulation]} seed {seed}: {fault}" for fault in faults]
     return misses
+
+
+def target_acquisition_rate_seed(driver):
+    # the bursts of acquisition with CTRL.RATE_SEED set, which is why the bit resets clear
+    results = acquisition_runs(driver, True)
+    faults = []
+    for modulation in MODULATIONS:
+        esn0 = snr_ref(modulation)
+        for seed in ACQUISITION_SEEDS:
+            fields = next(results)
+            print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {fields['ber']:10.3e} {fields['head_ber']:11.3e} "
+                  f"{ACQUISITION_BER:8.1e} {fields['missed']:6d} {fields['bits']:9d}")
+            faults += [f"{LABEL[modulation]} seed {seed}: {fault}" for fault in burst_faults(fields)]
+    if faults:
+        raise RuntimeError("; ".join(faults))
+    return None
 
 
 def target_burst_capture(driver):
@@ -511,6 +531,7 @@ TARGETS = {
     "genie": target_genie,
     "review": target_review,
     "acquisition": target_acquisition,
+    "acquisition_rate_seed": target_acquisition_rate_seed,
     "burst_capture": target_burst_capture,
     "burst_chirp": target_burst_chirp,
 }
