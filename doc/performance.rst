@@ -10,13 +10,13 @@ Measurement
 
 The channel adds white Gaussian noise at the stated Es/N0 per symbol, a static offset, a linear sweep and Wiener phase noise. Both polarizations share the offset and the laser phase. The amplitude is 100 input LSB per constellation unit for 16-QAM and 250 for QPSK, so the outer 16-QAM points lie at 424 LSB. The driver leaves ``GAIN`` and ``APPLY_GAIN`` at their reset values, writes ``INIT_OFFSET`` and ``CTRL``, and then sends one beat on every clock. L is 8 unless a table says otherwise.
 
-A bit error is a differing bit of a compared nibble. Symbol 0 of the run is never compared, because it has no predecessor. The BER is counted from beat 128 on, which skips 6144 symbols per polarization (the first two gears of the reference loop and the first three of the applied loop). A run of symbol errors is counted on one polarization in symbol order, from beat 1 on, and a symbol is in error when any of its bits is.
+A bit error is a differing bit of a compared nibble. Symbol 0 of the run is never compared, because it has no predecessor. The BER is counted from beat 128 on, which skips 6144 symbols per polarization (the first two gears of the reference loop and the first four of the applied loop). A run of symbol errors is counted on one polarization in symbol order, from beat 1 on, and a symbol is in error when any of its bits is.
 
 The Es/N0 at BER 1e-3 is found by steps of 1 dB from a starting point until BER 1e-3 is bracketed, then two halvings of the bracket, and log-linear interpolation between the nearest points on either side. Every point of the bit-exact model counts about 3.1 million bits (8192 beats of 16-QAM or 16384 beats of QPSK). Every point of the serial model counts about one million bits (2^18 symbols of 16-QAM or 2^19 of QPSK).
 
 ``SNR_ref`` is the Es/N0 at which the known-carrier chain gives BER 1e-3. The theory gives 16.97 dB for 16-QAM and 10.345 dB for QPSK. ``make theory`` checks the theory against a Monte Carlo run of the floating-point chain and against the known-carrier decisions of the C channel model, which include the 10 bit quantization.
 
-``make perf`` runs all ten targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead`` and ``genie``. In the runs behind this chapter, with up to three targets side by side on four job slots of the loaded build machine, ``penalty`` took about nine minutes, ``lookahead`` about seven, ``chirp`` about three, ``capture`` and ``burst_chirp`` about two, and every other target less than one minute.
+``make perf`` runs all eleven targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``acquisition_rate_seed``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead``, ``genie`` and ``acquisition_rate_seed``. In the runs behind this chapter, with up to three targets side by side on three job slots of the loaded build machine, ``chirp`` took about seven minutes, ``lookahead`` about five, ``penalty`` and ``capture`` about four, ``burst_chirp`` about three, and every other target less than one minute.
 
 Results
 -------
@@ -46,7 +46,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - tracker penalty at BER 1e-3, 16-QAM
      - 0.5 dB
-     - worst 0.04 dB (L = 8)
+     - worst 0.02 dB (L = 8)
      - ``penalty``
      - 3.1 M per point
      - met
@@ -64,16 +64,16 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - static offset within ±0.12 Rs of ``INIT_OFFSET``, QPSK
      - 2 times the zero-offset BER
-     - worst 1.10 times
+     - worst 1.08 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - 80 GHz/µs sweep, 16-QAM
      - no run above 16 symbols
-     - longest run 24 symbols, 3 of 16 sweeps above 16
+     - longest run 17 symbols, 2 of 16 sweeps above 16
      - ``chirp``
      - 8.4 M per run
-     - missed by 8 symbols
+     - missed by 1 symbol
    * - 80 GHz/µs sweep, QPSK
      - no run above 16 symbols
      - longest run 4 symbols
@@ -82,13 +82,13 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3
-     - 1.788e-3, 1.042 times the bypassed block
+     - 1.785e-3, 1.040 times the bypassed block
      - ``review``
      - 3.1 M
      - met
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
      - 2e-3
-     - 1.752e-3 and 1.769e-3 (seeds 7 and 8)
+     - 1.752e-3 and 1.768e-3 (seeds 7 and 8)
      - ``acquisition``
      - 4.2 M per seed
      - met
@@ -98,6 +98,12 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - ``acquisition``
      - 2.1 M per seed
      - met
+   * - burst payload as above with ``CTRL.RATE_SEED`` set, 16-QAM and QPSK
+     - none stated
+     - 6.73e-3 and 6.89e-3 for 16-QAM, 2.36e-3 and 2.35e-3 for QPSK (seeds 7 and 8)
+     - ``acquisition_rate_seed``
+     - 4.2 M and 2.1 M per seed
+     - measured
    * - burst static offsets across ±0.25 Rs, 16-QAM
      - 2 times the zero-offset BER
      - worst 1.13 times
@@ -135,7 +141,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-One target is missed. ``chirp`` makes 16-QAM runs of 21, 24 and 17 symbols against the limit of 16 in 3 of 16 sweeps, two of them in the first 34 beats after the clear. Every other target with a limit is met. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+One target is missed. ``chirp`` makes 16-QAM runs of 17 symbols against the limit of 16 in 2 of 16 sweeps, one of them in the first 4 beats after the clear. Every other target with a limit is met. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -177,8 +183,8 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
      - 8
      - 17.39 dB
      - 17.49 dB
-     - 17.53 dB
-     - 0.04 dB
+     - 17.51 dB
+     - 0.02 dB
      - 0.10 dB
    * - QPSK
      - 1
@@ -191,7 +197,7 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
      - 2
      - 11.55 dB
      - 11.24 dB
-     - 11.24 dB
+     - 11.25 dB
      - 0.00 dB
      - -0.31 dB
    * - QPSK
@@ -211,7 +217,7 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
 
 The differences are taken before rounding, so a difference can disagree with the rounded columns by 0.01 dB.
 
-The tracker penalty is the frequency noise of the applied ``w``, which turns the MSDD reference. The applied loop's gears reach (8, 18) at beat 2048 and the tracking pair (9, 19) at beat 4096, and the BER counted from beat 128 includes the gears from (4, 10) on. QPSK has no sub-point decision and pays almost nothing.
+The tracker penalty is the frequency noise of the applied ``w``, which turns the MSDD reference. The applied loop's gears reach (8, 17) at beat 1024 and the tracking pair (9, 19) at beat 2048, and the BER counted from beat 128 includes the gears from (5, 11) on. QPSK has no sub-point decision and pays almost nothing.
 
 Look-ahead penalty
 ~~~~~~~~~~~~~~~~~~
@@ -266,25 +272,25 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
      - 1.480e-3
      - ``penalty``, ``genie``
    * - tracking at zero offset
-     - frequency noise of the applied loop, gears from (4, 10) on
-     - 17.53 dB
-     - 1.788e-3
+     - frequency noise of the applied loop, gears from (5, 11) on
+     - 17.51 dB
+     - 1.785e-3
      - 10.64 dB
-     - 1.477e-3
+     - 1.479e-3
      - ``penalty``, ``review``, ``genie``
    * - burst payload after the preamble
      - seed error of each burst and frequency noise of the tracking pair, which applies from the seed
      - not measured
-     - 1.752e-3, 1.769e-3
+     - 1.752e-3, 1.768e-3
      - not measured
      - 1.530e-3, 1.488e-3
      - ``acquisition``
 
 The genie takes the quadrant step of symbol ``k`` against the true quadrant of symbol ``k-1``, while every decision-directed detector takes it against a decision, which doubles the quadrant errors as in the known-carrier chain. This is why the QPSK genie lies below the known-carrier chain, and it is the whole gap between the genie and the serial detector for QPSK, which has no sub-point to decide.
 
-The tracker's share is the tracking line over the bypassed line on the same symbols. For 16-QAM it is 1.042 at ``SNR_ref`` (``review``), and ``review`` meets the limit of 2e-3 with 1.788e-3, 10.6 % below it. For QPSK it is 0.998 (``genie``), within the scatter of one count. ``review`` counts one seed only, and no target repeats its point on other seeds. Taking errors in events of three bits, as ``theory`` does, one count of 3.1 M bits at 1.8e-3 has a relative standard deviation of about 2.3 %, so the margin of ``review`` is about 4.5 times the scatter expected of one count.
+The tracker's share is the tracking line over the bypassed line on the same symbols. For 16-QAM it is 1.040 at ``SNR_ref`` (``review``), and ``review`` meets the limit of 2e-3 with 1.785e-3, 10.8 % below it. For QPSK it is 0.999 (``genie``), within the scatter of one count. ``review`` counts one seed only, and no target repeats its point on other seeds. Taking errors in events of three bits, as ``theory`` does, one count of 3.1 M bits at 1.8e-3 has a relative standard deviation of about 2.3 %, so the margin of ``review`` is about 4.7 times the scatter expected of one count.
 
-The burst line is measured with other bursts, offsets and ``GAIN`` than the lines above it (see the burst section), so it gives the BER at ``SNR_ref`` alone. Its 16-QAM BER lies between the bypassed and the tracking lines, because its tracking pair applies from the seed while the continuous count from beat 128 includes wider gears.
+The burst line is measured with other bursts, offsets and ``APPLY_GAIN`` than the lines above it (see the burst section), so it gives the BER at ``SNR_ref`` alone. Its 16-QAM BER lies between the bypassed and the tracking lines, because its tracking pair applies from the seed while the continuous count from beat 128 includes wider gears.
 
 Detector variants
 ~~~~~~~~~~~~~~~~~
@@ -376,7 +382,7 @@ Under the earlier tracker the specified detector made runs above 16 symbols in t
 Capture
 -------
 
-The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.341e-4 for 16-QAM and 3.412e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.11 (-0.08 Rs about 0), and the worst QPSK ratio is 1.10 (-0.04 Rs about 0). The final ``W_EST`` lies within 0.0006 Rs of every offset. On an earlier model, with the applied loop's first gear shortened to 16 beats, the offsets of ±0.12 Rs about 0 and -0.12 and +0.12 Rs about 0.3 failed for 16-QAM with ratios of 8.2 to 8.9, because the loop narrowed before the pull-in at the edge of the blind range ended. The reset value of 32 beats was chosen for this.
+The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.235e-4 for 16-QAM and 3.412e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.11 (-0.08 Rs about 0), and the worst QPSK ratio is 1.08 (-0.04 Rs about 0). The final ``W_EST`` lies within 0.0006 Rs of every offset. The applied loop's acquisition gear lasts 16 beats, because a shorter one narrows before the pull-in at the edge of the blind range has ended (capture analysis, Legal gain settings).
 
 Chirp
 -----
@@ -395,64 +401,64 @@ The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero off
      - BER from beat 128, down
    * - 16-QAM
      - 7
-     - 7 (4)
-     - 13 (9)
-     - 14 (6)
-     - 5.321e-04
-     - 5.177e-04
+     - 4 (4)
+     - 14 (9)
+     - 15 (15)
+     - 5.264e-04
+     - 5.282e-04
    * - 16-QAM
      - 8
-     - 17 (7)
-     - 21 (6)
-     - 15 (8)
-     - 5.231e-04
-     - 5.331e-04
+     - 16 (7)
+     - 17 (6)
+     - 16 (6)
+     - 5.212e-04
+     - 5.320e-04
    * - 16-QAM
      - 9
-     - 18 (5)
-     - 24 (3)
-     - 12 (11)
-     - 5.181e-04
-     - 5.128e-04
+     - 17 (5)
+     - 14 (3)
+     - 13 (11)
+     - 5.207e-04
+     - 5.119e-04
    * - 16-QAM
      - 10
-     - 9 (9)
-     - 13 (7)
-     - 9 (9)
-     - 4.830e-04
-     - 5.173e-04
+     - 8 (8)
+     - 11 (7)
+     - 12 (9)
+     - 4.772e-04
+     - 5.167e-04
    * - 16-QAM
      - 11
-     - 32 (8)
-     - 14 (11)
-     - 9 (6)
-     - 5.304e-04
-     - 5.228e-04
+     - 11 (8)
+     - 11 (11)
+     - 9 (4)
+     - 5.271e-04
+     - 5.158e-04
    * - 16-QAM
      - 12
-     - 13 (9)
-     - 14 (10)
-     - 13 (11)
-     - 5.249e-04
-     - 5.030e-04
+     - 12 (9)
+     - 12 (10)
+     - 12 (11)
+     - 5.213e-04
+     - 5.016e-04
    * - 16-QAM
      - 13
-     - 12 (9)
-     - 12 (6)
+     - 11 (11)
+     - 13 (6)
      - 17 (17)
-     - 5.294e-04
-     - 5.452e-04
+     - 5.234e-04
+     - 5.458e-04
    * - 16-QAM
      - 14
      - 12 (9)
-     - 11 (4)
-     - 10 (7)
-     - 5.210e-04
-     - 5.055e-04
+     - 12 (4)
+     - 12 (11)
+     - 5.161e-04
+     - 4.986e-04
 
 Every QPSK run stays at or below 4 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the last symbol by 0.0017 to 0.0027 Rs, which is the sweep between that symbol and the centre of the last beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 4.8e-4 and 5.5e-4 with the sweep and between 5.0e-4 and 5.3e-4 without it.
 
-The 16-QAM target is missed in 3 of the 16 swept runs: 21 symbols on seed 8 upwards and 24 on seed 9 upwards, ending in beats 8 and 34 after the clear, and 17 on seed 13 downwards, ending in beat 10463. The first two lie in the acquisition gears, where the unswept runs of the same seeds make 17 and 18 symbols and that of seed 11 makes 32, all by beat 32, so they come from the acquisition rather than from the sweep. The third lies in the tracking pair and is the only swept run above 11 symbols from beat 128 on. Its cause is not found. The earlier tracker, which applied an estimate eight beats old, missed the target in 3 sweeps with runs of 17 to 20 symbols ending in beats 20 to 40, on an earlier model.
+The 16-QAM target is missed by one symbol in 2 of the 16 swept runs: 17 symbols on seed 8 upwards, ending in beat 4 after the clear, and 17 on seed 13 downwards, ending in beat 10463. The first lies in the acquisition gears, where the unswept runs of seeds 8 and 9 make 16 and 17 symbols by beat 22, so it comes from the acquisition rather than from the sweep. The capture analysis (Gear change) shows that no loop does much better in the first beats after a clear. The second lies in the tracking pair and is the longest swept run from beat 128 on, followed by 15 symbols on seed 7 downwards, ending in beat 646. Its cause is not found. With the applied loop's earlier reset gears, from (1, 4) with a first gear of 32 beats, the acquisition runs of seeds 8 and 9 upwards reached 21 and 24 symbols.
 
 Burst build
 -----------
@@ -478,7 +484,7 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - 4,194,304
    * - 16-QAM
      - 8
-     - 1.769e-3
+     - 1.768e-3
      - 1.814e-3
      - 4,194,304
    * - QPSK
@@ -492,7 +498,7 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - 1.530e-3
      - 2,097,152
 
-The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. Both modulations meet the limit. The 16-QAM BER of the worse seed lies 11.6 % below it, and the two seeds differ by 1.0 %. Taking errors in events of three bits, one count of 4.2 M bits at 1.77e-3 has a relative standard deviation of about 2.0 %, so the margin is about six times the scatter expected of one count. With ``CTRL.RATE_SEED`` set the same bursts miss the limit (capture analysis), which is why the bit resets clear.
+The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. Both modulations meet the limit. The 16-QAM BER of the worse seed lies 11.6 % below it, and the two seeds differ by 0.9 %. Taking errors in events of three bits, one count of 4.2 M bits at 1.77e-3 has a relative standard deviation of about 2.0 %, so the margin is about six times the scatter expected of one count. With ``CTRL.RATE_SEED`` set the same bursts miss the limit (``acquisition_rate_seed``), which is why the bit resets clear.
 
 ``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (5.331e-4 for 16-QAM and 3.643e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.13 for 16-QAM (-0.20 Rs) and 1.11 for QPSK (+0.05 Rs).
 
@@ -626,4 +632,4 @@ No burst loses the carrier. The longest runs are 15 symbols for 16-QAM (seed 9 d
 Design review case
 ------------------
 
-For 16-QAM at L = 8 the continuous data path is held to the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset and gives 1.788e-3, which meets the limit by 10.6 %. The loss budget gives its parts. The four-pass look-ahead costs 8 % in BER against the decision-directed serial detector, and the tracker adds 4.2 %. The burst build has more margin (``acquisition``), because its tracking pair applies from the seed.
+For 16-QAM at L = 8 the continuous data path is held to the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset and gives 1.785e-3, which meets the limit by 10.8 %. The loss budget gives its parts. The four-pass look-ahead costs 8 % in BER against the decision-directed serial detector, and the tracker adds 4.0 %. The burst build has more margin (``acquisition``), because its tracking pair applies from the seed.

@@ -87,13 +87,14 @@ Every figure below was produced by the make target named beside it. The performa
 | `SNR_ref`, 16-QAM / QPSK | | 16.97 dB / 10.35 dB | `theory` |
 | genie-aided serial detector at L = 8, Es/N0 at BER 1e-3, 16-QAM / QPSK | | 17.18 dB / 10.10 dB | `genie` |
 | block look-ahead against the serial detector at BER 1e-3, L = 8, 16-QAM / QPSK | stated, no limit | 0.10 dB / -0.06 dB | `lookahead` |
-| estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.04 dB / 0.01 dB | `penalty` |
-| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.11 / 1.10 times | `capture` |
+| estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.02 dB / 0.01 dB | `penalty` |
+| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.11 / 1.08 times | `capture` |
 | capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.13 / 1.11 times | `burst_capture` |
-| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 24 (3 of 16 sweeps above 16) / 4 | `chirp` |
+| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 17 (2 of 16 sweeps above 16) / 4 | `chirp` |
 | 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | 15 / 4, carrier held in every burst | `burst_chirp` |
 | burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.75e-3 and 1.77e-3 / 1.53e-3 and 1.49e-3 | `acquisition` |
-| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.042 times the bypassed block | `review` |
+| the same bursts with `CTRL.RATE_SEED` set, 16-QAM / QPSK | stated, no limit | 6.73e-3 and 6.89e-3 / 2.36e-3 and 2.35e-3 | `acquisition_rate_seed` |
+| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.040 times the bypassed block | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build on the RTL before the tracker and detector redesign, none on the current RTL (`syn/README.rst`) | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2, on the RTL before the redesign | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed, the gate's isolation in a run of its own after its lemmas were added | `formal` |
@@ -112,7 +113,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 
 | issue | reason |
 | --- | --- |
-| 16-QAM chirp target missed (`chirp`) | longest run 24, 3 of 16 sweeps above 16. Two of the runs (21 and 24) end by beat 34 in the acquisition gears, where the unswept runs make up to 32 symbols as well, so they come from the acquisition rather than the sweep. The third (17, seed 13 downwards) ends in beat 10463 under the tracking pair, and its cause is not found |
+| 16-QAM chirp target missed (`chirp`) | longest run 17, 2 of 16 sweeps above 16. One run (seed 8 upwards) ends in beat 4 in the acquisition gears, where the unswept runs make up to 17 symbols as well, so it comes from the acquisition rather than the sweep. The other (seed 13 downwards) ends in beat 10463 under the tracking pair, and its cause is not found |
 | Verilator runs of the burst tests fixed for the report offset, the disable cut and the mid-burst register writes (`burst_back_to_back`, `burst_fifo_corners`, `burst_fifo_full`, `burst_gate_close_preamble`, `burst_open_lanes`, `burst_qpsk_offsets`, `burst_reset_mid`, `burst_reset_states`, `burst_ring_mix`, `burst_seed`, `burst_start_lanes`, `burst_disable_cut`, `burst_regs_midburst`) | they pass on the simulator since the fixes of rows R-12 to R-16 of `doc/design_review.rst`, and their Verilator runs, which also feed the coverage, have not been repeated since |
 | Verilator run of test `burst_saturated_roles` | it passes on the simulator since the preamble unit stands a clean polarization in for a clipped one, and the Verilator build of the burst testbench has not been run since |
 | rate seed when the gate opens far from the preamble start | with `CTRL.RATE_SEED` set both seeds come from the fit over the symbols 33 to 128 after the gate-opening symbol, which lie in part A only when the gate opens between 32 symbols before and 63 symbols after the first preamble symbol. Loud noise right ahead of a burst or a weak burst start can break that, and no test drives it. In the model runs of the burst targets the gate opened on preamble symbol 0 in every burst |
