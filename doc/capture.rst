@@ -215,7 +215,7 @@ The frequency noise of the applied ``w`` turns the MSDD reference in the same wa
 
 A single switch from the acquisition pair to a narrow tracking pair leaves the rate ``R`` with the noise of the acquisition pair. A rate error ``dR`` moves ``W`` by about ``dR / a`` before the narrow loop corrects it over hundreds of beats, so the switch itself makes a long burst of errors. The gears avoid this. Each gear lasts as long as all gears before it, which with the reset gains is four of its own time constants in the reference loop and two in the applied loop. Each state that a gear hands on then carries only that gear's noise before the next one halves the bandwidth again.
 
-The applied loop's gears follow the least-squares fit of a line to all measurements since the clear, which is the best estimate of a sweep of unknown frequency and rate from white measurement noise. The gains of that fit fall as about 4/n and 6/n² after n beats. (1, 3) matches them near beat 8, and each later doubling of n halves ``a`` and quarters ``b`` as a gear does, so ``GEAR_LEN`` 8 would follow the fit. The reset value of 16 keeps every gear one doubling longer than the fit, for the capture edge described under Legal gain settings. No loop does much better than the fit in the first beats after a clear. With the measurement noise of about 0.005 Rs per beat of 16-QAM at SNR_ref + 1 dB (see Detector tolerance), the fit's frequency has a standard deviation of 0.0042 Rs at beat 3 and 0.0032 Rs at beat 7, about half the detector's tolerance. The chirp figures of the performance chapter show what this costs.
+The applied loop's gears are modelled on the least-squares fit of a line to all measurements since the clear, which is the best estimate of a sweep of unknown frequency and rate from white measurement noise. The gains of that fit fall as about 4/n and 6/n² after n beats. The pair (1, 3) matches them near beat 8, and each later doubling of n halves ``a`` and quarters ``b`` as a gear does, so ``GEAR_LEN`` 8 would follow the fit. The reset value of 16 keeps every gear one doubling longer than the fit, for the capture edge described under Legal gain settings. No loop does much better than the fit in the first beats after a clear. With the measurement noise of about 0.005 Rs per beat of 16-QAM at SNR_ref + 1 dB (see Detector tolerance), the fit's frequency has a standard deviation of 0.0042 Rs at beat 3 and 0.0032 Rs at beat 7, about half the detector's tolerance. The chirp figures of the performance chapter show what this costs.
 
 Ramp rate
 ---------

@@ -10,7 +10,7 @@ Measurement
 
 The channel adds white Gaussian noise at the stated Es/N0 per symbol, a static offset, a linear sweep and Wiener phase noise. Both polarizations share the offset and the laser phase. The amplitude is 100 input LSB per constellation unit for 16-QAM and 250 for QPSK, so the outer 16-QAM points lie at 424 LSB. The driver leaves ``GAIN`` and ``APPLY_GAIN`` at their reset values, writes ``INIT_OFFSET`` and ``CTRL``, and then sends one beat on every clock. L is 8 unless a table says otherwise.
 
-A bit error is a differing bit of a compared nibble. Symbol 0 of the run is never compared, because it has no predecessor. The BER is counted from beat 128 on, which skips 6144 symbols per polarization (the first two gears of the reference loop and the first three of the applied loop). A run of symbol errors is counted on one polarization in symbol order, from beat 1 on, and a symbol is in error when any of its bits is.
+A bit error is a differing bit of a compared nibble. Symbol 0 of the run is never compared, because it has no predecessor. The BER is counted from beat 128 on, which skips 6144 symbols per polarization (the first two gears of the reference loop and the first four of the applied loop). A run of symbol errors is counted on one polarization in symbol order, from beat 1 on, and a symbol is in error when any of its bits is.
 
 The Es/N0 at BER 1e-3 is found by steps of 1 dB from a starting point until BER 1e-3 is bracketed, then two halvings of the bracket, and log-linear interpolation between the nearest points on either side. Every point of the bit-exact model counts about 3.1 million bits (8192 beats of 16-QAM or 16384 beats of QPSK). Every point of the serial model counts about one million bits (2^18 symbols of 16-QAM or 2^19 of QPSK).
 
@@ -46,7 +46,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - tracker penalty at BER 1e-3, 16-QAM
      - 0.5 dB
-     - worst 0.04 dB (L = 8)
+     - worst 0.02 dB (L = 8)
      - ``penalty``
      - 3.1 M per point
      - met
@@ -64,16 +64,16 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - static offset within ±0.12 Rs of ``INIT_OFFSET``, QPSK
      - 2 times the zero-offset BER
-     - worst 1.10 times
+     - worst 1.08 times
      - ``capture``
      - 3.1 M per offset
      - met
    * - 80 GHz/µs sweep, 16-QAM
      - no run above 16 symbols
-     - longest run 24 symbols, 3 of 16 sweeps above 16
+     - longest run 17 symbols, 2 of 16 sweeps above 16
      - ``chirp``
      - 8.4 M per run
-     - missed by 8 symbols
+     - missed by 1 symbol
    * - 80 GHz/µs sweep, QPSK
      - no run above 16 symbols
      - longest run 4 symbols
@@ -82,7 +82,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3
-     - 1.788e-3, 1.042 times the bypassed block
+     - 1.785e-3, 1.040 times the bypassed block
      - ``review``
      - 3.1 M
      - met
@@ -135,7 +135,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-Two targets are missed. ``chirp`` makes 16-QAM runs of 21, 24 and 17 symbols against the limit of 16 in 3 of 16 sweeps, two of them in the first 34 beats after the clear. In ``burst_chirp`` the rate seed of two half-window means is too noisy, and the tracker loses the carrier in 3 of 8 16-QAM bursts and in 7 of 8 QPSK bursts. Every other target with a limit is met. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+Two targets are missed. ``chirp`` makes 16-QAM runs of 17 symbols against the limit of 16 in 2 of 16 sweeps, one in beat 4 after the clear and one in beat 10463. In ``burst_chirp`` the rate seed of two half-window means is too noisy, and the tracker loses the carrier in 3 of 8 16-QAM bursts and in 7 of 8 QPSK bursts. Every other target with a limit is met. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -177,8 +177,8 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
      - 8
      - 17.39 dB
      - 17.49 dB
-     - 17.53 dB
-     - 0.04 dB
+     - 17.51 dB
+     - 0.02 dB
      - 0.10 dB
    * - QPSK
      - 1
@@ -191,7 +191,7 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
      - 2
      - 11.55 dB
      - 11.24 dB
-     - 11.24 dB
+     - 11.25 dB
      - 0.00 dB
      - -0.31 dB
    * - QPSK
@@ -211,7 +211,7 @@ The table gives the Es/N0 at BER 1e-3 of three detectors at zero offset and carr
 
 The differences are taken before rounding, so a difference can disagree with the rounded columns by 0.01 dB.
 
-The tracker penalty is the frequency noise of the applied ``w``, which turns the MSDD reference. The applied loop's gears reach (8, 18) at beat 2048 and the tracking pair (9, 19) at beat 4096, and the BER counted from beat 128 includes the gears from (4, 10) on. QPSK has no sub-point decision and pays almost nothing.
+The tracker penalty is the frequency noise of the applied ``w``, which turns the MSDD reference. The applied loop's gears reach (8, 17) at beat 1024 and the tracking pair (9, 19) at beat 2048, and the BER counted from beat 128 includes the gears from (5, 11) on. QPSK has no sub-point decision and pays almost nothing.
 
 Look-ahead penalty
 ~~~~~~~~~~~~~~~~~~
@@ -266,11 +266,11 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
      - 1.480e-3
      - ``penalty``, ``genie``
    * - tracking at zero offset
-     - frequency noise of the applied loop, gears from (4, 10) on
-     - 17.53 dB
-     - 1.788e-3
+     - frequency noise of the applied loop, gears from (5, 11) on
+     - 17.51 dB
+     - 1.785e-3
      - 10.64 dB
-     - 1.477e-3
+     - 1.479e-3
      - ``penalty``, ``review``, ``genie``
    * - burst payload after the preamble
      - seed error of each burst and frequency noise of the tracking pair, which applies from the seed
@@ -282,7 +282,7 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
 
 The genie takes the quadrant step of symbol ``k`` against the true quadrant of symbol ``k-1``, while every decision-directed detector takes it against a decision, which doubles the quadrant errors as in the known-carrier chain. This is why the QPSK genie lies below the known-carrier chain, and it is the whole gap between the genie and the serial detector for QPSK, which has no sub-point to decide.
 
-The tracker's share is the tracking line over the bypassed line on the same symbols. For 16-QAM it is 1.042 at ``SNR_ref`` (``review``), and ``review`` meets the limit of 2e-3 with 1.788e-3, 10.6 % below it. For QPSK it is 0.998 (``genie``), within the scatter of one count. ``review`` counts one seed only, and no target repeats its point on other seeds. Taking errors in events of three bits, as ``theory`` does, one count of 3.1 M bits at 1.8e-3 has a relative standard deviation of about 2.3 %, so the margin of ``review`` is about 4.5 times the scatter expected of one count.
+The tracker's share is the tracking line over the bypassed line on the same symbols. For 16-QAM it is 1.040 at ``SNR_ref`` (``review``), and ``review`` meets the limit of 2e-3 with 1.785e-3, 10.8 % below it. For QPSK it is 0.999 (``genie``), within the scatter of one count. ``review`` counts one seed only, and no target repeats its point on other seeds. Taking errors in events of three bits, as ``theory`` does, one count of 3.1 M bits at 1.8e-3 has a relative standard deviation of about 2.3 %, so the margin of ``review`` is about 4.7 times the scatter expected of one count.
 
 The burst line is measured with other bursts, offsets and ``GAIN`` than the lines above it (see the burst section), so it gives the BER at ``SNR_ref`` alone. Its 16-QAM BER lies between the bypassed and the tracking lines, because its tracking pair applies from the seed while the continuous count from beat 128 includes wider gears.
 
@@ -376,7 +376,7 @@ Under the earlier tracker the specified detector made runs above 16 symbols in t
 Capture
 -------
 
-The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.341e-4 for 16-QAM and 3.412e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.11 (-0.08 Rs about 0), and the worst QPSK ratio is 1.10 (-0.04 Rs about 0). The final ``W_EST`` lies within 0.0006 Rs of every offset. On an earlier model, with the applied loop's first gear shortened to 16 beats, the offsets of ±0.12 Rs about 0 and -0.12 and +0.12 Rs about 0.3 failed for 16-QAM with ratios of 8.2 to 8.9, because the loop narrowed before the pull-in at the edge of the blind range ended. The reset value of 32 beats was chosen for this.
+The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.235e-4 for 16-QAM and 3.412e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.11 (-0.08 Rs about 0), and the worst QPSK ratio is 1.08 (-0.04 Rs about 0). The final ``W_EST`` lies within 0.0006 Rs of every offset. With the applied loop's gears stepping from beat 10 instead of 16, the offsets of -0.12 Rs about 0 and +0.12 Rs about 0.3 failed for 16-QAM with ratios of 8.03 and 2.10, because the loop narrowed before the pull-in at the edge of the blind range ended. The reset ``GEAR_LEN`` of 16 beats was chosen for this.
 
 Chirp
 -----
@@ -395,64 +395,68 @@ The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero off
      - BER from beat 128, down
    * - 16-QAM
      - 7
-     - 7 (4)
-     - 13 (9)
-     - 14 (6)
-     - 5.321e-04
-     - 5.177e-04
+     - 4 (4)
+     - 14 (9)
+     - 15 (15)
+     - 5.264e-04
+     - 5.282e-04
    * - 16-QAM
      - 8
-     - 17 (7)
-     - 21 (6)
-     - 15 (8)
-     - 5.231e-04
-     - 5.331e-04
+     - 16 (7)
+     - 17 (6)
+     - 16 (6)
+     - 5.212e-04
+     - 5.320e-04
    * - 16-QAM
      - 9
-     - 18 (5)
-     - 24 (3)
-     - 12 (11)
-     - 5.181e-04
-     - 5.128e-04
+     - 17 (5)
+     - 14 (3)
+     - 13 (11)
+     - 5.207e-04
+     - 5.119e-04
    * - 16-QAM
      - 10
-     - 9 (9)
-     - 13 (7)
-     - 9 (9)
-     - 4.830e-04
-     - 5.173e-04
+     - 8 (8)
+     - 11 (7)
+     - 12 (9)
+     - 4.772e-04
+     - 5.167e-04
    * - 16-QAM
      - 11
-     - 32 (8)
-     - 14 (11)
-     - 9 (6)
-     - 5.304e-04
-     - 5.228e-04
+     - 11 (8)
+     - 11 (11)
+     - 9 (4)
+     - 5.271e-04
+     - 5.158e-04
    * - 16-QAM
      - 12
-     - 13 (9)
-     - 14 (10)
-     - 13 (11)
-     - 5.249e-04
-     - 5.030e-04
+     - 12 (9)
+     - 12 (10)
+     - 12 (11)
+     - 5.213e-04
+     - 5.016e-04
    * - 16-QAM
      - 13
-     - 12 (9)
-     - 12 (6)
+     - 11 (11)
+     - 13 (6)
      - 17 (17)
-     - 5.294e-04
-     - 5.452e-04
+     - 5.234e-04
+     - 5.458e-04
    * - 16-QAM
      - 14
      - 12 (9)
-     - 11 (4)
-     - 10 (7)
-     - 5.210e-04
-     - 5.055e-04
+     - 12 (4)
+     - 12 (11)
+     - 5.161e-04
+     - 4.986e-04
 
 Every QPSK run stays at or below 4 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the last symbol by 0.0017 to 0.0027 Rs, which is the sweep between that symbol and the centre of the last beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 4.8e-4 and 5.5e-4 with the sweep and between 5.0e-4 and 5.3e-4 without it.
 
-The 16-QAM target is missed in 3 of the 16 swept runs: 21 symbols on seed 8 upwards and 24 on seed 9 upwards, ending in beats 8 and 34 after the clear, and 17 on seed 13 downwards, ending in beat 10463. The first two lie in the acquisition gears, where the unswept runs of the same seeds make 17 and 18 symbols and that of seed 11 makes 32, all by beat 32, so they come from the acquisition rather than from the sweep. The third lies in the tracking pair and is the only swept run above 11 symbols from beat 128 on. Its cause is not found. The earlier tracker, which applied an estimate eight beats old, missed the target in 3 sweeps with runs of 17 to 20 symbols ending in beats 20 to 40, on an earlier model.
+The 16-QAM target is missed in 2 of the 16 swept runs, each by one symbol: 17 symbols on seed 8 upwards, ending in beat 4 after the clear, and 17 on seed 13 downwards, ending in beat 10463. With the earlier reset value of ``APPLY_GAIN`` (0x0201_3941, (1, 4) with ``GEAR_LEN`` 32), ``chirp`` made runs of 21 (seed 8 up, beat 8), 24 (seed 9 up, beat 34) and 17 (seed 13 down, beat 10463), and the run of seed 11 without the sweep made 32 symbols by beat 32.
+
+In 50 runs of the perf driver with the tracker bypassed, no offset and no sweep (seeds 7 to 56, 300 beats), no run from beat 1 exceeds 4 symbols, so the detector's start-up makes no long run. The runs of the first beats come from the applied frequency, which in traces of the model errs by 0.006 to 0.017 Rs on the beats that end them, while the loop learns the sweep's rate from measurements with a noise of about 0.005 Rs per beat (see the capture analysis, Gear change). Whether a sweep exceeds 16 symbols there depends on its noise, and the eight seeds of ``chirp`` are a small sample of it. A study with the perf driver, which no make target repeats, ran seeds 7 to 806 for 160 beats in both directions. A run above 16 symbols came up in 24.1 % of the 1,600 sweeps with the earlier reset value and in 16.3 % with the present one. A scratch copy of the model with a floating-point least-squares line fit over all measurements since the clear in place of the applied loop came up with one in 12.3 % of 800 sweeps (seeds 7 to 406). The fit is the best estimate of a line of unknown frequency and rate from these measurements, so no choice of gains meets the limit from the first symbol. That needs a less noisy measurement in the first beats or a detector that tolerates a larger residual.
+
+The run of 17 symbols on seed 13 downwards lies on lanes 30 to 46 of polarization 1, where 15 of the 17 symbols are on the middle ring, and the applied frequency is 4.5e-4 Rs from the channel's there. The run without the sweep on the same seed, with the same noise and about the same residual, decodes that beat without error, and the sweep upwards makes 3 errors there. The run comes from the detector's sub-point decisions on a long stretch of middle-ring symbols, which the carrier phase at that point tips one way or the other, and not from the tracker.
 
 Burst build
 -----------
@@ -626,4 +630,4 @@ The tracker loses the carrier in 3 of 8 16-QAM bursts (seed 9 in both directions
 Design review case
 ------------------
 
-For 16-QAM at L = 8 the continuous data path is held to the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset and gives 1.788e-3, which meets the limit by 10.6 %. The loss budget gives its parts. The four-pass look-ahead costs 8 % in BER against the decision-directed serial detector, and the tracker adds 4.2 %. The burst build has more margin (``acquisition``), because its tracking pair applies from the seed.
+For 16-QAM at L = 8 the continuous data path is held to the burst payload limit of 2e-3 at ``SNR_ref``, before any burst acquisition loss. ``review`` measures this case with the tracker running at zero offset and gives 1.785e-3, which meets the limit by 10.8 %. The loss budget gives its parts. The four-pass look-ahead costs 8 % in BER against the decision-directed serial detector, and the tracker adds 4.0 %. The burst build has more margin (``acquisition``), because its tracking pair applies from the seed.

@@ -87,13 +87,13 @@ Every figure below was produced by the make target named beside it. The performa
 | `SNR_ref`, 16-QAM / QPSK | | 16.97 dB / 10.35 dB | `theory` |
 | genie-aided serial detector at L = 8, Es/N0 at BER 1e-3, 16-QAM / QPSK | | 17.18 dB / 10.10 dB | `genie` |
 | block look-ahead against the serial detector at BER 1e-3, L = 8, 16-QAM / QPSK | stated, no limit | 0.10 dB / -0.06 dB | `lookahead` |
-| estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.04 dB / 0.01 dB | `penalty` |
-| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.11 / 1.10 times | `capture` |
+| estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.02 dB / 0.01 dB | `penalty` |
+| capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.11 / 1.08 times | `capture` |
 | capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.06 / 1.16 times | `burst_capture` |
-| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 24 (3 of 16 sweeps above 16) / 4 | `chirp` |
+| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 17 (2 of 16 sweeps above 16) / 4 | `chirp` |
 | 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | carrier lost in 3 / 7 of 8 bursts | `burst_chirp` |
 | burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.73e-3 and 1.77e-3 / 1.51e-3 and 1.48e-3 | `acquisition` |
-| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.042 times the bypassed block | `review` |
+| 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.040 times the bypassed block | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build on the RTL before the tracker and detector redesign, none on the current RTL (`syn/README.rst`) | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2, on the RTL before the redesign | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed, the gate's isolation in a run of its own after its lemmas were added | `formal` |
@@ -112,7 +112,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 
 | issue | reason |
 | --- | --- |
-| 16-QAM chirp target missed (`chirp`) | longest run 24, 3 of 16 sweeps above 16. Two of the runs (21 and 24) end by beat 34 in the acquisition gears, where the unswept runs make up to 32 symbols as well, so they come from the acquisition rather than the sweep. The third (17, seed 13 downwards) ends in beat 10463 under the tracking pair, and its cause is not found |
+| 16-QAM chirp target missed (`chirp`) | longest run 17, 2 of 16 sweeps above 16. The run on seed 8 upwards ends in beat 4, while the applied loop learns the sweep's rate from measurements with a noise of about 0.005 Rs per beat. In a model study of 1,600 sweeps of 160 beats, 16 % made a run above 16 with the reset gains and 12 % with a least-squares line fit in place of the applied loop, so no choice of gains meets the limit from the first symbol (`doc/performance.rst`, Chirp). The run on seed 13 downwards ends in beat 10463 under the tracking pair, on a stretch of 15 middle-ring symbols in 17, and comes from the detector's sub-point decisions, not from the tracker |
 | burst chirp target missed (`burst_chirp`) | the rate seed from two half-window means of part A is too noisy, so the tracker loses the carrier in 3 of 8 16-QAM and 7 of 8 QPSK bursts, and the 16-QAM bursts that hold it keep runs of at most 10 symbols. A quadratic fit to the part-A phase held every burst in a model study and is not built |
 | report offset of short noise-free bursts (tests `burst_back_to_back`, `burst_fifo_corners`, `burst_fifo_full`, `burst_gate_close_preamble`, `burst_open_lanes`, `burst_qpsk_offsets`, `burst_reset_mid`, `burst_reset_states`, `burst_ring_mix`, `burst_seed`, `burst_start_lanes`) | the report's offset, and `W_EST` in the payload, miss the channel's static offset by 0.001 to 0.004 Rs against the testbenches' 0.001 Rs. The model gives the same values, so RTL and model agree. The applied loop starts every burst from the seed in its tracking pair (8, 17), and the cause of the larger error than before the redesign is not found. Data and the other report fields match the model |
 | test `burst_disable_cut` | the second burst after a disable that cut the first delivers no payload and is not counted (`BURST_COUNT` 1, expected 2), and one `W_EST` read differs from the model (0x0007f28d against 0x0008273d). The cause is not found |
