@@ -141,7 +141,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-One target is missed. ``chirp`` makes 16-QAM runs of 17 symbols against the limit of 16 in 2 of 16 sweeps, one of them in the first 4 beats after the clear. Every other target with a limit is met. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+One target is missed. ``chirp`` makes 16-QAM runs of 17 symbols against the limit of 16 in 2 of 16 sweeps, one in beat 4 after the clear and one in beat 10463. Every other target with a limit is met. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -458,7 +458,11 @@ The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero off
 
 Every QPSK run stays at or below 4 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the last symbol by 0.0017 to 0.0027 Rs, which is the sweep between that symbol and the centre of the last beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 4.8e-4 and 5.5e-4 with the sweep and between 5.0e-4 and 5.3e-4 without it.
 
-The 16-QAM target is missed by one symbol in 2 of the 16 swept runs: 17 symbols on seed 8 upwards, ending in beat 4 after the clear, and 17 on seed 13 downwards, ending in beat 10463. The first lies in the acquisition gears, where the unswept runs of seeds 8 and 9 make 16 and 17 symbols by beat 22, so it comes from the acquisition rather than from the sweep. The capture analysis (Gear change) shows that no loop does much better in the first beats after a clear. The second lies in the tracking pair and is the longest swept run from beat 128 on, followed by 15 symbols on seed 7 downwards, ending in beat 646. Its cause is not found. With the applied loop's earlier reset gears, from (1, 4) with a first gear of 32 beats, the acquisition runs of seeds 8 and 9 upwards reached 21 and 24 symbols.
+The 16-QAM target is missed in 2 of the 16 swept runs, each by one symbol: 17 symbols on seed 8 upwards, ending in beat 4 after the clear, and 17 on seed 13 downwards, ending in beat 10463. With the earlier reset value of ``APPLY_GAIN`` (0x0201_3941, (1, 4) with ``GEAR_LEN`` 32), ``chirp`` made runs of 21 (seed 8 up, beat 8), 24 (seed 9 up, beat 34) and 17 (seed 13 down, beat 10463), and the run of seed 11 without the sweep made 32 symbols by beat 32.
+
+In 50 runs of the perf driver with the tracker bypassed, no offset and no sweep (seeds 7 to 56, 300 beats), no run from beat 1 exceeds 4 symbols, so the detector's start-up makes no long run. The runs of the first beats come from the applied frequency, which in traces of the model errs by 0.006 to 0.017 Rs on the beats that end them, while the loop learns the sweep's rate from measurements with a noise of about 0.005 Rs per beat (see the capture analysis, Gear change). Whether a sweep exceeds 16 symbols there depends on its noise, and the eight seeds of ``chirp`` are a small sample of it. A study with the perf driver, which no make target repeats, ran seeds 7 to 806 for 160 beats in both directions. A run above 16 symbols came up in 24.1 % of the 1,600 sweeps with the earlier reset value and in 16.3 % with the present one. A scratch copy of the model with a floating-point least-squares line fit over all measurements since the clear in place of the applied loop came up with one in 12.3 % of 800 sweeps (seeds 7 to 406). The fit is the best estimate of a line of unknown frequency and rate from these measurements, so no choice of gains meets the limit from the first symbol. That needs a less noisy measurement in the first beats or a detector that tolerates a larger residual.
+
+The run of 17 symbols on seed 13 downwards lies on lanes 30 to 46 of polarization 1, where 15 of the 17 symbols are on the middle ring, and the applied frequency is 4.5e-4 Rs from the channel's there. The run without the sweep on the same seed, with the same noise and about the same residual, decodes that beat without error, and the sweep upwards makes 3 errors there. The run comes from the detector's sub-point decisions on a long stretch of middle-ring symbols, which the carrier phase at that point tips one way or the other, and not from the tracker.
 
 Burst build
 -----------
