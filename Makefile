@@ -66,13 +66,15 @@ COV_FLAGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
 # takes JOBS slots of its own otherwise. The scripts of the steps take slots the same way.
 sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
-# A top-level test binary holds up to 5 GB while it verilates and compiles, and each compiler
-# takes up to 3 GB at 48 lanes, so the builds take one lock in turn, with three compilers, to
-# keep the CI steps that run beside them within the machine's memory.
-VL_BUILD_JOBS ?= 3
+# Verilation and the C++ compile are separate steps. The compile is a sub-make that takes its
+# compilers from the job slots, and VL_GROUPS sets how many files Verilator packs the generated
+# code into: at 48 lanes its default of one file per compiler made each compiler take up to 3 GB.
+# Verilating a top-level testbench takes up to 5 GB, so those two take one lock in turn.
+VL_GROUPS ?= 32
+VL_LOCKED := top burst
 VL_LOCK = flock $(BUILD)/verilator.lock
-VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
-  -CFLAGS -O0 --build-jobs $(VL_BUILD_JOBS) $(COV_FLAGS)
+VERILATE := verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
+  -CFLAGS -O0 --output-groups $(VL_GROUPS) $(COV_FLAGS)
 
 .DELETE_ON_ERROR:
 .PHONY: all tools lint elab nomul test plan sim-builds mutants-draw mutants clean coverage
@@ -165,8 +167,14 @@ define verilator_build
 $(BUILD)/vl/$(1)/V$$($(1)_TOP): $$(RTL_SRC) $$(DV_SRC) $$(COV_SOURCES) $(BUILD)/vl/libmodel.a
 	@mkdir -p $$(@D)
 	rm -f $$@
-	$(VL_LOCK) $$(VERILATOR_BUILD) -f $$($(1)_VL_F) $$(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a -LDFLAGS -lm --top-module $$($(1)_TOP) \
-	  -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+	@echo "verilate $(1) started $$$$(date +%T)"
+	@$(if $(filter $(1),$(VL_LOCKED)),$(VL_LOCK)) $$(VERILATE) -f $$($(1)_VL_F) $$(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a \
+	  -LDFLAGS -lm --top-module $$($(1)_TOP) -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 \
+	  || { tail -40 $$(@D)/build.log; exit 1; }
+	@echo "compile $(1) started $$$$(date +%T)"
+	@$$(MAKE) --no-print-directory $$(sub_jobs) -C $$(@D) -f V$$($(1)_TOP).mk >> $$(@D)/build.log 2>&1 \
+	  || { tail -40 $$(@D)/build.log; exit 1; }
+	@echo "build $(1) done $$$$(date +%T)"
 endef
 $(foreach suite,$(SUITES),$(eval $(call verilator_build,$(suite))))
 
