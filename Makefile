@@ -219,11 +219,33 @@ $(BUILD)/test/plan.tsv: Makefile tools/tools.mk $(foreach suite,$(SUITES),$($(su
 
 plan: $(BUILD)/test/plan.tsv
 
-test: tools $(BUILD)/test/plan.tsv
-	-@$(MAKE) --no-print-directory -k $(sub_jobs) sim-builds
-	@rm -rf $(BUILD)/test/coverage
-	@mkdir -p $(BUILD)/test/coverage
-	scripts/run_tests.sh $(BUILD)/test/plan.tsv dv/known_failures.txt $(BUILD)/test/logs
+# The runs go in groups of one make job each. The group of a suite builds its Verilator binary and
+# runs on it, and the group "other" holds the model self-test, the performance targets and the
+# simulator runs, which need no long build. A failed build fails only the runs of its group, and
+# test reports every run of the plan at the end.
+TEST_GROUPS := top burst other cfo msdd pream
+TEST_LOGS := $(BUILD)/test/logs
+group_builds = $(if $(filter other,$(1)),$(BUILD)/model/selftest $(PERF_DRIVER),$(BUILD)/vl/$(1)/V$($(1)_TOP))
+
+$(BUILD)/test/groups/%.tsv: $(BUILD)/test/plan.tsv
+	@mkdir -p $(@D)
+	@awk -F'\t' -v group=$* '{ split($$1, name, "."); \
+	  if ((name[2] == "verilator" ? name[1] : "other") == group) print }' $< > $@
+
+.PHONY: test-start $(addprefix test-,$(TEST_GROUPS))
+
+test-start:
+	@rm -rf $(TEST_LOGS) $(BUILD)/test/coverage
+	@mkdir -p $(TEST_LOGS) $(BUILD)/test/coverage
+
+$(addprefix test-,$(filter-out other,$(TEST_GROUPS))): $(BUILD)/vl/libmodel.a
+
+$(addprefix test-,$(TEST_GROUPS)): test-%: tools $(BUILD)/test/groups/%.tsv | test-start
+	-@$(MAKE) --no-print-directory $(sub_jobs) $(call group_builds,$*)
+	@scripts/run_tests.sh --runs-only $(BUILD)/test/groups/$*.tsv dv/known_failures.txt $(TEST_LOGS)
+
+test: tools $(BUILD)/test/plan.tsv $(addprefix test-,$(TEST_GROUPS))
+	@scripts/run_tests.sh --report-only $(BUILD)/test/plan.tsv dv/known_failures.txt $(TEST_LOGS)
 
 # formal proofs at LANES = 4, one .sby file each, any result but a pass fails
 

@@ -1,6 +1,13 @@
 #!/usr/bin/env bash
 set -uo pipefail
 
+# --runs-only leaves the report to a later --report-only call on the whole plan, so that groups
+# of runs can share one log folder
+mode=all
+if [[ ${1:-} == --runs-only || ${1:-} == --report-only ]]; then
+  mode=${1#--}
+  shift
+fi
 plan=$1
 known_file=$2
 log_dir=$3
@@ -9,7 +16,9 @@ limit=${TEST_TIMEOUT:-600}
 
 [[ -s $plan ]] || { echo "error: no test plan in $plan" >&2; exit 2; }
 [[ -f $known_file ]] || { echo "error: missing $known_file" >&2; exit 2; }
-rm -rf "$log_dir"
+if [[ $mode == all ]]; then
+  rm -rf "$log_dir"
+fi
 mkdir -p "$log_dir"
 
 # under a parallel make that runs several steps side by side, every run but the one on this
@@ -97,12 +106,15 @@ while IFS=$'\t' read -r run expected command; do
   [[ -z $run ]] && continue
   [[ -n $command ]] || { echo "error: bad plan line for $run" >&2; exit 2; }
   runs+=("$run")
+  [[ $mode != report-only ]] || continue
+  rm -f "$log_dir/$run.result"
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
   take_slot
   run_one "$run" "$expected" "$command" "$token" &
   [[ -n $token || -z $slots ]] || own_run=$!
 done <"$plan"
 wait
+[[ $mode != runs-only ]] || exit 0
 
 passed=0
 failed=0
