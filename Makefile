@@ -223,7 +223,7 @@ plan: $(BUILD)/test/plan.tsv
 # runs on it, and the group "other" holds the model self-test, the performance targets and the
 # simulator runs, which need no long build. A failed build fails only the runs of its group, and
 # test reports every run of the plan at the end.
-TEST_GROUPS := top burst other cfo msdd pream
+TEST_GROUPS := burst top other cfo msdd pream
 TEST_LOGS := $(BUILD)/test/logs
 group_builds = $(if $(filter other,$(1)),$(BUILD)/model/selftest $(PERF_DRIVER),$(BUILD)/vl/$(1)/V$($(1)_TOP))
 

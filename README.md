@@ -72,10 +72,10 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
 The test command, which CI runs, is
 
 ```
-make -k -j$(nproc) lint test elab formal mutants coverage
+make -k -j$(nproc) test lint formal elab mutants coverage
 ```
 
-The steps run side by side and share the job slots of `-j`, and `coverage` starts when `test` has finished. Without `-j` they run one after another.
+The steps run side by side and share the job slots of `-j`. Make hands out free slots to the goals in the order given, so `test` comes first and its Verilator builds, which lie on the longest path, start at once. `coverage` starts when `test` has finished. Without `-j` the steps run one after another.
 
 `make lint` runs Verilator `-Wall` and slang on both builds at 48 and 4 lanes. `make test` builds the model self-test and runs every unit and top-level test of both builds on the simulator and on Verilator, with assertions and the formal checkers bound, once per suite from a random start state, runs the performance targets that have a stated limit on the bit-exact model, and closes with a line `N passed, N failed`. `make elab` runs the synthesis lint of both builds for latches, loops and undriven or multiply driven nets, and checks that no multiplier, divider or modulo cell is inferred. `make formal` runs the proofs of `doc/verification/formal.rst`. `make mutants` plants each deliberate fault of `dv/mutants/table.rst` in a copy of the RTL and runs its catching test or proof. `make coverage` merges the line, branch and cover-point counts that the Verilator runs of `make test` write and fails below the targets of `doc/verification/plan.rst`. `make synth` (both builds at full size) and `make perf` (every performance target) run outside CI. The performance models need Python 3 with NumPy and SciPy, which `.ci/run` installs. The tools each step uses are listed in `tools/README.rst`.
 ## Measured results
