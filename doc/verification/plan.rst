@@ -282,11 +282,15 @@ The coverage counters and the cover code make every Verilator run slower. On the
 CI run time
 -----------
 
-``.ci/run`` runs the six CI steps in one make with ``-j`` set to the number of cores, so lint, the elaboration checks, the tests, the proofs and the mutants start together. They share the job slots of that make. Lint and the elaboration checks are one job per build and lane count, the proofs and the Verilator builds are jobs of sub-makes that join the same slots, and the test runner, the mutant runner and the performance targets take a slot of the make for every run beyond their own. ``coverage`` starts when ``test`` has finished, because it reads the coverage files of the test runs. A failing step fails the make, and ``-k`` lets the other steps finish first. Without ``-j`` the steps run one after another as before, each with ``JOBS`` runs side by side.
+``.ci/run`` runs the six CI steps in one make with ``-j`` set to the number of cores. ``test`` is the first goal, because make hands out free job slots to the goals in the order given and the Verilator builds of ``test`` lie on the longest path. The steps share the job slots: lint and the elaboration checks are one job per build and lane count, the proofs and the Verilator compiles are jobs of sub-makes that join the same slots, and the test runner, the mutant runner and the performance targets take a slot for every run beyond their own. ``coverage`` starts when ``test`` has finished, because it reads the coverage files of the test runs.
 
-Each Verilator binary is built once per suite, and every test of the suite runs on it. The simulator compiles the design in every run (``tools/README.rst``). A performance target runs its independent points side by side, the offsets of ``capture`` and ``burst_capture``, the seeds and sweeps of ``chirp``, ``acquisition`` and ``burst_chirp``, and the two modulations of ``penalty``, whose threshold searches depend on their own earlier points. The points are printed in the order of a sequential run, and since every point has a fixed seed the output must be the same.
+``make test`` runs the plan in groups, one make job each. The group of a suite (``burst``, ``top``, ``cfo``, ``msdd``, ``pream``) builds the Verilator binary of that suite and then runs its Verilator runs on it. The group ``other`` holds the model self-test, the performance targets and every simulator run, none of which needs a long build, so they go on while the binaries build. A failed build fails the runs of its own group only. The last step of ``make test`` reports every run of the plan in plan order. ``make coverage`` uses the same binaries and coverage files and builds or runs nothing more when ``make test`` has passed in the same ``BUILD``.
 
-The Verilator builds of the test binaries take one lock in turn. A top-level binary holds up to 5 GB while it is verilated and compiled, with three compilers (``VL_BUILD_JOBS``) of up to 3 GB each, and two such builds beside the other steps ran the development machine out of memory. The lint runs stay outside the lock, because a lint of the burst build at 48 lanes took over 13 minutes on the loaded machine and held every build behind it. The builds therefore run one after another, which lengthens the run by the build time of the other binaries.
+A Verilator binary is built in two steps. Verilator writes the C++ code, and a sub-make compiles it with compilers taken from the job slots. Verilator packs its files into at most ``VL_GROUPS`` (32) compile units of each kind, where its default is one unit per compiler. With that default and three compilers, each compiler of a 48-lane testbench took up to 3 GB. The verilation of the top-level or burst testbench takes up to 5 GB, so these two take one lock in turn (``build/verilator.lock``), while the verilation of a unit testbench took 0.4 to 0.7 GB (``cfo``, ``pream``) and does not wait. The burst group comes first, because its build and its runs take longest.
+
+The simulator runs on one thread per run, since the runs already go side by side on every core. On the loaded development machine the ``smoke`` test of the top-level testbench took 9 to 10 s of CPU time and 0.4 to 0.5 GB with one thread, and 22 s and 0.9 GB with the simulator's default thread count, at a longer wall time. The pream unit suite took 8.2 s against 11.8 to 16.5 s of CPU time.
+
+A performance target runs its independent points side by side, the offsets of ``capture`` and ``burst_capture``, the seeds and sweeps of ``chirp``, ``acquisition`` and ``burst_chirp``, and the two modulations of ``penalty``, whose threshold searches depend on their own earlier points. The points are printed in the order of a sequential run, and since every point has a fixed seed the output must be the same.
 
 The times below were taken on the development machine of 8 cores and 24 GB, shared with other jobs that held the load average between 9 and 35 and at times left less than 1 GB of memory free. They are wall times unless stated, and they grow with the load, so they compare a step with itself on the same machine rather than give the time on a free one.
 
@@ -326,4 +330,31 @@ The times below were taken on the development machine of 8 cores and 24 GB, shar
 
 The burst runs had the isolation checkers bound, those 2 at a time with an earlier form of the gate's checker that read the gate's own copies of its flags. In the run one at a time ``burst_ring_subsets`` reached the runner's limit of 600 s after its first line of output, and it passed in 96 s when repeated alone, so a load like this one can push a run past that limit. The performance outputs were compared line by line with those of the sequential code of the same model, all but the line that gives the elapsed time. The sequential ``penalty`` run was stopped before it finished, and the thresholds of the parallel one were compared with the table of ``doc/performance.rst`` only.
 
-The whole of ``.ci/run`` was not run to its end in the new schedule here, and neither was the old schedule, because at that load the Verilator builds of the test step alone take most of an hour. The 8-core total is therefore an estimate. The earlier clean runs on 8 cores took 1,434 s and 2,518 s with the steps one after another. In the new schedule the steps overlap, so the run takes about the longer of the chain of ``test`` and ``coverage`` and the CPU time of all steps divided by 8. Both are below the sum of the steps. The performance targets, which ran longest in ``test`` here (``capture`` took 1,021 s one point after another against 506 s for the longest simulation), now spread their points over the free slots. The specification's 30 minutes is expected to hold, but only the next clean run of ``.ci/run``, which prints the time of its steps, can confirm it.
+A clean ``.ci/run`` of commit 9272c8e, the schedule before the changes above, was stopped after 56 minutes on the development machine at a load average of 35 to 60 from other jobs, which gave it about one core on average (2,956 s of CPU time in its last 50 minutes). Every step but ``test`` had started within the first minute, while ``test`` waited 20 minutes for a job slot. The results are below. Times are minutes and seconds of wall time from the start of the make, at that load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - start and end
+     - result
+   * - ``elab``
+     - 0:00 to 11:13
+     - passed
+   * - ``mutants``
+     - 0:00 to 40:14
+     - passed, 27 killed, row 30 proved, rows 16 and 35 waived
+   * - ``formal``
+     - 0:00, stopped
+     - 12 of 14 proofs passed, from 12 s (``isolation_egress_clear``) to 2,839 s (``cfo_wrap``), and ``latency_burst`` and ``latency_cont`` were stopped undecided after about 25 minutes
+   * - ``lint``
+     - 0:20, stopped
+     - three runs passed, the 48-lane continuous run after 3,006 s with 376 s of CPU time. The 48-lane burst run was stopped by the kernel when the machine ran out of memory.
+   * - ``test``
+     - 19:45, stopped
+     - no run started. The top-level verilation had run 34 minutes with about 230 s of CPU time, and the four other builds waited on the lock, each holding a job slot.
+   * - ``coverage``
+     - not reached
+     -
+
+The new schedule has not been run to its end, so the specification's 30 minutes on 8 cores is not shown. The 8-core time is at least the longer of two figures: the CPU time of all steps divided by 8, and the chain of the burst verilation, its compile, its Verilator runs and the merge of ``coverage``.

@@ -126,6 +126,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | layout, equivalence and the gate-level test on the current RTL (`pnr`) | the figures of the results table come from the RTL before the tracker and detector redesign, and `make pnr` has not been run on the current RTL |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation not proved for the tracker, the delay line, the MSDD, the envelopes and the preamble seed | the burst registers of the ingress, the gate's count, the preamble detection and sync search, the egress and the slicer are proved. The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation |
-| CI run time on 8 cores | the specification's 30 minutes is not shown. The steps run side by side, but the test binaries are now built one after another under a lock, because two top-level builds beside the other steps ran the development machine out of memory. A clean `.ci/run` started on the final tree had built no test binary after 16 minutes on the loaded machine and was not seen to its end (`doc/verification/plan.rst`) |
+| CI run time on 8 cores | the specification's 30 minutes is not shown. A clean `.ci/run` of the schedule before the test groups was stopped after 56 minutes on the loaded machine with no test run started, and the new schedule has not been run to its end (`doc/verification/plan.rst`) |
 | layout at 4 lanes only (`pnr`) | the full block of about 1.5 million cells is not placed and routed, so the wiring of 48 lanes is known only from the estimate of `synth` |
 | equivalence proofs let an x of the RTL take any value (`pnr`) | the reciprocal table of `pcr_pkg.sv` is a `unique case`, and the burst build's report FIFO holds an unreachable x, so the job follows the checker's notes and a netlist that differs only where the reference has x still passes |
