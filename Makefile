@@ -77,7 +77,7 @@ VERILATE := verilator --cc --exe --main --timing --assert --x-initial unique --x
   -CFLAGS -O0 --output-groups $(VL_GROUPS) $(COV_FLAGS)
 
 .DELETE_ON_ERROR:
-.PHONY: all tools lint elab nomul test plan sim-builds mutants-draw mutants clean coverage
+.PHONY: all tools lint elab nomul test plan mutants-draw mutants clean coverage
 
 all: lint test elab
 
@@ -179,8 +179,6 @@ endef
 $(foreach suite,$(SUITES),$(eval $(call verilator_build,$(suite))))
 
 VL_BINARIES := $(foreach suite,$(SUITES),$(BUILD)/vl/$(suite)/V$($(suite)_TOP))
-
-sim-builds: $(BUILD)/model/selftest $(VL_BINARIES) $(BUILD)/perf/pcr_perf
 
 # one plan line per run: name, tests it must report (- for a closing count), command
 # test lists hold "name seed" per line, and the first entry also runs from a random start state
