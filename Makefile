@@ -65,12 +65,16 @@ COV_FLAGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
 # a sub-make joins the job slots of a parallel make that runs several CI steps side by side, and
 # takes JOBS slots of its own otherwise. The scripts of the steps take slots the same way.
 sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+vl_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(VL_BUILD_JOBS))
 
-# Verilation and the C++ compile are separate steps. The compile is a sub-make that takes its
-# compilers from the job slots, and VL_GROUPS sets how many files Verilator packs the generated
-# code into: at 48 lanes its default of one file per compiler made each compiler take up to 3 GB.
-# Verilating a top-level testbench takes up to 5 GB, so those two take one lock in turn.
+# Verilation and the C++ compile are separate steps, and the compile is a sub-make that takes its
+# compilers from the job slots. Verilator packs the generated code into VL_GROUPS files of each
+# kind, because its default of one file per compiler made each compiler of a 48-lane testbench
+# take up to 3 GB. A verilation of the top-level or burst testbench takes up to 5 GB, so these two
+# take one lock in turn.
 VL_GROUPS ?= 32
+# compilers of a build outside a parallel make
+VL_BUILD_JOBS ?= 3
 VL_LOCKED := top burst
 VL_LOCK = flock $(BUILD)/verilator.lock
 VERILATE := verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
@@ -172,7 +176,7 @@ $(BUILD)/vl/$(1)/V$$($(1)_TOP): $$(RTL_SRC) $$(DV_SRC) $$(COV_SOURCES) $(BUILD)/
 	  -LDFLAGS -lm --top-module $$($(1)_TOP) -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 \
 	  || { tail -40 $$(@D)/build.log; exit 1; }
 	@echo "compile $(1) started $$$$(date +%T)"
-	@$$(MAKE) --no-print-directory $$(sub_jobs) -C $$(@D) -f V$$($(1)_TOP).mk >> $$(@D)/build.log 2>&1 \
+	@$$(MAKE) --no-print-directory $$(vl_jobs) -C $$(@D) -f V$$($(1)_TOP).mk >> $$(@D)/build.log 2>&1 \
 	  || { tail -40 $$(@D)/build.log; exit 1; }
 	@echo "build $(1) done $$$$(date +%T)"
 endef
