@@ -65,17 +65,23 @@ COV_FLAGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
 # a sub-make joins the job slots of a parallel make that runs several CI steps side by side, and
 # takes JOBS slots of its own otherwise. The scripts of the steps take slots the same way.
 sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+vl_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(VL_BUILD_JOBS))
 
-# A top-level test binary holds up to 5 GB while it verilates and compiles, and each compiler
-# takes up to 3 GB at 48 lanes, so the builds take one lock in turn, with three compilers, to
-# keep the CI steps that run beside them within the machine's memory.
+# Verilation and the C++ compile are separate steps, and the compile is a sub-make that takes its
+# compilers from the job slots. Verilator packs the generated code into VL_GROUPS files of each
+# kind, because its default of one file per compiler made each compiler of a 48-lane testbench
+# take up to 3 GB. A verilation of the top-level or burst testbench takes up to 5 GB, so these two
+# take one lock in turn.
+VL_GROUPS ?= 32
+# compilers of a build outside a parallel make
 VL_BUILD_JOBS ?= 3
+VL_LOCKED := top burst
 VL_LOCK = flock $(BUILD)/verilator.lock
-VERILATOR_BUILD := verilator --binary --timing --assert --x-initial unique --x-assign unique \
-  -CFLAGS -O0 --build-jobs $(VL_BUILD_JOBS) $(COV_FLAGS)
+VERILATE := verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
+  -CFLAGS -O0 --output-groups $(VL_GROUPS) $(COV_FLAGS)
 
 .DELETE_ON_ERROR:
-.PHONY: all tools lint elab nomul test plan sim-builds mutants-draw mutants clean coverage
+.PHONY: all tools lint elab nomul test plan mutants-draw mutants clean coverage
 
 all: lint test elab
 
@@ -165,14 +171,18 @@ define verilator_build
 $(BUILD)/vl/$(1)/V$$($(1)_TOP): $$(RTL_SRC) $$(DV_SRC) $$(COV_SOURCES) $(BUILD)/vl/libmodel.a
 	@mkdir -p $$(@D)
 	rm -f $$@
-	$(VL_LOCK) $$(VERILATOR_BUILD) -f $$($(1)_VL_F) $$(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a -LDFLAGS -lm --top-module $$($(1)_TOP) \
-	  -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+	@echo "verilate $(1) started $$$$(date +%T)"
+	@$(if $(filter $(1),$(VL_LOCKED)),$(VL_LOCK)) $$(VERILATE) -f $$($(1)_VL_F) $$(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a \
+	  -LDFLAGS -lm --top-module $$($(1)_TOP) -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 \
+	  || { tail -40 $$(@D)/build.log; exit 1; }
+	@echo "compile $(1) started $$$$(date +%T)"
+	@$$(MAKE) --no-print-directory $$(vl_jobs) -C $$(@D) -f V$$($(1)_TOP).mk >> $$(@D)/build.log 2>&1 \
+	  || { tail -40 $$(@D)/build.log; exit 1; }
+	@echo "build $(1) done $$$$(date +%T)"
 endef
 $(foreach suite,$(SUITES),$(eval $(call verilator_build,$(suite))))
 
 VL_BINARIES := $(foreach suite,$(SUITES),$(BUILD)/vl/$(suite)/V$($(suite)_TOP))
-
-sim-builds: $(BUILD)/model/selftest $(VL_BINARIES) $(BUILD)/perf/pcr_perf
 
 # one plan line per run: name, tests it must report (- for a closing count), command
 # test lists hold "name seed" per line, and the first entry also runs from a random start state
@@ -211,11 +221,33 @@ $(BUILD)/test/plan.tsv: Makefile tools/tools.mk $(foreach suite,$(SUITES),$($(su
 
 plan: $(BUILD)/test/plan.tsv
 
-test: tools $(BUILD)/test/plan.tsv
-	-@$(MAKE) --no-print-directory -k $(sub_jobs) sim-builds
-	@rm -rf $(BUILD)/test/coverage
-	@mkdir -p $(BUILD)/test/coverage
-	scripts/run_tests.sh $(BUILD)/test/plan.tsv dv/known_failures.txt $(BUILD)/test/logs
+# The runs go in groups of one make job each. The group of a suite builds its Verilator binary and
+# runs on it, and the group "other" holds the model self-test, the performance targets and the
+# simulator runs, which need no long build. A failed build fails only the runs of its group, and
+# test reports every run of the plan at the end.
+TEST_GROUPS := burst top other cfo msdd pream
+TEST_LOGS := $(BUILD)/test/logs
+group_builds = $(if $(filter other,$(1)),$(BUILD)/model/selftest $(PERF_DRIVER),$(BUILD)/vl/$(1)/V$($(1)_TOP))
+
+$(BUILD)/test/groups/%.tsv: $(BUILD)/test/plan.tsv
+	@mkdir -p $(@D)
+	@awk -F'\t' -v group=$* '{ split($$1, name, "."); \
+	  if ((name[2] == "verilator" ? name[1] : "other") == group) print }' $< > $@
+
+.PHONY: test-start $(addprefix test-,$(TEST_GROUPS))
+
+test-start:
+	@rm -rf $(TEST_LOGS) $(BUILD)/test/coverage
+	@mkdir -p $(TEST_LOGS) $(BUILD)/test/coverage
+
+$(addprefix test-,$(filter-out other,$(TEST_GROUPS))): $(BUILD)/vl/libmodel.a
+
+$(addprefix test-,$(TEST_GROUPS)): test-%: tools $(BUILD)/test/groups/%.tsv | test-start
+	-@$(MAKE) --no-print-directory $(sub_jobs) $(call group_builds,$*)
+	@scripts/run_tests.sh --runs-only $(BUILD)/test/groups/$*.tsv dv/known_failures.txt $(TEST_LOGS)
+
+test: tools $(BUILD)/test/plan.tsv $(addprefix test-,$(TEST_GROUPS))
+	@scripts/run_tests.sh --report-only $(BUILD)/test/plan.tsv dv/known_failures.txt $(TEST_LOGS)
 
 # formal proofs at LANES = 4, one .sby file each, any result but a pass fails
 

@@ -72,10 +72,10 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
 The test command, which CI runs, is
 
 ```
-make -k -j$(nproc) lint test elab formal mutants coverage
+make -k -j$(nproc) test lint formal elab mutants coverage
 ```
 
-The steps run side by side and share the job slots of `-j`, and `coverage` starts when `test` has finished. Without `-j` they run one after another.
+The steps run side by side and share the job slots of `-j`. Make hands out free slots to the goals in the order given, so `test` comes first and its Verilator builds, which lie on the longest path, start at once. `coverage` starts when `test` has finished. Without `-j` the steps run one after another.
 
 `make lint` runs Verilator `-Wall` and slang on both builds at 48 and 4 lanes. `make test` builds the model self-test and runs every unit and top-level test of both builds on the simulator and on Verilator, with assertions and the formal checkers bound, once per suite from a random start state, runs the performance targets that have a stated limit on the bit-exact model, and closes with a line `N passed, N failed`. `make elab` runs the synthesis lint of both builds for latches, loops and undriven or multiply driven nets, and checks that no multiplier, divider or modulo cell is inferred. `make formal` runs the proofs of `doc/verification/formal.rst`. `make mutants` plants each deliberate fault of `dv/mutants/table.rst` in a copy of the RTL and runs its catching test or proof. `make coverage` merges the line, branch and cover-point counts that the Verilator runs of `make test` write and fails below the targets of `doc/verification/plan.rst`. `make synth` (both builds at full size) and `make perf` (every performance target) run outside CI. The performance models need Python 3 with NumPy and SciPy, which `.ci/run` installs. The tools each step uses are listed in `tools/README.rst`.
 ## Measured results
@@ -123,6 +123,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | layout, equivalence and the gate-level test on the current RTL (`pnr`) | the figures of the results table come from the RTL before the tracker and detector redesign, and `make pnr` has not been run on the current RTL |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation not proved for the tracker, the delay line, the MSDD, the envelopes and the preamble seed | the burst registers of the ingress, the gate's count, the preamble detection and sync search, the egress and the slicer are proved. The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation |
-| CI run time on 8 cores | the specification's 30 minutes is not shown. The steps run side by side, but the test binaries are now built one after another under a lock, because two top-level builds beside the other steps ran the development machine out of memory. A clean `.ci/run` started on the final tree had built no test binary after 16 minutes on the loaded machine and was not seen to its end (`doc/verification/plan.rst`) |
+| CI run time on 8 cores | the specification's 30 minutes is not shown. A clean `.ci/run` of the schedule before the test groups was stopped after 56 minutes on the loaded machine with no test run started, and the new schedule has not been run to its end (`doc/verification/plan.rst`) |
 | layout at 4 lanes only (`pnr`) | the full block of about 1.5 million cells is not placed and routed, so the wiring of 48 lanes is known only from the estimate of `synth` |
 | equivalence proofs let an x of the RTL take any value (`pnr`) | the reciprocal table of `pcr_pkg.sv` is a `unique case`, and the burst build's report FIFO holds an unreachable x, so the job follows the checker's notes and a netlist that differs only where the reference has x still passes |
