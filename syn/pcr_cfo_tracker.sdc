@@ -9,7 +9,7 @@ set port_delay_min 0
 
 # the reset release is timed as at the top level
 set inputs [get_ports {rst_ni valid_i first_i bypass_i modulation_i init_offset_i* gains_i*
-  apply_gains_i* rate_seed_i open_lane_i* seed_i w_seed_i* r_seed_i* polar_i* dphi_i*}]
+  apply_gains_i* rate_seed_i open_lane_i* end_lane_i* seed_i w_seed_i* r_seed_i* polar_i* dphi_i*}]
 set_input_delay -clock clk -max $port_delay_max $inputs
 set_input_delay -clock clk -min $port_delay_min $inputs
 
