@@ -1075,12 +1075,12 @@ package pcr_tb_burst_pkg;
           while (env.burst_scoreboard.delivered[0] == 0) @(negedge env.vif.clk);
           env.write_ok(ADDR_PAYLOAD_LEN, 2000);
           env.require(pcr_burst_channel_position(env.burst_channel) <
-                      pcr_burst_channel_start(env.burst_channel, 1) - TB_LANES,
+                      pcr_burst_channel_start(env.burst_channel, 1) - longint'(TB_LANES),
                       "PAYLOAD_LEN 2000 written after burst 1 started");
           while (env.burst_scoreboard.delivered[1] == 0) @(negedge env.vif.clk);
           env.write_ok(ADDR_PAYLOAD_LEN, 300);
           env.require(pcr_burst_channel_position(env.burst_channel) <
-                      pcr_burst_channel_start(env.burst_channel, 2) - TB_LANES,
+                      pcr_burst_channel_start(env.burst_channel, 2) - longint'(TB_LANES),
                       "PAYLOAD_LEN 300 written after burst 2 started");
           env.write_ok(ADDR_SYNC_TIMEOUT, 200);
           env.write_ok(ADDR_GATE_HOLD, 50);
@@ -1193,11 +1193,11 @@ package pcr_tb_burst_pkg;
             // read 20 clocks to complete
             payload = pcr_burst_channel_payload_start(env.burst_channel, 0);
             while (pcr_burst_channel_position(env.burst_channel) <
-                   payload + longint'((W_EST_LAG + 5) * TB_LANES))
+                   payload + (longint'(W_EST_LAG) + 5) * longint'(TB_LANES))
             @(negedge env.vif.clk);
             env.read_value(ADDR_W_EST, value);
             env.require(pcr_burst_channel_position(env.burst_channel) <=
-                        payload + longint'((W_EST_LAG + 25) * TB_LANES),
+                        payload + (longint'(W_EST_LAG) + 25) * longint'(TB_LANES),
                         "W_EST read after the first payload");
             error = ((value - offset_code(0.2)) << 8) >>> 8;
             env.require(error <= OFFSET_TOLERANCE && error >= -OFFSET_TOLERANCE, $sformatf(
@@ -1317,7 +1317,7 @@ package pcr_tb_burst_pkg;
             env.clocks(env.burst_scoreboard.drain_clocks + env.random.range(1, 8));
             env.write_ok(ADDR_CTRL, ctrl);
             env.require(pcr_burst_channel_position(env.burst_channel) <
-                        pcr_burst_channel_payload_start(env.burst_channel, 0) + 6000 - TB_LANES,
+                        pcr_burst_channel_payload_start(env.burst_channel, 0) + 6000 - longint'(TB_LANES),
                         "enabled again after the cut burst had ended");
           end
         join
