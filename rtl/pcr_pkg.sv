@@ -322,4 +322,55 @@ package pcr_pkg;
     return magnitude[6:4];
   endfunction
 
+  // non-adjacent form of a constant, least significant digit first, for shift-add products
+  function automatic int unsigned naf_count(input longint value);
+    longint      rest;
+    int unsigned count;
+    rest  = value;
+    count = 0;
+    while (rest != 0) begin
+      if (rest[0]) begin
+        rest = rest[1] ? rest + 1 : rest - 1;
+        count++;
+      end
+      rest = rest >>> 1;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned naf_shift(input longint value, input int unsigned index);
+    longint      rest;
+    int unsigned count;
+    int unsigned shift;
+    rest  = value;
+    count = 0;
+    shift = 0;
+    while (rest != 0) begin
+      if (rest[0]) begin
+        if (count == index) return shift;
+        rest = rest[1] ? rest + 1 : rest - 1;
+        count++;
+      end
+      rest = rest >>> 1;
+      shift++;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit naf_negative(input longint value, input int unsigned index);
+    longint      rest;
+    int unsigned count;
+    rest  = value;
+    count = 0;
+    while (rest != 0) begin
+      if (rest[0]) begin
+        if (count == index) return rest[1];
+        rest = rest[1] ? rest + 1 : rest - 1;
+        count++;
+      end
+      rest = rest >>> 1;
+    end
+    return 1'b0;
+  endfunction
+
 endpackage

@@ -34,7 +34,7 @@ module pcr_pream_fit
   localparam int unsigned NR_W = SHIFT_R + FREQ_W;
   localparam int unsigned TREE_WORDS = 18;
 
-  // stage 5: virtual beat v of steps i = 48 v + 1 .. 48 v + 48, from this beat and the last
+  // stage 5: virtual beat v of steps i = v*LANES + 1 .. v*LANES + LANES, from this beat and the last
   logic [LANES-1:0][STEP_W-1:0] last_step_q;
   logic [LANES-1:0][STEP_W-1:0] virtual_step;
 
@@ -182,55 +182,6 @@ module pcr_pream_fit
   end
 
   // stage 8: the scales as shift-add sums of the carry-save words
-  function automatic int unsigned naf_count(input longint value);
-    longint      rest;
-    int unsigned count;
-    rest  = value;
-    count = 0;
-    while (rest != 0) begin
-      if (rest[0]) begin
-        rest = rest[1] ? rest + 1 : rest - 1;
-        count++;
-      end
-      rest = rest >>> 1;
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned naf_shift(input longint value, input int unsigned index);
-    longint      rest;
-    int unsigned count;
-    int unsigned shift;
-    rest  = value;
-    count = 0;
-    shift = 0;
-    while (rest != 0) begin
-      if (rest[0]) begin
-        if (count == index) return shift;
-        rest = rest[1] ? rest + 1 : rest - 1;
-        count++;
-      end
-      rest = rest >>> 1;
-      shift++;
-    end
-    return 0;
-  endfunction
-
-  function automatic bit naf_negative(input longint value, input int unsigned index);
-    longint      rest;
-    int unsigned count;
-    rest  = value;
-    count = 0;
-    while (rest != 0) begin
-      if (rest[0]) begin
-        if (count == index) return rest[1];
-        rest = rest[1] ? rest + 1 : rest - 1;
-        count++;
-      end
-      rest = rest >>> 1;
-    end
-    return 1'b0;
-  endfunction
 
   function automatic int unsigned naf_minus(input longint value);
     int unsigned count;

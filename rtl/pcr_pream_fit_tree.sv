@@ -21,57 +21,6 @@ module pcr_pream_fit_tree
     return (i - 1) * (i - 49) * (97 - i);
   endfunction
 
-  // non-adjacent form, least significant digit first
-  function automatic int unsigned naf_count(input longint value);
-    longint      rest;
-    int unsigned count;
-    rest  = value;
-    count = 0;
-    while (rest != 0) begin
-      if (rest[0]) begin
-        rest = rest[1] ? rest + 1 : rest - 1;
-        count++;
-      end
-      rest = rest >>> 1;
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned naf_shift(input longint value, input int unsigned index);
-    longint      rest;
-    int unsigned count;
-    int unsigned shift;
-    rest  = value;
-    count = 0;
-    shift = 0;
-    while (rest != 0) begin
-      if (rest[0]) begin
-        if (count == index) return shift;
-        rest = rest[1] ? rest + 1 : rest - 1;
-        count++;
-      end
-      rest = rest >>> 1;
-      shift++;
-    end
-    return 0;
-  endfunction
-
-  function automatic bit naf_negative(input longint value, input int unsigned index);
-    longint      rest;
-    int unsigned count;
-    rest  = value;
-    count = 0;
-    while (rest != 0) begin
-      if (rest[0]) begin
-        if (count == index) return rest[1];
-        rest = rest[1] ? rest + 1 : rest - 1;
-        count++;
-      end
-      rest = rest >>> 1;
-    end
-    return 1'b0;
-  endfunction
-
   function automatic int unsigned lane_operands(input int unsigned lane);
     int unsigned most;
     most = 0;
