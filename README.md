@@ -46,7 +46,7 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
 
 - 48 lanes by 2 polarizations per clock, fixed latency of 61 clocks (71 in the burst build), bubbles pass as bubbles and never change the output.
 - 16-QAM and QPSK with the differential precoding written in `doc/algorithm.rst`.
-- Frequency tracker that measures each beat on weighted pairs of diagonal symbols (or of middle-ring symbols of one sub-point in a beat without a diagonal pair), folded about a reference and again about the beat's own mean. A slow type-2 loop forms the fold reference, and a second type-2 loop on the same measurement derotates every beat with a frequency that includes that beat's own measurement, while the symbols wait for it in a delay of fixed length. The gains of both loops narrow in steps from an acquisition pair to a tracking pair. 24-bit wrapping phase ramp with the rate term inside the beat, bypass and programmed initial offset. In the burst build the preamble seeds the frequency from the mean phase step of part A and, on request, the rate from two half-window means.
+- Frequency tracker that measures each beat on weighted pairs of diagonal symbols (or of middle-ring symbols of one sub-point in a beat without a diagonal pair), folded about a reference and again about the beat's own mean. A slow type-2 loop forms the fold reference, and a second type-2 loop on the same measurement derotates every beat with a frequency that includes that beat's own measurement, while the symbols wait for it in a delay of fixed length. The gains of both loops narrow in steps from an acquisition pair to a tracking pair. 24-bit wrapping phase ramp with the rate term inside the beat, bypass and programmed initial offset. In the burst build the preamble seeds the frequency from the mean phase step of part A and, on request, frequency and rate from a quadratic fit to the part-A phase over 96 symbols.
 - MSDD of length 1, 2, 4 or 8 with a four-pass look-ahead: tentative decisions on a 16-symbol window that follow the phase through runs of middle-ring symbols, two refinements over 16 symbols centred on the symbol within its beat, and a final reference over the L symbols before it. Each decided tap is folded about the symbol's own estimate and weighted 1, 5 or 9, and taps that disagree with their class, saturated symbols and symbols ahead of a burst's start are left out.
 - Ring thresholds from an envelope that starts from a sample refined inside its beat by ring-weighted steps, so that any two rings set the amplitude, and then follows the slicer's decided rings. Saturated and zero-magnitude symbols and symbols ahead of a burst's start are kept out of the samples, and saturated symbols get reliability 0.
 - APB4 registers with counters, a live frequency readback and a C header (`sw/pcr_regs.h`).
