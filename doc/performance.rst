@@ -16,7 +16,7 @@ The Es/N0 at BER 1e-3 is found by steps of 1 dB from a starting point until BER 
 
 ``SNR_ref`` is the Es/N0 at which the known-carrier chain gives BER 1e-3. The theory gives 16.97 dB for 16-QAM and 10.345 dB for QPSK. ``make theory`` checks the theory against a Monte Carlo run of the floating-point chain and against the known-carrier decisions of the C channel model, which include the 10 bit quantization.
 
-``make perf`` runs all ten targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead`` and ``genie``. In the runs behind this chapter, with up to three targets side by side on four job slots of the loaded build machine, ``penalty`` took about nine minutes, ``lookahead`` about seven, ``chirp`` about three, ``capture`` and ``burst_chirp`` about two, and every other target less than one minute.
+``make perf`` runs all eleven targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``acquisition_rate_seed``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead``, ``genie`` and ``acquisition_rate_seed``. In the runs behind this chapter, with up to three targets side by side on three job slots of the loaded build machine, ``chirp`` took about seven minutes, ``lookahead`` about five, ``penalty`` and ``capture`` about four, ``burst_chirp`` about three, and every other target less than one minute.
 
 Results
 -------
@@ -88,7 +88,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, 16-QAM
      - 2e-3
-     - 1.752e-3 and 1.769e-3 (seeds 7 and 8)
+     - 1.752e-3 and 1.768e-3 (seeds 7 and 8)
      - ``acquisition``
      - 4.2 M per seed
      - met
@@ -98,6 +98,12 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - ``acquisition``
      - 2.1 M per seed
      - met
+   * - burst payload as above with ``CTRL.RATE_SEED`` set, 16-QAM and QPSK
+     - none stated
+     - 6.73e-3 and 6.89e-3 for 16-QAM, 2.36e-3 and 2.35e-3 for QPSK (seeds 7 and 8)
+     - ``acquisition_rate_seed``
+     - 4.2 M and 2.1 M per seed
+     - measured
    * - burst static offsets across ±0.25 Rs, 16-QAM
      - 2 times the zero-offset BER
      - worst 1.13 times
@@ -275,7 +281,7 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
    * - burst payload after the preamble
      - seed error of each burst and frequency noise of the tracking pair, which applies from the seed
      - not measured
-     - 1.752e-3, 1.769e-3
+     - 1.752e-3, 1.768e-3
      - not measured
      - 1.530e-3, 1.488e-3
      - ``acquisition``
@@ -284,7 +290,7 @@ The genie takes the quadrant step of symbol ``k`` against the true quadrant of s
 
 The tracker's share is the tracking line over the bypassed line on the same symbols. For 16-QAM it is 1.040 at ``SNR_ref`` (``review``), and ``review`` meets the limit of 2e-3 with 1.785e-3, 10.8 % below it. For QPSK it is 0.999 (``genie``), within the scatter of one count. ``review`` counts one seed only, and no target repeats its point on other seeds. Taking errors in events of three bits, as ``theory`` does, one count of 3.1 M bits at 1.8e-3 has a relative standard deviation of about 2.3 %, so the margin of ``review`` is about 4.7 times the scatter expected of one count.
 
-The burst line is measured with other bursts, offsets and ``GAIN`` than the lines above it (see the burst section), so it gives the BER at ``SNR_ref`` alone. Its 16-QAM BER lies between the bypassed and the tracking lines, because its tracking pair applies from the seed while the continuous count from beat 128 includes wider gears.
+The burst line is measured with other bursts, offsets and ``APPLY_GAIN`` than the lines above it (see the burst section), so it gives the BER at ``SNR_ref`` alone. Its 16-QAM BER lies between the bypassed and the tracking lines, because its tracking pair applies from the seed while the continuous count from beat 128 includes wider gears.
 
 Detector variants
 ~~~~~~~~~~~~~~~~~
@@ -376,7 +382,7 @@ Under the earlier tracker the specified detector made runs above 16 symbols in t
 Capture
 -------
 
-The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.235e-4 for 16-QAM and 3.412e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.11 (-0.08 Rs about 0), and the worst QPSK ratio is 1.08 (-0.04 Rs about 0). The final ``W_EST`` lies within 0.0006 Rs of every offset. With the applied loop's gears stepping from beat 10 instead of 16, the offsets of -0.12 Rs about 0 and +0.12 Rs about 0.3 failed for 16-QAM with ratios of 8.03 and 2.10, because the loop narrowed before the pull-in at the edge of the blind range ended. The reset ``GEAR_LEN`` of 16 beats was chosen for this.
+The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the capture analysis), so ``capture`` covers -0.12 to +0.12 Rs in steps of 0.02 Rs about ``INIT_OFFSET`` = 0 and about ``INIT_OFFSET`` = 0.3 Rs, at ``SNR_ref`` + 1 dB (17.97 dB and 11.34 dB). An offset passes when its BER is at most twice the BER at zero offset with ``INIT_OFFSET`` = 0 (5.235e-4 for 16-QAM and 3.412e-4 for QPSK) and the final ``W_EST`` lies within 0.01 Rs of the offset. Every offset passes for both modulations. The worst 16-QAM ratio is 1.11 (-0.08 Rs about 0), and the worst QPSK ratio is 1.08 (-0.04 Rs about 0). The final ``W_EST`` lies within 0.0006 Rs of every offset. The applied loop's acquisition gear lasts 16 beats, because a shorter one narrows before the pull-in at the edge of the blind range has ended (capture analysis, Legal gain settings).
 
 Chirp
 -----
@@ -482,7 +488,7 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - 4,194,304
    * - 16-QAM
      - 8
-     - 1.769e-3
+     - 1.768e-3
      - 1.814e-3
      - 4,194,304
    * - QPSK
@@ -496,7 +502,7 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - 1.530e-3
      - 2,097,152
 
-The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. Both modulations meet the limit. The 16-QAM BER of the worse seed lies 11.6 % below it, and the two seeds differ by 1.0 %. Taking errors in events of three bits, one count of 4.2 M bits at 1.77e-3 has a relative standard deviation of about 2.0 %, so the margin is about six times the scatter expected of one count. With ``CTRL.RATE_SEED`` set the same bursts miss the limit (capture analysis), which is why the bit resets clear.
+The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. Both modulations meet the limit. The 16-QAM BER of the worse seed lies 11.6 % below it, and the two seeds differ by 0.9 %. Taking errors in events of three bits, one count of 4.2 M bits at 1.77e-3 has a relative standard deviation of about 2.0 %, so the margin is about six times the scatter expected of one count. With ``CTRL.RATE_SEED`` set the same bursts miss the limit (``acquisition_rate_seed``), which is why the bit resets clear.
 
 ``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (5.331e-4 for 16-QAM and 3.643e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.13 for 16-QAM (-0.20 Rs) and 1.11 for QPSK (+0.05 Rs).
 
