@@ -8,9 +8,13 @@ dv/formal/pcr_isolation_tracker_check.sv
 dv/formal/pcr_isolation_detector_check.sv
 dv/formal/pcr_isolation_loop_check.sv
 dv/formal/pcr_isolation_cfo_check.sv
+dv/formal/pcr_isolation_anchor_check.sv
+dv/formal/pcr_isolation_refine_check.sv
+dv/formal/pcr_isolation_msdd_check.sv
 dv/formal/pcr_bind_isolation_ingress.sv
 dv/formal/pcr_bind_isolation_gate.sv
 dv/formal/pcr_bind_isolation_pream.sv
 dv/formal/pcr_bind_isolation_egress.sv
 dv/formal/pcr_bind_isolation_cut.sv
 dv/formal/pcr_bind_isolation_cfo.sv
+dv/formal/pcr_bind_isolation_msdd.sv
