@@ -10,6 +10,7 @@ tracker: mode prove
 tracker: depth 12
 detector: mode prove
 loop: mode prove
+loop: depth 4
 ramp: mode prove
 cover: mode cover
 cover: depth 20
@@ -17,7 +18,7 @@ cover: depth 20
 [engines]
 tracker: smtbmc bitwuzla
 detector: abc pdr
-loop: abc pdr
+loop: smtbmc bitwuzla
 ramp: abc pdr
 cover: smtbmc yices
 

@@ -66,14 +66,15 @@ bind pcr_cfo_loop pcr_isolation_loop_check u_isolation_check (
     .valid_i     (valid_i),
     .restart_i   (restart_i),
     .rate_i      (rate_i),
+    .ndref_i     (ndref_i),
+    .eps_w       (eps_w),
+    .eps_r       (eps_r),
     .step_operand(step_operand),
     .valid9_q    (valid9_q),
     .restart9_q  (restart9_q),
     .rate9_q     (rate9_q),
     .v_q         (v_q),
     .r_q         (r_q),
-    .v_shift_w_q (v_shift_w_q),
-    .v_shift_r_q (v_shift_r_q),
     .r_before_q  (r_before_q)
 );
 

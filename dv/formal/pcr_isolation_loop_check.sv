@@ -6,14 +6,15 @@ module pcr_isolation_loop_check
     input logic                        valid_i,
     input logic                        restart_i,
     input logic [FREQ_W-1:0]           rate_i,
+    input logic [FREQ_W-1:0]           ndref_i,
+    input logic [FREQ_W-1:0]           eps_w,
+    input logic [FREQ_W-1:0]           eps_r,
     input logic [       4:0][FREQ_W-1:0] step_operand,
     input logic                        valid9_q,
     input logic                        restart9_q,
     input logic [FREQ_W-1:0]           rate9_q,
     input logic [FREQ_W-1:0]           v_q,
     input logic [FREQ_W-1:0]           r_q,
-    input logic [FREQ_W-1:0]           v_shift_w_q,
-    input logic [FREQ_W-1:0]           v_shift_r_q,
     input logic [FREQ_W-1:0]           r_before_q
 );
 
@@ -23,12 +24,22 @@ module pcr_isolation_loop_check
   assign restart_operands = step_operand[2] == rate_i && step_operand[3] == '0
       && step_operand[4] == '1;
 
-  // The loop does not clear V and R. A restart loads the whole state into the subtracted
-  // copies instead, so the update of the restart beat and the step of the beat after it
-  // cancel every bit of the state from before.
-  logic state_cancelled;
+  // The loop does not clear V and R. A restart cancels the state from before instead, so after
+  // the update of a restart beat V must hold the step of that beat and R the restart rate plus
+  // its own eps >>> kr, whatever the state was.
+  logic [2:1] restart_line_q;
+  logic [2:1][FREQ_W-1:0] v_expected_q;
+  logic [2:1][FREQ_W-1:0] r_expected_q;
 
-  assign state_cancelled = v_shift_w_q == v_q && v_shift_r_q == r_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) restart_line_q <= '0;
+    else restart_line_q <= {restart_line_q[1], valid_i && restart_i};
+  end
+
+  always_ff @(posedge clk_i) begin
+    v_expected_q <= {v_expected_q[1], rate_i + ndref_i + eps_w};
+    r_expected_q <= {r_expected_q[1], rate_i + eps_r};
+  end
 
   // the applied frequency of a restart beat takes the restart rate as R(n-1)
   logic restart_seen_q;
@@ -44,8 +55,9 @@ module pcr_isolation_loop_check
   // formal form, one expression per clock
   loop_restart_operands :
   assert property (@(posedge clk_i) !rst_ni || !(valid_i && restart_i) || restart_operands);
-  loop_state_cancelled :
-  assert property (@(posedge clk_i) !rst_ni || !(valid9_q && restart9_q) || state_cancelled);
+  loop_restart_state :
+  assert property (@(posedge clk_i) !rst_ni || !restart_line_q[2]
+                   || (v_q == v_expected_q[2] && r_q == r_expected_q[2]));
   loop_rate_before :
   assert property (@(posedge clk_i) !rst_ni || !restart_seen_q || r_before_q == rate_seen_q);
 
@@ -56,8 +68,9 @@ module pcr_isolation_loop_check
   // concurrent form
   LoopRestartOperands :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && restart_i |-> restart_operands);
-  LoopStateCancelled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid9_q && restart9_q |-> state_cancelled);
+  LoopRestartState :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && restart_i |-> ##2
+                   v_q == $past(rate_i + ndref_i + eps_w, 2) && r_q == $past(rate_i + eps_r, 2));
   LoopRateBefore :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    valid9_q && restart9_q |=> r_before_q == $past(rate9_q));
