@@ -123,7 +123,7 @@ module pcr_isolation_envelope_check
     for (int offset = 0; offset < ENV_LAG; offset++) begin
       entry = (POINTER_W + 1)'(read_q) + (POINTER_W + 1)'(offset);
       if (entry >= (POINTER_W + 1)'(ENV_LAG)) entry = entry - (POINTER_W + 1)'(ENV_LAG);
-      if (offset < int'(count_q) && !current_q[entry]) queue_lemma = 1'b0;
+      if (offset < int'(count_q) && !current_q[POINTER_W'(entry)]) queue_lemma = 1'b0;
     end
   end
 
