@@ -344,8 +344,8 @@ A second read of the landed RTL, tests and documents found the cases below. Rows
    * - R-4
      - Burst isolation was proved for the egress and the slicer only, and the egress proof assumed that no cut of a disable is on its way at a burst start. A burst that opens on the last beat before a disable has its own cut behind its first beat, so that assumption does not hold in general.
      - serious
-     - Single-copy isolation properties for the burst registers of the ingress, the gate's count, the detection and sync search state of the preamble unit and the egress state, each proved at four lanes and bound as concurrent SVA into every burst test. A proof on the whole burst build that no cut reaches the egress in the slot of a beat, so a cut on its way at a burst start belongs to that burst, and the egress miter shares such cuts between its copies instead of excluding them. The gate's energy history is kept on purpose and has no miter. The tracker, the delay line, the MSDD, the envelope, the decided-ring envelope and the preamble seed are left to their designers, in the pattern of ``doc/verification/formal.rst``.
-     - ``make formal`` (``isolation_ingress``, ``isolation_gate``, ``isolation_pream``, ``isolation_egress_clear``, ``isolation_cut``, ``isolation_egress``), every burst test of ``make test``
+     - Single-copy isolation properties for the burst registers of the ingress, the gate's count, the detection and sync search state of the preamble unit and the egress state, each proved at four lanes and bound as concurrent SVA into every burst test. A proof on the whole burst build that no cut reaches the egress in the slot of a beat, so a cut on its way at a burst start belongs to that burst, and the egress miter shares such cuts between its copies instead of excluding them. The gate's energy history is kept on purpose and has no miter. Single-copy properties in the same pattern cover the tracker (restart values, the reference history read only from the same burst, the loop restart, the gears, the ramp and ``W_EST``), the MSDD anchor and windows, the delay line (every beat leaves as it entered) and the ingress envelope with its queue of decided-ring samples. The decided-ring envelope of ``pcr_amp`` and the sample unit of the envelope hold no state from beat to beat. The preamble seed has no property yet.
+     - ``make formal`` (``isolation_ingress``, ``isolation_gate``, ``isolation_pream``, ``isolation_egress_clear``, ``isolation_cut``, ``isolation_egress``, ``isolation_cfo``, ``isolation_msdd``, ``isolation_delay``, ``isolation_envelope``), every burst test of ``make test``
    * - R-5
      - In a burst starting on lane 47, lanes 0 to 46 of the burst-start beat brought guard into the first beat's taps, tracker pairs, preamble agreements and envelope sample. The seed and the second envelope load hid it at the ports, so the noise-free tests passed.
      - minor

@@ -6,9 +6,9 @@ The formal proofs run in SymbiYosys on small configurations of the RTL, at ``LAN
 Checkers and harnesses
 ----------------------
 
-Every property is written twice in its checker. The formal form is a clocked ``assert property`` of one expression, which is all that the proof front end accepts, with the registers that the expression needs kept in the checker. The concurrent form beside it uses implication and delays and is compiled only outside the proofs. The checkers are bound into the design by ``dv/formal/pcr_bind_*.sv``, which the testbench file lists include through ``dv/formal/pcr_checks.f``, so both forms also run in the simulator in every top-level test and in the tracker's unit testbench. The isolation checkers of the burst build are bound through ``dv/formal/pcr_checks_burst.f``, which only the burst testbench lists, because their units exist only in that build. A checker reads the ports of its unit and, where a property is about internal state, the named registers of that state.
+Every property is written twice in its checker. The formal form is a clocked ``assert property`` of one expression, which is all that the proof front end accepts, with the registers that the expression needs kept in the checker. The concurrent form beside it uses implication and delays and is compiled only outside the proofs. The checkers are bound into the design by ``dv/formal/pcr_bind_*.sv``, which the testbench file lists include through ``dv/formal/pcr_checks.f``, so both forms also run in the simulator in every top-level test and in the tracker's unit testbench. The isolation checkers are bound through ``dv/formal/pcr_checks_burst.f``, which only the burst testbench lists, because several of their units exist only in the burst build and the others are checked where bursts start. A checker reads the ports of its unit and, where a property is about internal state, the named registers of that state.
 
-The harnesses (``pcr_*_formal.sv``) exist only for the proofs. They drive every input freely and add the assumptions below, and some add induction lemmas, which are assertions on internal state that make the property inductive. A lemma is proved like any other assertion and has no concurrent form, except in the gate checker, which holds its lemmas itself and runs them in the simulator like its property. The isolation miters are harnesses as well. Their property compares two copies of a unit, so it has no form that a testbench could bind to the one copy it holds, and it does not run in the simulator.
+The harnesses (``pcr_*_formal.sv``) exist only for the proofs. They drive every input freely and add the assumptions below, and some add induction lemmas, which are assertions on internal state that make the property inductive. A lemma is proved like any other assertion and has no concurrent form, except in the checkers of the gate, the tracker and the envelope, which hold their lemmas themselves and run them in the simulator in their formal form. The isolation miters are harnesses as well. Their property compares two copies of a unit, so it has no form that a testbench could bind to the one copy it holds, and it does not run in the simulator.
 
 .. list-table:: Assumptions
    :header-rows: 1
@@ -20,7 +20,9 @@ The harnesses (``pcr_*_formal.sv``) exist only for the proofs. They drive every 
    * - the APB requester keeps the protocol while out of reset: ``penable_i`` only with ``psel_i``, an access phase after each setup phase, the request held until ``pready_o``, ``penable_i`` low after the completing edge
      - ``regs``, ``latency_*``, ``isolation_cut``
    * - ``valid_i`` is low in reset
-     - ``cfo_*``
+     - ``cfo_*``, ``isolation_cfo``
+   * - every envelope update returns its decided-ring sample exactly ``RETURN`` clocks later, and no other sample returns
+     - ``isolation_envelope``
    * - no reset, the second copy takes the inputs of the first from a burst-start beat on, and the cuts still on their way at that beat are the same in both copies
      - ``isolation_egress``
    * - no reset, both copies start from any state and share every input, and the first clock carries a burst-start beat
@@ -107,6 +109,26 @@ Proofs
      - none
      - k-induction, depth 2, unbounded
      - burst isolation of the slicer and decoder
+   * - ``isolation_cfo.sby``
+     - ``pcr_cfo``, burst build
+     - ``pcr_cfo_detector`` cut in the loop and ramp tasks, its outputs free
+     - k-induction at depth 12 for the tracker and at depth 4 for the loops, PDR for the detector and the ramp, unbounded, one task per unit
+     - tracker, detector, loop and ramp state on a burst's first beat, history read only from the same burst
+   * - ``isolation_msdd.sby``
+     - ``pcr_msdd``, polarization 0
+     - none
+     - PDR, unbounded
+     - anchor, decided windows and output window on a burst's first beat
+   * - ``isolation_delay.sby``
+     - ``pcr_delay`` at depth ``LAT_DELAY``, in registers at 264 bits (the width of the burst build's data line at four lanes) and in memory at 456 bits
+     - none
+     - k-induction, depth 11, unbounded, one task per build
+     - every beat leaves the line as it entered
+   * - ``isolation_envelope.sby``
+     - ``pcr_ingress_envelope``, burst build
+     - none
+     - PDR, unbounded, one task per property
+     - envelope state on a clear, and the queue head of the decided-ring samples
 
 The tracker proofs are split into one task per checked sum and per lane, because the solver proves each adder against its plain sum in seconds to a minute but takes several minutes for all of them at once. Cutting the detector out of the tracker proofs makes them stronger, because its measurements and gains then take any value in every clock. The latency proofs keep the whole top, and logic that drives no assertion is removed before the proof, so the data path does not enter it. In the continuous build the first-beat check adds the path of the ``first`` flag from the ingress to the detectors.
 
@@ -183,6 +205,86 @@ Burst isolation
        - ``last_w_q``, ``last_sat_q``, ``last_out_of_range_q``, ``report_o``
        - loaded by every beat and every report, the first beat included, and read only after such a load
        -
+     * - ``pcr_ingress_envelope``
+       - ``state_q``
+       - loaded from the beat's own sample, or zero when the beat has no usable symbol or lies in the guard
+       - ``envelope_start_clear``
+     * - ``pcr_ingress_envelope``
+       - ``index_q``, ``burst_q``, ``qpsk_q``, ``next_load_q``, ``next_fast_q``, ``next_decided_q``, ``next_lag_q``
+       - masked, so the beat loads and the index restarts at 1
+       - ``envelope_start_clear``
+     * - ``pcr_ingress_envelope``
+       - ``write_q``, ``read_q``, ``count_q``, ``discard_q``, the queue memory
+       - the pointers restart, and every head that a later beat pops holds a sample that returned at least ``RETURN`` clocks after the clear
+       - ``envelope_head_current``
+     * - ``pcr_cfo_tracker``
+       - ``ref_q``, ``ref_next_q``, ``seed_pending_q`` and the seed references
+       - masked, so the beat folds against ``INIT_OFFSET`` and the detector takes the restart reference (zero when bypassed) with a restart rate of zero
+       - ``tracker_restart_clear``
+     * - ``pcr_cfo_tracker``
+       - ``tracking_q``
+       - masked, so the applied loop leaves its tracking pair
+       - ``tracker_restart_clear``
+     * - ``pcr_cfo_tracker``
+       - ``since_q``, ``base_q``, ``base_next_q``, ``base_rate_q``
+       - replaced, so the count restarts at 1 and the restart ramp at the restart reference with rate zero
+       - ``tracker_restart_clear``
+     * - ``pcr_cfo_tracker``
+       - ``history_q``
+       - not read until a beat of the same burst has written the entry
+       - ``tracker_history_fresh``
+     * - ``pcr_cfo_detector``
+       - ``last_diagonal_q``, ``last_middle_q``, ``last_outer_q``
+       - masked, so lane 0 forms no pair
+       - ``detector_lane0_clear``
+     * - ``pcr_cfo_detector``
+       - ``beat_q``
+       - masked, so the beat index restarts at zero and both loops start in their first gear, or in their last when ``GEAR_LEN`` is zero
+       - ``detector_beat_clear``, ``detector_gear_clear``
+     * - ``pcr_cfo_loop``
+       - ``v_q``, ``r_q``
+       - cancelled, see below
+       - ``loop_restart_state``
+     * - ``pcr_cfo_loop``
+       - ``v_step_q``, ``eps_r_q``, ``v_shift_w_q``, ``v_shift_r_q``
+       - the step of a restart beat reads the restart rate in place of ``R`` and of the pending update
+       - ``loop_restart_operands``
+     * - ``pcr_cfo_loop``
+       - ``r_before_q``
+       - loaded with the restart rate
+       - ``loop_rate_before``
+     * - ``pcr_cfo``
+       - ``ramp_q``, ``ramp_lanes_q``
+       - masked, so the lanes and the next ramp value start from B = 0
+       - ``cfo_start_clear``
+     * - ``pcr_cfo``
+       - ``range_ref_q``
+       - masked, so the out-of-range flag compares with the seed or ``INIT_OFFSET``
+       - ``cfo_start_clear``
+     * - ``pcr_cfo``
+       - ``started_q``, ``w_est_q``
+       - kept, see below
+       - ``cfo_estimate_follows``
+     * - ``pcr_msdd_anchor``
+       - ``anchor_history_q``
+       - masked in the stage-1 window
+       - ``anchor_window_clear``
+     * - ``pcr_msdd_anchor``
+       - ``anchor_q``
+       - masked in stage 2
+       - ``anchor_start_clear``
+     * - ``pcr_msdd_refine`` (passes 2 to 4)
+       - ``decided_history_q``
+       - usable flags masked, so no decided symbol before the beat is a tap
+       - ``refine_window_clear``
+     * - ``pcr_msdd``
+       - ``output_history_q``
+       - non-zero flags masked by ``clear_out_q``, which must hold the first flag of the beat in the output stage
+       - ``msdd_output_clear``
+     * - ``pcr_delay``
+       - ``valid_q`` and the data registers or memory
+       - hold beats in flight, and every beat leaves ``DEPTH`` clocks after it entered with its own data
+       - ``delay_beat_kept``
 
   The gate's energy history is kept on purpose. The energy of a lane sums the 32 symbols that end at it, so at an opening it reaches up to 31 symbols back. Those symbols lie in the guard, which is at least 192 symbols long, and not in the previous burst. A two-copy miter of the gate that joins the copies at the start of a minimum guard would prove this. It was not written, because it needs the guard as an assumption on the inputs of both copies over at least 48 beats at four lanes. The lane alignment history of the ingress is kept too, since it belongs to the run and not to the burst.
 
@@ -197,6 +299,53 @@ Burst isolation
   The slicer miter holds two copies of ``pcr_slice`` that share every input. Neither copy is reset and each starts from its own free state, which stands for any two histories before the burst. The first clock carries a burst-start beat, which is a valid beat with ``first`` set, as the slicer sees it. Every output of both copies must be equal from the clock in which that beat leaves, ``LAT_SLICE`` clocks later, whether the output is valid or not. The burst-start beat loads each stage of the pipeline as it passes, so the induction lemmas state that from then on each stage holds the same contents in both copies. The only state carried from beat to beat is the zero flag of the last lane (``last_zero_q``), which the burst-start beat does not read and overwrites, and a lemma states that it is equal in both copies from the next clock. Two more lemmas tie the valid bits of each stage to the position of the burst-start beat. With these lemmas the property is inductive at depth 2, so the proof holds for a burst of any length. A copy of the slicer in which lane 0 reads ``last_zero_q`` on the burst-start beat too fails the proof, on the lemma of the first stage.
 
   Copies of the RTL with one clear taken out fail these proofs, each on the property named: the egress without the burst-start multiplexer of its mode or of its symbol index (``start_clear``), the sync search reading its step history on a first beat (``sync_history_clear``), the detector reading its agreement tails on a first beat (``detect_stage3_clear``), the ingress adding the opening beat's saturation count to that of the burst before (``start_clear``, a counterexample of 18 clocks found by bounded checking) and the gate adding the carried count at an opening from the wait state (``count_restarts``, by bounded checking, before the gate was retimed). On the retimed gate, a copy that counts the quiet lanes after the reached lane instead of after the opening lane fails ``count_restarts``, with a counterexample of 8 clocks from reset found by bounded checking. Before the gate's checker kept its own copies of the loud and quiet flags, it read the gate's copies, which the proof front end leaves undriven, and bounded checking found a false counterexample.
+
+  The MSDD also marks the lanes ahead of the opening lane of a first beat absent (``msdd_ahead_absent``), so they are no taps of any window. The sample unit of the ingress envelope (``pcr_ingress_sample``) and the decided-ring envelope of ``pcr_amp`` hold no state from beat to beat, since each of their registers is a pipeline register that every beat loads. Neither has a property.
+
+  The loops of the tracker do not clear ``V`` and ``R``. The step of a beat is formed a clock ahead with ``R(n-1)`` among its operands, and a restart beat cancels the state from before through the copies that the next update subtracts and through its rate operand. ``loop_restart_state`` requires ``V`` to hold the step of the restart beat (its restart rate plus ``-dref`` plus ``eps >>> kw``) and ``R`` its restart rate plus ``eps >>> kr`` once the beat has updated the loop, whatever the state was, so the property does not depend on how the RTL cancels the state. Measurements of the previous burst still in the detector at the restart update the old state before it is cancelled.
+
+  The tracker reads its history ``TRACK_LAG`` beats back once ``since_q`` has counted that many beats since the restart. The checker marks each slot as taken by the current burst when a beat takes it at the input, and as pending until the history write of that beat, ``LAT_TRACK`` - 1 clocks later. ``tracker_history_fresh`` requires every slot read for ``ref_q`` or ``ref_next_q`` to be of the current burst and written. Plain induction does not close this, and PDR had not finished after 8 minutes. Two lemmas in the checker make it inductive at depth 12. ``tracker_line_lemma`` ties the tracker's valid bit and slot at the history write to the checker's own line of the input. ``tracker_history_lemma`` bounds ``since_q`` by ``TRACK_LAG``, requires each beat on that line to have taken its slot fewer beats ago than the beats behind it and at most as many beats ago as it has been clocks, requires the pending slots to be exactly those of the line, and requires the slots behind the input, back to the count since the restart, to be of the current burst. Both lemmas also run in every burst test.
+
+  ``started_q`` and ``W_EST`` are kept. The burst chapter holds ``W_EST`` at its reset value until the first burst-start beat after reset, so ``started_q`` belongs to the run. It only enables the load of ``W_EST``, which a first beat enables anyway, and ``cfo_estimate_follows`` requires ``W_EST`` to take ``w`` of every first beat. The tracker's slot pointer (``slot_q``) is an address of the run and is kept too.
+
+  The delay line holds only beats in flight, so its property is that every beat leaves ``DEPTH`` clocks after it entered with its own data, whatever the line held before. The proof harness instantiates the checker itself and lets the solver choose the beat it follows, so the proof covers every beat, the burst's first beat included. In the burst testbench the bound checker follows the next beat whenever it is free, and the concurrent form checks every beat. The memory build needs one lemma in the harness, which keeps the slot counter below the number of entries.
+
+  The envelope queue holds decided-ring samples until the beat ``ENV_LAG`` valid beats after their own. A sample returns ``RETURN`` clocks after the update of its beat, which the harness assumes and every burst test checks (``EnvelopeReturn``), so a sample that returns at least ``RETURN`` clocks after the latest clear belongs to the current burst. The checker marks each queue entry with that when it is pushed, and ``envelope_head_current`` requires every head that an update pops to carry the mark.
+
+  Copies of the RTL with one planted bug fail the proofs of the other units, each on the property named. These are deliberate test bugs, applied to a throw-away copy of the RTL and never committed.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - unit
+       - planted bug
+       - result
+     * - tracker
+       - the reference is read from the history from ``since_new`` = ``TRACK_LAG`` - 2 on
+       - ``tracker_ramp_reference``, counterexample of 14 clocks from reset by bounded checking
+     * - tracker loops
+       - a restart loads the shifted copy of ``V`` into ``v_shift_w_q`` instead of the whole state
+       - ``loop_restart_state`` in both loops, counterexample by PDR, and the k-induction of the proof fails on it
+     * - tracker detector
+       - lane 0 pairs with the last diagonal symbol before a first beat
+       - ``detector_lane0_clear``, counterexample by PDR
+     * - ramp
+       - the lanes read the ramp register on a first beat
+       - ``cfo_start_clear``, counterexample by PDR
+     * - MSDD
+       - the output clear is taken from the stage before the beat's own
+       - ``msdd_output_clear``, counterexample of 52 clocks by PDR
+     * - delay line
+       - the memory build's slot counter wraps one entry early
+       - ``delay_beat_kept``, counterexample of 13 clocks by bounded checking
+     * - envelope
+       - a clear does not force the load
+       - ``envelope_start_clear``, counterexample of 4 clocks by PDR and by bounded checking
+     * - envelope queue
+       - the discard after a clear ends one clock early, so the sample of the beat before the clear is pushed
+       - ``envelope_head_current``, counterexample of 76 clocks by bounded checking
+
+  A first version of the tracker checker required only that the history entries read be of the current burst and written, under the tracker's own count ``since_new``. The first bug of the table passed it, because that checker took the tracker's condition for a read rather than the burst chapter's. ``tracker_ramp_reference`` and ``tracker_ramp_next_reference`` now require ``ref_q`` and ``ref_next_q`` to come from the restart ramp for the first ``TRACK_LAG`` beats and ``TRACK_LAG`` - 1 beats of a restart. For the tracker, the delay line and the envelope queue, the induction of the proof fails first on the bug, and the bounded check named gives the counterexample from reset. For the envelope, PDR found the counterexample but the tool failed to convert its trace, so the bounded check was run as well.
 
   A unit that gets its own isolation property follows the same pattern: a checker ``pcr_isolation_<unit>_check`` with both forms of each property, a bind in ``dv/formal/pcr_bind_isolation_<unit>.sv`` listed in ``pcr_checks_burst.f``, and a proof that drives the unit's inputs freely. The preamble seed (``pcr_pream_seed``) sits between the two preamble units of ``isolation_pream.sby`` and adds its registers there.
 
@@ -254,9 +403,30 @@ The last run of ``make -j2 formal`` took the tree of commit 6d4c793 on a machine
      - pass, cover reached
      - 351
 
+The four isolation proofs added after that run were run on their own, with ``make -j2 formal-isolation_delay formal-isolation_msdd formal-isolation_envelope formal-isolation_cfo`` at a load average of about 50 on the 8 cores. ``isolation_cfo.sby`` and ``isolation_envelope.sby`` were run again with ``make -j2 formal-isolation_cfo formal-isolation_envelope`` after a change of their checkers, and their rows are from that run. Every proof passed, every cover point was reached and no proof read an undriven wire.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - result
+     - seconds
+   * - ``isolation_cfo.sby``
+     - pass, covers reached
+     - 166
+   * - ``isolation_msdd.sby``
+     - pass, covers reached
+     - 345
+   * - ``isolation_delay.sby``
+     - pass, cover reached
+     - 133
+   * - ``isolation_envelope.sby``
+     - pass, covers reached
+     - 170
+
 An earlier run, on commit 4e17106, failed in ``latency_cont.sby`` and ``latency_burst.sby``. A beat was accepted by the latency checker after a write to ``CTRL.ENABLE`` whose access phase came in the first clock after reset without a setup phase. The register block now answers such an access with an error and does not write, as APB4 allows no access phase without its setup phase, while the checker counted the write. The requester assumption (``pcr_apb_assume.sv``) now keeps the requester idle in the first clock after reset, so every access phase follows its own setup phase.
 
 Limits
 ------
 
-The detector's own sums are not checked, because the tracker proofs leave it out. Burst isolation is proved for the burst registers of the ingress, the gate's count, the detection and sync search of the preamble unit, the egress and the slicer. The tracker and ramp (``pcr_cfo``), the delay line (``pcr_delay``), the MSDD anchor and windows, the ingress envelope and substitute state, the decided-ring envelope (``pcr_amp``) and the preamble seed (``pcr_pream_seed``) remain unproved, and the gate's energy history has no miter. The proof front end leaves the code of the gate's own checks undriven (``mask_opening``, ``loud_6_q`` and the other copies inside ```ifndef SYNTHESIS``), so a formal property may not read it. ``make formal`` fails a proof whose log reports a wire that is used but has no driver. A miter of ``pcr_cfo`` without lemmas was not decided (bounded checking stalled after six clocks and PDR had not finished after nine minutes). The method of the slicer needs a lemma for every register of the unit, and in the tracker the measurements in flight at a clear are masked by their live bits rather than overwritten, so each of those registers needs a lemma conditioned on its live bit. That work was not done. Without stage lemmas, k-induction on the slicer miter did not finish its last step at depth 6 in several minutes, so lemmas are needed for any of these units. The whole burst build was not proved as one miter. The lemmas of the slicer miter name the slicer's stage registers, and the tracker checker binds to the names of the tracker's internal registers and the cfo harness to its reference stage, so a change of that structure needs the lemmas and the checker to follow. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
+The detector's own sums are not checked, because the tracker proofs leave it out. Burst isolation is proved for every unit that holds state across beats except the preamble seed (``pcr_pream_seed``), and the gate's energy history has no miter. The proof of the envelope queue assumes the fixed return time of the decided-ring samples, which ``EnvelopeReturn`` checks in every burst test and no proof shows. The proof front end leaves the code of the gate's own checks undriven (``mask_opening``, ``loud_6_q`` and the other copies inside ```ifndef SYNTHESIS``), so a formal property may not read it. ``make formal`` fails a proof whose log reports a wire that is used but has no driver. A miter of ``pcr_cfo`` without lemmas was not decided (bounded checking stalled after six clocks and PDR had not finished after nine minutes), and the tracker has single-copy properties instead. Without stage lemmas, k-induction on the slicer miter did not finish its last step at depth 6 in several minutes, so lemmas are needed for any of these units. The whole burst build was not proved as one miter. The lemmas of the slicer miter name the slicer's stage registers, and the tracker checkers, the MSDD checkers and the envelope checker bind to the names of internal registers and nets, so a change of that structure needs the checkers to follow. The tracker's isolation checker also takes the history write to lie ``LAT_TRACK`` - 1 clocks behind the tracker input. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
