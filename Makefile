@@ -73,12 +73,15 @@ vl_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(VL_BUILD_JOBS))
 # take up to 3 GB. A verilation of the top-level or burst testbench takes up to 5 GB, so these two
 # take one lock in turn.
 VL_GROUPS ?= 32
+# Verilator leaves the hundred files of a unit testbench unpacked at 32 groups, which cost a third
+# more compile time in the pream unit than 8 groups
+VL_UNIT_GROUPS ?= 8
 # compilers of a build outside a parallel make
 VL_BUILD_JOBS ?= 3
 VL_LOCKED := top burst
 VL_LOCK = flock $(BUILD)/verilator.lock
 VERILATE := verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique \
-  -CFLAGS -O0 --output-groups $(VL_GROUPS) $(COV_FLAGS)
+  -CFLAGS -O0 $(COV_FLAGS)
 
 .DELETE_ON_ERROR:
 .PHONY: all tools lint elab nomul test plan mutants-draw mutants clean coverage
@@ -172,7 +175,9 @@ $(BUILD)/vl/$(1)/V$$($(1)_TOP): $$(RTL_SRC) $$(DV_SRC) $$(COV_SOURCES) $(BUILD)/
 	@mkdir -p $$(@D)
 	rm -f $$@
 	@echo "verilate $(1) started $$$$(date +%T)"
-	@$(if $(filter $(1),$(VL_LOCKED)),$(VL_LOCK)) $$(VERILATE) -f $$($(1)_VL_F) $$(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a \
+	@$(if $(filter $(1),$(VL_LOCKED)),$(VL_LOCK)) $$(VERILATE) \
+	  --output-groups $(if $(filter $(1),$(VL_LOCKED)),$$(VL_GROUPS),$$(VL_UNIT_GROUPS)) \
+	  -f $$($(1)_VL_F) $$(COV_SOURCES) $(abspath $(BUILD))/vl/libmodel.a \
 	  -LDFLAGS -lm --top-module $$($(1)_TOP) -Mdir $$(@D) -o V$$($(1)_TOP) > $$(@D)/build.log 2>&1 \
 	  || { tail -40 $$(@D)/build.log; exit 1; }
 	@echo "compile $(1) started $$$$(date +%T)"
