@@ -284,9 +284,31 @@ CI run time
 
 ``.ci/run`` runs the six CI steps in one make with ``-j`` set to the number of cores. ``test`` is the first goal, because make hands out free job slots to the goals in the order given and the Verilator builds of ``test`` lie on the longest path. The steps share the job slots: lint and the elaboration checks are one job per build and lane count, the proofs and the Verilator compiles are jobs of sub-makes that join the same slots, and the test runner, the mutant runner and the performance targets take a slot for every run beyond their own. ``coverage`` starts when ``test`` has finished, because it reads the coverage files of the test runs.
 
-``make test`` runs the plan in groups, one make job each. The group of a suite (``burst``, ``top``, ``cfo``, ``msdd``, ``pream``) builds the Verilator binary of that suite and then runs its Verilator runs on it. The group ``other`` holds the model self-test, the performance targets and every simulator run, none of which needs a long build, so they go on while the binaries build. A failed build fails the runs of its own group only. The last step of ``make test`` reports every run of the plan in plan order. ``make coverage`` uses the same binaries and coverage files and builds or runs nothing more when ``make test`` has passed in the same ``BUILD``.
+``make test`` runs the plan in groups, one make job each. The group of a suite (``burst``, ``top``, ``cfo``, ``msdd``, ``pream``) builds the Verilator binary of that suite and then runs its Verilator runs on it. The group ``other`` holds the model self-test, the performance targets and every simulator run, none of which needs a long build, so they go on while the binaries build. A failed build fails the runs of its own group only. The burst group comes first, because its build and its runs take longest. The last step of ``make test`` reports every run of the plan in plan order. ``make coverage`` uses the same binaries and coverage files and builds or runs nothing more when ``make test`` has passed in the same ``BUILD``.
 
-A Verilator binary is built in two steps. Verilator writes the C++ code, and a sub-make compiles it with compilers taken from the job slots. Verilator packs its files into at most ``VL_GROUPS`` (32) compile units of each kind, where its default is one unit per compiler. With that default and three compilers, each compiler of a 48-lane testbench took up to 3 GB. In a build of the pream unit testbench in the new form, whose 99 files Verilator left unpacked, the largest compiler took 0.77 GB, and both Verilator runs of the suite passed and wrote their coverage files. A 48-lane build in the new form has not been measured. The verilation of the top-level or burst testbench takes up to 5 GB, so these two take one lock in turn (``build/verilator.lock``), while the verilation of a unit testbench took 0.4 to 0.7 GB (``cfo``, ``pream``) and does not wait. The burst group comes first, because its build and its runs take longest.
+A Verilator binary is built in two steps. Verilator writes the C++ code, and a sub-make compiles it with compilers taken from the job slots. Verilator packs its files into compile units, by default one unit of each kind per compiler, and with three compilers each compiler of a 48-lane testbench took up to 3 GB. The top-level and burst testbenches are packed into 32 units of each kind (``VL_GROUPS``) and the unit testbenches into 8 (``VL_UNIT_GROUPS``), because Verilator leaves the hundred files of a unit testbench unpacked at 32. The verilation of the top-level or burst testbench takes up to 5 GB, so these two take one lock in turn (``build/verilator.lock``), while the verilation of a unit testbench took 0.4 to 0.7 GB (``cfo``, ``pream``) and does not wait.
+
+The compile was measured on the pream unit testbench with two compilers, at a load average of 17 to 30 from other jobs. Its verilation took 65 to 75 s of CPU time in every form. A 48-lane build in the new form has not been measured, so the memory of its compilers is not known. In a run of ``make test`` in the unpacked form both Verilator runs of the suite passed and wrote their coverage files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - packing
+     - compile units
+     - compile CPU time
+     - largest process
+   * - 2 units of each kind, Verilator's default for two compilers
+     - 4
+     - about 230 s
+     - 1.56 GB
+   * - 8 units of each kind
+     - 10
+     - 240 s
+     - 0.81 GB
+   * - unpacked, as at 32 units
+     - 99
+     - about 306 s
+     - 0.81 GB
 
 The simulator runs on one thread per run, since the runs already go side by side on every core. On the loaded development machine the ``smoke`` test of the top-level testbench took 9 to 10 s of CPU time and 0.4 to 0.5 GB with one thread, and 22 s and 0.9 GB with the simulator's default thread count, at a longer wall time. The pream unit suite took 8.2 s against 11.8 to 16.5 s of CPU time.
 
