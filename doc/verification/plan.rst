@@ -286,7 +286,7 @@ CI run time
 
 ``make test`` runs the plan in groups, one make job each. The group of a suite (``burst``, ``top``, ``cfo``, ``msdd``, ``pream``) builds the Verilator binary of that suite and then runs its Verilator runs on it. The group ``other`` holds the model self-test, the performance targets and every simulator run, none of which needs a long build, so they go on while the binaries build. A failed build fails the runs of its own group only. The burst group comes first, because its build and its runs take longest. The last step of ``make test`` reports every run of the plan in plan order. ``make coverage`` uses the same binaries and coverage files and builds or runs nothing more when ``make test`` has passed in the same ``BUILD``.
 
-A Verilator binary is built in two steps. Verilator writes the C++ code, and a sub-make compiles it with compilers taken from the job slots. Verilator packs its files into compile units, by default one unit of each kind per compiler, and with three compilers each compiler of a 48-lane testbench took up to 3 GB. The top-level and burst testbenches are packed into 32 units of each kind (``VL_GROUPS``) and the unit testbenches into 8 (``VL_UNIT_GROUPS``), because Verilator leaves the hundred files of a unit testbench unpacked at 32. The verilation of the top-level or burst testbench takes up to 5 GB, so these two take one lock in turn (``build/verilator.lock``), while the verilation of a unit testbench took 0.4 to 0.7 GB (``cfo``, ``pream``) and does not wait.
+A Verilator binary is built in two steps. Verilator writes the C++ code, and a sub-make compiles it with compilers taken from the job slots. Verilator packs its files into compile units, by default one unit of each kind per compiler, and with three compilers each compiler of a 48-lane testbench took up to 3 GB. The top-level and burst testbenches are packed into 32 units of each kind (``VL_GROUPS``) and the unit testbenches into 8 (``VL_UNIT_GROUPS``), because Verilator leaves the 70 to 100 files of a unit testbench unpacked at 32. A build of the cfo unit testbench in 8 units passed both Verilator runs of its suite. The verilation of the top-level or burst testbench takes up to 5 GB, so these two take one lock in turn (``build/verilator.lock``), while the verilation of a unit testbench took 0.4 to 0.7 GB (``cfo``, ``pream``) and does not wait.
 
 The compile was measured on the pream unit testbench with two compilers, at a load average of 17 to 30 from other jobs. Its verilation took 65 to 75 s of CPU time in every form. A 48-lane build in the new form has not been measured, so the memory of its compilers is not known. In a run of ``make test`` in the unpacked form both Verilator runs of the suite passed and wrote their coverage files.
 
