@@ -73,8 +73,8 @@ vl_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(VL_BUILD_JOBS))
 # take up to 3 GB. A verilation of the top-level or burst testbench takes up to 5 GB, so these two
 # take one lock in turn.
 VL_GROUPS ?= 32
-# Verilator leaves the 70 to 100 files of a unit testbench unpacked at 32 groups, which cost about a quarter
-# more compile time in the pream unit than 8 groups
+# Verilator leaves the 70 to 100 files of a unit testbench unpacked at 32 groups, which cost
+# about a quarter more compile time in the pream unit than 8 groups
 VL_UNIT_GROUPS ?= 8
 # compilers of a build outside a parallel make
 VL_BUILD_JOBS ?= 3
