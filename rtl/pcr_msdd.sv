@@ -211,6 +211,7 @@ module pcr_msdd
       .diff_i  (diff_1),
       .tap_ring_i(tap_ring_1),
       .total_i   (total_1),
+      .group_weight_i('0),
       .offset_i  (offset_1),
       .valid_o (valid_norm[1]),
       .phase_o (error[1])

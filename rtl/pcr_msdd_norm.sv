@@ -9,7 +9,9 @@ module pcr_msdd_norm
     parameter  bit          SPLIT_TABLE            = 1'b0,
     parameter  bit          SUBPOINT               = 1'b0,
     localparam int unsigned DIFF_W                 = 8,
-    localparam int unsigned TOTAL_W                = 8
+    localparam int unsigned TOTAL_W                = 8,
+    localparam int unsigned GROUP                  = 4,
+    localparam int unsigned GROUP_W                = 6
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -17,6 +19,7 @@ module pcr_msdd_norm
     input  logic  [LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_i,
     input  logic  [LANES-1:0][   TAPS-1:0][NUM_RINGS-1:0] tap_ring_i,
     input  logic  [LANES-1:0][TOTAL_W-1:0]             total_i,
+    input  logic  [LANES-1:0][TAPS/GROUP-1:0][GROUP_W-1:0] group_weight_i,
     input  logic  [LANES-1:0][PHASE_W-1:0]             offset_i,
     output logic                                       valid_o,
     output logic  [LANES-1:0][PHASE_W-1:0]             phase_o
@@ -283,37 +286,25 @@ module pcr_msdd_norm
     assign phase_d[lane] = PHASE_W'(product >> shift_prod_q[lane]);
   end
 
-  // The total weight of a decided window is summed in a stage of its own ahead of the table
-  // read, beside the tap tree. The add and the read together missed the clock at full size, and
-  // with 16 taps the weight sum missed it in the window stage.
+  // A decided window hands over the weights of its taps summed in groups of four, formed in the
+  // window stage. Their total is summed in a stage of its own ahead of the table read, beside the
+  // tap tree. The add and the read together missed the clock at full size, and so did the weight
+  // tree of 16 taps in either stage.
   if (SPLIT_TABLE) begin : g_split_table
-    logic                          valid_total_q;
-    logic [LANES-1:0][TOTAL_W-1:0] total_sum;
-    logic [LANES-1:0][TOTAL_W-1:0] total_carry;
-    logic                          unused_total;
+    logic valid_total_q;
+    logic unused_total;
 
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_total
-      logic [TAPS-1:0][TOTAL_W-1:0] weight;
+    if (TAPS % GROUP != 0) begin : g_bad_group
+      $error("the weight groups need a tap count divisible by %0d", GROUP);
+    end
 
-      always_comb begin
-        for (int tap = 0; tap < TAPS; tap++) begin
-          weight[tap] = '0;
-          for (int ring = 0; ring < NUM_RINGS; ring++) begin
-            if (tap_ring_i[lane][tap][ring]) weight[tap] |= TOTAL_W'(ring_weight(ring));
-          end
+    always_comb begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        total_weight[lane] = '0;
+        for (int group = 0; group < TAPS / GROUP; group++) begin
+          total_weight[lane] += TOTAL_W'(group_weight_i[lane][group]);
         end
       end
-
-      pcr_cfo_csa #(
-          .OPERANDS(TAPS),
-          .WIDTH   (TOTAL_W)
-      ) u_total (
-          .operand_i(weight),
-          .sum_o    (total_sum[lane]),
-          .carry_o  (total_carry[lane])
-      );
-
-      assign total_weight[lane] = total_sum[lane] + total_carry[lane];
     end
 
     assign unused_total = ^total_i;
@@ -363,7 +354,10 @@ module pcr_msdd_norm
     end
 `endif
   end else begin : g_joint_table
+    logic unused_group_weight;
+
     assign total_weight = total_i;
+    assign unused_group_weight = ^group_weight_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

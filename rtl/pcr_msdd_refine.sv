@@ -24,6 +24,8 @@ module pcr_msdd_refine
 );
 
   localparam int unsigned WINDOW = TAPS + LANES;
+  localparam int unsigned GROUP = 4;
+  localparam int unsigned GROUP_W = 6;
 
   typedef struct packed {
     logic [PHASE_W-1:0] phase;
@@ -52,6 +54,8 @@ module pcr_msdd_refine
   logic           [ LANES-1:0][   TAPS-1:0][DIFF_W-1:0] diff_q;
   logic           [ LANES-1:0][   TAPS-1:0][NUM_RINGS-1:0] tap_ring_d;
   logic           [ LANES-1:0][   TAPS-1:0][NUM_RINGS-1:0] tap_ring_q;
+  logic           [ LANES-1:0][TAPS/GROUP-1:0][GROUP_W-1:0] group_weight_d;
+  logic           [ LANES-1:0][TAPS/GROUP-1:0][GROUP_W-1:0] group_weight_q;
   logic           [ LANES-1:0][PHASE_W-1:0]             offset_d;
   logic           [ LANES-1:0][PHASE_W-1:0]             offset_q;
 
@@ -80,6 +84,16 @@ module pcr_msdd_refine
           tap_ring_d[lane][tap][ring] = entry.usable && limit_i[tap] && entry.ring == ring_e'(ring);
         end
       end
+
+      // tap weights summed in groups of four, which keeps the total out of the tree stage
+      group_weight_d[lane] = '0;
+      for (int tap = 0; tap < TAPS; tap++) begin
+        for (int ring = 0; ring < NUM_RINGS; ring++) begin
+          if (tap_ring_d[lane][tap][ring]) begin
+            group_weight_d[lane][tap/GROUP] += GROUP_W'(WEIGHT[ring]);
+          end
+        end
+      end
       offset_d[lane] = error_i[lane];
     end
   end
@@ -104,6 +118,7 @@ module pcr_msdd_refine
     if (valid_i) begin
       diff_q   <= diff_d;
       tap_ring_q <= tap_ring_d;
+      group_weight_q <= group_weight_d;
       offset_q <= offset_d;
     end
   end
@@ -120,6 +135,7 @@ module pcr_msdd_refine
       .valid_i (valid_q),
       .diff_i  (diff_q),
       .tap_ring_i(tap_ring_q),
+      .group_weight_i(group_weight_q),
       .total_i ('0),
       .offset_i(offset_q),
       .valid_o (valid_o),

@@ -113,10 +113,10 @@ A pass takes six stages, so pass ``p`` decides in stage ``6p`` and its normaliza
      - pass-1 decision: angle bin of ``t1``, threshold select, ring rule, choice of ``x1``, and ``e1 - psi`` (8 bit)
      - ``x1``, ``ring_1``, ``e1``, ``e1 - psi``
    * - 7
-     - usable flags, pass-2 window over 16 taps, ``x1 + (e1 - psi)`` per tap (8 bit)
-     - differences, tap enables by ring, ``e1``, pass-2 history
+     - usable flags, pass-2 window over 16 taps, ``x1 + (e1 - psi)`` per tap (8 bit), tap weights summed in groups of four
+     - differences, tap enables by ring, weights of four taps summed, ``e1``, pass-2 history
    * - 8
-     - tap weights in a carry-save tree and their final add (8 bit), weighted tap terms, carry-save tree of 32 terms (two per tap)
+     - sum of the four group weights (8 bit), weighted tap terms, carry-save tree of 32 terms (two per tap)
      - ``Wt2``, sum and carry rows (16 bit), ``e1``
    * - 9
      - scale table read from ``Wt2``
@@ -180,12 +180,12 @@ With ``a`` the pass-3 decided phase ``x3`` of the nearest predecessor within ``L
 Normalization
 -------------
 
-``pcr_msdd_norm`` computes ``offset - corr(S, Wt)`` per lane with ``corr(S, Wt) = (S * m + 2^(s-1)) >>> s`` and ``S`` the weighted sum of the tap differences ``v``. It never forms ``S`` or the correction in binary. Every tap enters the tree as ``127 - v`` (``v`` with its low seven bits inverted), so every term is positive and the tree needs no sign extension. A weight is split into its set bits, and each tap contributes one shifted copy of its term per set bit, selected by its ring (one copy per tap for the weights 1, 4 and 8 of pass 1, two for the weights 1, 5 and 9 of the refinements). Each tap arrives as one enable per ring, decoded in the stage before, so that neither the tap tree nor the weight tree waits for a ring decode and its fan-out. A sub-point tap of pass 1 enters as the low seven bits of ``127 - v`` and a constant of 76 for ``v >= 0`` or 52 (128 - 76) otherwise, which together equal ``127 - h`` and keep both operands positive. The tree sum ``T`` equals ``127 * Wt - S``. Since ``offset - floor(z / 2^s) = floor((offset * 2^s - z + 2^s - 1) / 2^s)`` for every integer ``z``, the result is::
+``pcr_msdd_norm`` computes ``offset - corr(S, Wt)`` per lane with ``corr(S, Wt) = (S * m + 2^(s-1)) >>> s`` and ``S`` the weighted sum of the tap differences ``v``. It never forms ``S`` or the correction in binary. Every tap enters the tree as ``127 - v`` (``v`` with its low seven bits inverted), so every term is positive and the tree needs no sign extension. A weight is split into its set bits, and each tap contributes one shifted copy of its term per set bit, selected by its ring (one copy per tap for the weights 1, 4 and 8 of pass 1, two for the weights 1, 5 and 9 of the refinements). Each tap arrives as one enable per ring, decoded in the stage before, so that the tap tree does not wait for a ring decode and its fan-out. A sub-point tap of pass 1 enters as the low seven bits of ``127 - v`` and a constant of 76 for ``v >= 0`` or 52 (128 - 76) otherwise, which together equal ``127 - h`` and keep both operands positive. The tree sum ``T`` equals ``127 * Wt - S``. Since ``offset - floor(z / 2^s) = floor((offset * 2^s - z + 2^s - 1) / 2^s)`` for every integer ``z``, the result is::
 
     phase = ((offset << s) + T * m + K) >> s        modulo 2^10
     K     = 2^(s-1) - 1 - 127 * Wt * m              modulo 2^21
 
-``K`` depends on ``Wt`` alone. A constant table of ``m``, ``s`` and ``K``, indexed by the total weight (256 entries), is filled at elaboration. Pass 1 hands its total over in binary from stage 2, and the table is read in stage 3 beside the tree. A refinement hands over only the tap enables (``SPLIT_TABLE``): its first stage sums the tap weights in a carry-save tree and one 8 bit adder beside the tap tree, and the table is read from the registered total in the next stage. With the weight tree of 16 taps in the window stage, a synthesis of the refinement alone missed the clock there, and moved into the first stage of the normalization it met. With the final add and the table read in one stage ``make synth`` missed the clock by 44 ps at full size. The product ``T * m`` with ``m`` in 8 .. 16 is formed from ``m``'s bits as at most four shifted copies of each of the two rows of the tree, which are compressed with ``offset << s`` and ``K`` into one 21 bit add. Only bits ``s + 9`` .. ``s`` of the sum are kept, and every sum may wrap at 21 bits because ``s`` is at most 11.
+``K`` depends on ``Wt`` alone. A constant table of ``m``, ``s`` and ``K``, indexed by the total weight (256 entries), is filled at elaboration. Pass 1 hands its total over in binary from stage 2, and the table is read in stage 3 beside the tree. A refinement hands over the tap enables and the weights of its taps summed in groups of four, which its window stage forms beside the differences (``SPLIT_TABLE``). The first stage of the normalization adds the four group sums (two in pass 4) beside the tap tree, and the table is read from the registered total in the next stage. Each placement of the whole weight tree missed the clock at full size: in the window stage, in the first stage of the normalization (by 53.0 ps in ``make synth`` of the continuous build), and with the final add beside the table read (by 44 ps). The product ``T * m`` with ``m`` in 8 .. 16 is formed from ``m``'s bits as at most four shifted copies of each of the two rows of the tree, which are compressed with ``offset << s`` and ``K`` into one 21 bit add. Only bits ``s + 9`` .. ``s`` of the sum are kept, and every sum may wrap at 21 bits because ``s`` is at most 11.
 
 The table follows the algorithm's formula for ``recip`` (``s = floor(log2 Wt) + 4`` and the largest ``m`` with ``2 * Wt * m <= 2^(s+1) + Wt``) for every total from 1 to 255, and it equals ``pcr_pkg::recip`` for the totals 1 .. 127, which the simulation checks for every total at its start. A total of zero takes ``m`` = 8, ``s`` = 10, as ``recip`` does.
 
