@@ -411,7 +411,7 @@ module pcr_cfo_detector
     end
   end
 
-  // d2 rest of the trees
+  // d2 rest of the trees, and the final add of the count, which leaves d3 its table and selects
   logic [  SUM_W-1:0] sum_partial;
   logic [  SUM_W-1:0] sum_carry;
   logic [COUNT_W-1:0] count_partial;
@@ -457,8 +457,7 @@ module pcr_cfo_detector
   logic        [ FREQ_W-1:0]                  ref2_q;
   logic        [  SUM_W-1:0]                  tree_sum_q;
   logic        [  SUM_W-1:0]                  tree_carry_q;
-  logic        [COUNT_W-1:0]                  tree_count_sum_q;
-  logic        [COUNT_W-1:0]                  tree_count_carry_q;
+  logic        [COUNT_W-1:0]                  tree_count_q;
   folds_t                                     fold2_q;
   weights_t                                   weight2_q;
   logic        [  LOOPS-1:0][GAIN_SHIFT_W-1:0]     kw2_q;
@@ -468,8 +467,7 @@ module pcr_cfo_detector
     if (valid1_q) begin
       tree_sum_q         <= sum_partial;
       tree_carry_q       <= sum_carry;
-      tree_count_sum_q   <= count_partial;
-      tree_count_carry_q <= count_carry;
+      tree_count_q       <= COUNT_W'(add_fast(FREQ_W'(count_partial), FREQ_W'(count_carry), 1'b0));
       ref2_q             <= ref1_q;
       fold2_q            <= fold1_q;
       weight2_q          <= weight1_q;
@@ -479,7 +477,7 @@ module pcr_cfo_detector
     end
   end
 
-  // d3 total, count, reciprocal and the copies of the first sum
+  // d3 total, reciprocal and the copies of the first sum
   logic   [  SUM_W-1:0]             total;
   logic   [COUNT_W-1:0]             count;
   recip_t                           reciprocal;
@@ -487,7 +485,7 @@ module pcr_cfo_detector
   logic   [        2:0][FREQ_W-1:0] terms;
 
   assign total = SUM_W'(add_fast(FREQ_W'(tree_sum_q), FREQ_W'(tree_carry_q), 1'b0));
-  assign count = COUNT_W'(add_fast(FREQ_W'(tree_count_sum_q), FREQ_W'(tree_count_carry_q), 1'b0));
+  assign count = tree_count_q;
   assign reciprocal = RECIP[count];
   assign select = scale_select(reciprocal);
   assign terms = scale_terms({{(FREQ_W - SUM_W) {total[SUM_W-1]}}, total}, select);

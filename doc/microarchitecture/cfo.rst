@@ -74,10 +74,10 @@ Clock 0 is the clock in which beat ``n`` is valid at the input. The register of 
      - measurable symbols, pairs, weights and mask, ``f = fold14((dphi << 6) - (REF(n) >>> 12))``, the weighted ``f`` and the weights into groups of four (two 3:2 levels), the gears of both loops from the beat counter
    * - 1
      - d2
-     - rest of the carry-save trees of ``e1`` and ``N``, gain pairs of both loops
+     - rest of the carry-save trees of ``e1`` and ``N``, final adder of ``N``, gain pairs of both loops
    * - 2
      - d3
-     - final adders of ``e1`` and ``N``, ``recip(N)`` from a constant table, the three shifted copies of ``e1`` selected by ``(m, s)``, ``-dref(n)``
+     - final adder of ``e1``, ``recip(N)`` from a constant table, the three shifted copies of ``e1`` selected by ``(m, s)``, ``-dref(n)``
    * - 3
      - d4
      - 3:2 level and 28 bit adder, ``mu = (e1*m) >>> s`` as bits 27 .. 12 of ``(e1*m) << (12 - s)``, in four copies
