@@ -113,7 +113,7 @@ Payload and end of burst
 
 The payload is the symbols ``ks + 1`` to ``ks + PAYLOAD_LEN``. When the gate closes first, the burst is truncated: the payload ends before lane 0 of the beat that holds the gate-closing symbol, and that beat is the closing beat. The end-of-burst beat is the beat that holds the last payload symbol, the closing beat of a truncated burst, or the beat that holds the symbol where the sync search stopped.
 
-The lanes that follow the last payload symbol in the end-of-burst beat carry guard, and no estimate that acts on a payload symbol or on the report may use them. The detector's taps reach back only. The envelope of a 16-QAM burst takes a sample of its own beat only on beats 0 to 3, which hold no payload, and the envelope of a QPSK burst acts on no output. The tracker derotates a beat with a frequency that includes the measurement of that same beat, so its detector counts those lanes as not measurable (algorithm chapter), and every lane of the closing beat of a truncated burst as well, whose payload ended in the beat before.
+The lanes that follow the last payload symbol in the end-of-burst beat carry guard, and no estimate that acts on a payload symbol or on the report may use them. The detector's taps reach back only. The envelope of a 16-QAM burst takes a sample of its own beat only on beats 0 to 3, which hold no payload, and the envelope of a QPSK burst acts on no output. The tracker derotates a beat with a frequency that includes the measurement of that same beat, so it counts those lanes as not measurable for its pairs (algorithm chapter), and every lane of the closing beat of a truncated burst as well, whose payload ended in the beat before.
 
 The tracker finds these lanes with a payload window of its own, which follows the rules of the egress on the same beats: it opens on the beat that carries the sync (unless that beat also carries a gate close or the no-sync event), ends after payload symbol ``PAYLOAD_LEN`` - 1 (after the last sync symbol when ``PAYLOAD_LEN`` is 0), and ends with the closing beat when the gate closes before the last payload symbol. Only a burst start restarts the window, so the window of a burst cut by a disable runs on through the beats of the next run, where it takes the lanes after the would-be last payload symbol out of that beat's measurement.
 
@@ -179,6 +179,8 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
      - reports were lost between the previous stored report and this one
 
 The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 10, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 12, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 11. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 41. The tracker has no defined state before the first burst-start beat after reset, so ``W_EST`` keeps its reset value of 0 until that beat has passed the tracker. From then on every accepted beat updates it, guard beats included, with ``w`` of the tracker that the latest burst start cleared and the latest seed set.
+
+Without noise, with a static offset within ±0.25 Rs and the reset gains, ``w`` of every beat from the beat after the seed to the end-of-burst beat lies within 2^14 of the offset (one phase LSB per symbol), and so do ``REPORT_OFFSET`` of a burst that delivers its whole payload and ``W_EST`` read while it is in the payload. Guard beats after the end-of-burst beat are measured like any other beat, so ``W_EST`` then drifts with the guard and has no bound.
 
 The FIFO holds 16 reports. ``REPORT_*`` read the oldest report, and read as zero when the FIFO is empty. A write of any value to ``REPORT_POP`` removes the oldest report, and does nothing when the FIFO is empty. A report that arrives while the FIFO is full is dropped, ``LOST_COUNT`` counts it, and the next stored report carries the lost flag. A pop and a push in the same clock are both carried out, the pop first, so a push into a full FIFO that meets a pop is stored.
 

@@ -46,7 +46,7 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
 
 - 48 lanes by 2 polarizations per clock, fixed latency of 61 clocks (71 in the burst build), bubbles pass as bubbles and never change the output.
 - 16-QAM and QPSK with the differential precoding written in `doc/algorithm.rst`.
-- Frequency tracker that measures each beat on weighted pairs of diagonal symbols (or of middle-ring symbols of one sub-point in a beat without a diagonal pair), folded about a reference and again about the beat's own mean. A slow type-2 loop forms the fold reference, and a second type-2 loop on the same measurement derotates every beat with a frequency that includes that beat's own measurement, while the symbols wait for it in a delay of fixed length. The gains of both loops narrow in steps from an acquisition pair to a tracking pair. 24-bit wrapping phase ramp with the rate term inside the beat, bypass and programmed initial offset. In the burst build the preamble seeds the frequency from the mean phase step of part A and, on request, the frequency and the rate from a quadratic fit to the phase of 96 part-A symbols at a fixed distance from the gate opening.
+- Frequency tracker that measures each beat on weighted pairs of diagonal symbols (or of middle-ring symbols of one sub-point in a beat without a diagonal pair), folded about a reference and again about the beat's own mean. A slow type-2 loop forms the fold reference, and a second type-2 loop on the same measurement derotates every beat with a frequency that includes that beat's own measurement, while the symbols wait for it in a delay of fixed length. The gains of both loops narrow in steps from an acquisition pair to a tracking pair. 24-bit wrapping phase ramp with the rate term inside the beat, bypass and programmed initial offset. In the burst build the preamble seeds the frequency from the mean phase step of part A and, on request, frequency and rate from a quadratic fit to the part-A phase over 96 symbols.
 - MSDD of length 1, 2, 4 or 8 with a four-pass look-ahead: tentative decisions on a 16-symbol window that follow the phase through runs of middle-ring symbols, two refinements over 16 symbols centred on the symbol within its beat, and a final reference over the L symbols before it. Each decided tap is folded about the symbol's own estimate and weighted 1, 5 or 9, and taps that disagree with their class, saturated symbols and symbols ahead of a burst's start are left out.
 - Ring thresholds from an envelope that starts from a sample refined inside its beat by ring-weighted steps, so that any two rings set the amplitude, and then follows the slicer's decided rings. Saturated and zero-magnitude symbols and symbols ahead of a burst's start are kept out of the samples, and saturated symbols get reliability 0.
 - APB4 registers with counters, a live frequency readback and a C header (`sw/pcr_regs.h`).
@@ -72,10 +72,10 @@ The method follows "Multiplier-Free Joint Carrier Recovery for 16-QAM Synchronou
 The test command, which CI runs, is
 
 ```
-make -k -j$(nproc) lint test elab formal mutants coverage
+make -k -j$(nproc) test lint formal elab mutants coverage
 ```
 
-The steps run side by side and share the job slots of `-j`, and `coverage` starts when `test` has finished. Without `-j` they run one after another.
+The steps run side by side and share the job slots of `-j`. Make hands out free slots to the goals in the order given, so `test` comes first and its Verilator builds, which lie on the longest path, start at once. `coverage` starts when `test` has finished. Without `-j` the steps run one after another.
 
 `make lint` runs Verilator `-Wall` and slang on both builds at 48 and 4 lanes. `make test` builds the model self-test and runs every unit and top-level test of both builds on the simulator and on Verilator, with assertions and the formal checkers bound, once per suite from a random start state, runs the performance targets that have a stated limit on the bit-exact model, and closes with a line `N passed, N failed`. `make elab` runs the synthesis lint of both builds for latches, loops and undriven or multiply driven nets, and checks that no multiplier, divider or modulo cell is inferred. `make formal` runs the proofs of `doc/verification/formal.rst`. `make mutants` plants each deliberate fault of `dv/mutants/table.rst` in a copy of the RTL and runs its catching test or proof. `make coverage` merges the line, branch and cover-point counts that the Verilator runs of `make test` write and fails below the targets of `doc/verification/plan.rst`. `make synth` (both builds at full size) and `make perf` (every performance target) run outside CI. The performance models need Python 3 with NumPy and SciPy, which `.ci/run` installs. The tools each step uses are listed in `tools/README.rst`.
 ## Measured results
@@ -97,7 +97,7 @@ Every figure below was produced by the make target named beside it. The performa
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.040 times the bypassed block | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build on the RTL before the tracker and detector redesign, none on the current RTL (`syn/README.rst`) | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2, on the RTL before the redesign | `synth` |
-| formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed, the gate's isolation in a run of its own after its lemmas were added | `formal` |
+| formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed in one run, and the gate's isolation after its lemmas were added and the four isolation proofs added since (18 files in all) passed in runs of their own | `formal` |
 | layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +178.2 ps and +24.5 ps / +174.7 ps and +22.7 ps, on the RTL before the redesign | `pnr` |
 | layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +864.8 ps and +62.1 ps / +824.4 ps and +56.5 ps, on the RTL before the redesign | `pnr` |
 | layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 163,465, 22,620 um2, 46.9 % / 209,123, 29,387 um2, 47.1 %, on the RTL before the redesign | `pnr` |
@@ -123,7 +123,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | findings of the review of the zero-lag tracker (`doc/design_review.rst`) | passes 2 and 3 take up to eight taps from the guard after the last payload symbol. This is not changed yet |
 | layout, equivalence and the gate-level test on the current RTL (`pnr`) | the figures of the results table come from the RTL before the tracker and detector redesign, and `make pnr` has not been run on the current RTL |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
-| burst isolation not proved for the tracker, the delay line, the MSDD, the envelopes and the preamble seed | the burst registers of the ingress, the gate's count, the preamble detection and sync search, the egress and the slicer are proved. The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation |
-| CI run time on 8 cores | the specification's 30 minutes is not shown. The steps run side by side, but the test binaries are now built one after another under a lock, because two top-level builds beside the other steps ran the development machine out of memory. A clean `.ci/run` started on the final tree had built no test binary after 16 minutes on the loaded machine and was not seen to its end (`doc/verification/plan.rst`) |
+| burst isolation not proved for the preamble seed | every other unit that holds state across beats has a single-copy property proved at 4 lanes (`formal`). The preamble seed (`pcr_pream_seed`) has none. The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation. The proof of the envelope's decided-ring queue assumes that every sample returns a fixed number of clocks after its update, which the burst tests check but no proof shows |
+| CI run time on 8 cores | the specification's 30 minutes is not shown. A clean `.ci/run` of the schedule before the test groups was stopped after 56 minutes on the loaded machine with no test run started, and the new schedule has not been run to its end (`doc/verification/plan.rst`) |
 | layout at 4 lanes only (`pnr`) | the full block of about 1.5 million cells is not placed and routed, so the wiring of 48 lanes is known only from the estimate of `synth` |
 | equivalence proofs let an x of the RTL take any value (`pnr`) | the reciprocal table of `pcr_pkg.sv` is a `unique case`, and the burst build's report FIFO holds an unreachable x, so the job follows the checker's notes and a netlist that differs only where the reference has x still passes |
