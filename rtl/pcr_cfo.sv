@@ -225,7 +225,14 @@ module pcr_cfo
   logic                               line_valid;
   logic                               line_sb_valid;
   polar_t    [NUM_POL-1:0][LANES-1:0] polar1;
+  sideband_t                          sb_window;
   sideband_t                          sb1;
+
+  // the detector takes the same payload window with the beat
+  always_comb begin
+    sb_window = sb_i;
+    sb_window.burst.end_lane = end_lane;
+  end
 
   pcr_delay #(
       .WIDTH($bits(polar_i)),
@@ -246,7 +253,7 @@ module pcr_cfo
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(valid_i),
-      .data_i (sb_i),
+      .data_i (sb_window),
       .valid_o(line_sb_valid),
       .data_o (sb1)
   );

@@ -161,8 +161,7 @@ module pcr_msdd
   logic [LANES-1:0][PHASE_W-1:0] d_q;
   passed_t [LANES-1:0] passed_q;
 
-  // lanes ahead of a burst's first symbol count as zero magnitude, and saturated symbols are no
-  // taps
+  // lanes outside the payload window count as zero magnitude, and saturated symbols are no taps
   logic [LANES-1:0] absent_in;
   logic [LANES-1:0] tap_in;
   logic [LANES-1:0][PHASE_W-1:0] phase_in;
@@ -170,7 +169,8 @@ module pcr_msdd
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      absent_in[lane] = polar_i[lane].zero || (sb_i.first && 6'(lane) < sb_i.burst.open_lane);
+      absent_in[lane] = polar_i[lane].zero || (sb_i.first && 6'(lane) < sb_i.burst.open_lane)
+          || 7'(lane) >= sb_i.burst.end_lane;
       tap_in[lane] = !absent_in[lane] && !polar_i[lane].sat;
       phase_in[lane] = polar_i[lane].phase;
       class_in[lane] = polar_i[lane].ring;

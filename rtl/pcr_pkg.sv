@@ -125,6 +125,7 @@ package pcr_pkg;
     logic                     gate_close;
     logic [5:0]               gate_close_lane;
     logic [5:0]               open_lane;
+    logic [6:0]               end_lane;
     logic [15:0]              sat_count;
     logic                     seed;
     logic signed [W_W-1:0]    w_seed;

@@ -535,7 +535,7 @@ static void data_path(pcr_model_t* st, const settings_t* settings,
   for (pol = 0; pol < PCR_NUM_POL; pol++) {
     int base = pol * lanes;
     pcr_msdd_model_beat(st->msdd[pol], mod, lsel, env[pol], psi + base, mag + base,
-                        absent + base, sat + base, ring + base, d + base, ring1 + base);
+                        absent + base, sat + base, ring + base, end_lane, d + base, ring1 + base);
   }
 
   for (lane = 0; lane < lanes; lane++) {

@@ -47,8 +47,8 @@ void pcr_cfo_model_free(void* h);
 void* pcr_msdd_model_new(int lanes);
 void pcr_msdd_model_clear(void* h);
 void pcr_msdd_model_beat(void* h, int mod, int lsel, int env, const int* psi, const int* mag,
-                         const int* zero, const int* sat, const int* ring, int* d_out,
-                         int* ring_out);
+                         const int* zero, const int* sat, const int* ring, int end_lane,
+                         int* d_out, int* ring_out);
 void pcr_msdd_model_free(void* h);
 
 /* preamble unit of the burst build, arrays indexed [pol * lanes + lane] */

@@ -106,8 +106,8 @@ static void refine(int mod, msdd_entry_t* now, int pass, int lane, int lanes) {
 }
 
 void pcr_msdd_model_beat(void* h, int mod, int lsel, int env, const int* psi, const int* mag,
-                         const int* zero, const int* sat, const int* ring, int* d_out,
-                         int* ring_out) {
+                         const int* zero, const int* sat, const int* ring, int end_lane,
+                         int* d_out, int* ring_out) {
   pcr_msdd_model_t* st = (pcr_msdd_model_t*)h;
   int lanes = st->lanes;
   int length = 1 << (lsel & 3);
@@ -121,7 +121,7 @@ void pcr_msdd_model_beat(void* h, int mod, int lsel, int env, const int* psi, co
     memset(now, 0, sizeof *now);
     now->psi = (int)pcr_uwrap(psi[lane], 10);
     now->rho = mag[lane];
-    now->zero = zero[lane] != 0;
+    now->zero = zero[lane] != 0 || lane >= end_lane;
     now->tap = !now->zero && !sat[lane];
     now->ring = ring[lane];
     now->diagonal = now->tap && (mod == PCR_MOD_QPSK || now->ring != PCR_RING_MIDDLE);

@@ -359,7 +359,7 @@ static void test_envelope_rules(void) {
 
 /* one beat of outer symbols at phase 20 with a middle-ring symbol on lane 10, through a fresh
    detector; returns how many other lanes' outputs move when that symbol's phase moves by 30 */
-static int msdd_moved_lanes(int saturated, int ahead) {
+static int msdd_moved_lanes(int saturated, int ahead, int past_end) {
   int psi[LANES], mag[LANES], zero[LANES], sat[LANES], ring[LANES];
   int d[2][LANES], ring_out[LANES];
   int shift, lane, moved = 0;
@@ -380,8 +380,8 @@ static int msdd_moved_lanes(int saturated, int ahead) {
       sat[10] = saturated;
       if (ahead && beat == 1)
         for (lane = 0; lane <= 10; lane++) zero[lane] = 1;
-      pcr_msdd_model_beat(msdd, PCR_MOD_QAM16, 3, 1000, psi, mag, zero, sat, ring, d[shift],
-                          ring_out);
+      pcr_msdd_model_beat(msdd, PCR_MOD_QAM16, 3, 1000, psi, mag, zero, sat, ring,
+                          past_end && beat == 1 ? 10 : LANES, d[shift], ring_out);
     }
     pcr_msdd_model_free(msdd);
   }
@@ -392,13 +392,15 @@ static int msdd_moved_lanes(int saturated, int ahead) {
 
 static void test_msdd_exclusions(void) {
   char name[160];
-  int plain = msdd_moved_lanes(0, 0);
-  int clipped = msdd_moved_lanes(1, 0);
-  int early = msdd_moved_lanes(0, 1);
+  int plain = msdd_moved_lanes(0, 0, 0);
+  int clipped = msdd_moved_lanes(1, 0, 0);
+  int early = msdd_moved_lanes(0, 1, 0);
+  int late = msdd_moved_lanes(0, 0, 1);
   snprintf(name, sizeof name,
-           "detector: a middle-ring symbol moves %d other lanes, saturated %d, ahead of the start %d",
-           plain, clipped, early);
-  check(plain > 0 && clipped == 0 && early == 0, name);
+           "detector: a middle-ring symbol moves %d other lanes, saturated %d, ahead of the start %d, "
+           "after the end %d",
+           plain, clipped, early, late);
+  check(plain > 0 && clipped == 0 && early == 0 && late == 0, name);
 }
 
 /* test bench around the whole-block model */

@@ -382,6 +382,7 @@ module tb_pcr_cfo;
     entry.index = beat_count;
     entry.polar = polar_i;
     entry.sb = sb_i;
+    entry.sb.burst.end_lane = 7'(LANES);
     entry.w = w;
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin

@@ -63,6 +63,7 @@ module tb_pcr_msdd;
     input int zero[LANES],
     input int sat[LANES],
     input int ring[LANES],
+    input int end_lane,
     output int d[LANES],
     output int decided[LANES]
   );
@@ -123,6 +124,7 @@ module tb_pcr_msdd;
   int zero_percent;
   int zero_beat_percent;
   int start_percent;
+  int end_percent;
   int sat_percent;
   int point_scale[NUM_POL];
   int env_value[NUM_POL];
@@ -170,6 +172,7 @@ module tb_pcr_msdd;
     zero_percent = 0;
     zero_beat_percent = 0;
     start_percent = 0;
+    end_percent = 0;
     sat_percent = 3;
     set_scale(40, 50);
     for (int pol = 0; pol < NUM_POL; pol++) carrier_phase[pol] = longint'(random_word());
@@ -204,10 +207,12 @@ module tb_pcr_msdd;
     truth_beat_t truth;
     bit zero_beat;
     int start_lane;
+    int end_lane;
     zero_beat  = random_percent(zero_beat_percent);
 
     // a burst may start on any lane, and the lanes ahead of it carry no symbol of the run
     start_lane = first && random_percent(start_percent) ? random_range(1, LANES - 1) : 0;
+    end_lane = random_percent(end_percent) ? random_range(start_lane, LANES - 1) : LANES;
     if (first) begin
       for (int pol = 0; pol < NUM_POL; pol++) begin
         symbol_index[pol] = 0;
@@ -277,7 +282,7 @@ module tb_pcr_msdd;
           magnitude = 0;
           ring = RING_INNER;
         end
-        absent = zero || lane < start_lane;
+        absent = zero || lane < start_lane || lane >= end_lane;
         diagonal = !absent && (ring != RING_MIDDLE || run_settings.modulation == MOD_QPSK);
 
         truth[pol][lane].point = 2'(point);
@@ -309,6 +314,7 @@ module tb_pcr_msdd;
     sb = '0;
     sb.first = first;
     sb.burst.open_lane = 6'(start_lane);
+    sb.burst.end_lane = 7'(end_lane);
     sb.env[0] = ENV_W'(env_value[0]);
     sb.env[1] = ENV_W'(env_value[1]);
     sb.settings = run_settings;
@@ -410,7 +416,8 @@ module tb_pcr_msdd;
         ring[lane] = int'(polar_i[pol][lane].ring);
       end
       pcr_msdd_model_beat(model[pol], int'(sb_i.settings.modulation), int'(sb_i.settings.lsel),
-                          int'(sb_i.env[pol]), psi, mag, zero, sat, ring, d, decided);
+                          int'(sb_i.env[pol]), psi, mag, zero, sat, ring,
+                          int'(sb_i.burst.end_lane), d, decided);
       for (int lane = 0; lane < LANES; lane++) begin
         entry.d[pol][lane] = PHASE_W'(d[lane]);
         entry.ring[pol][lane] = ring_e'(decided[lane]);
@@ -819,6 +826,25 @@ module tb_pcr_msdd;
     end_test(1'b1);
   endtask
 
+  // payloads that end inside a beat, with the guard after them at full amplitude
+  task automatic run_end_lane();
+    if (!wanted("msdd_end_lane")) return;
+    begin_test("msdd_end_lane", 34);
+    for (int lsel = 0; lsel < 4; lsel++) begin
+      run_settings = make_settings(MOD_QAM16, lsel);
+      start_stream(1'b0, PATTERN_RANDOM, 0.0);
+      start_percent = 50;
+      end_percent = 30;
+      add_run(8);
+      run_settings = make_settings(MOD_QPSK, lsel);
+      start_stream(1'b0, PATTERN_RANDOM, 0.0);
+      end_percent = 30;
+      add_run(8);
+    end
+    drive_stimulus();
+    end_test(1'b1);
+  endtask
+
   task automatic run_saturated();
     if (!wanted("msdd_saturated")) return;
     begin_test("msdd_saturated", 33);
@@ -889,6 +915,7 @@ module tb_pcr_msdd;
     run_reset();
     run_outer_runs();
     run_start_lane();
+    run_end_lane();
     run_saturated();
     run_noisy(MOD_QAM16, 3, 30);
     run_noisy(MOD_QAM16, 1, 31);
