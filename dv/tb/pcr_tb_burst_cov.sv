@@ -215,11 +215,12 @@ package pcr_tb_burst_cov_pkg;
   endclass
 
   // eight noise-free bursts of 24 payload symbols, then payloads of 1, 2, 47, 48 and 49 symbols
-  // whose last symbol falls on lanes 0, 1, 23, 46 and 47, all decoded from payload symbol 0
+  // whose last symbol falls on lanes 0, 1, 23, 46 and 47, then payloads followed by loud data, all
+  // decoded from payload symbol 0
   class test_burst_short_payload extends pcr_burst_test;
     function new(pcr_burst_env env, int seed);
       super.new(env, seed);
-      min_nibbles = (8 * 24 + 5 * (1 + 2 + 47 + 48 + 49)) * 2;
+      min_nibbles = (8 * 24 + 5 * (1 + 2 + 47 + 48 + 49) + 2 * 5 * 47) * 2;
     endfunction
 
     virtual task body();
@@ -257,6 +258,38 @@ package pcr_tb_burst_cov_pkg;
         env.wait_burst_quiet();
         foreach (last_lanes[burst]) begin
           env.require_delivered(burst, length);
+          env.expect_report(burst);
+        end
+        env.expect_empty();
+      end
+
+      // Outer-ring data at the burst's frequency but 42 degrees off its carrier follows a payload
+      // of inner and middle symbols and keeps the gate open. A new segment restarts the channel's
+      // carrier at phase 0, so the burst's own phase is chosen to end 42 degrees from it. A
+      // detector tap after the payload would pull the last estimates far enough to flip a
+      // middle-ring sub-point.
+      for (int group = 0; group < 2; group++) begin
+        int loud_last_lanes[5] = '{0, 1, 23, 39, 46};
+        env.new_burst_channel(seed + 6 + group, 0);
+        env.forget_bursts();
+        env.setup(0, 2 * group, 0, 47);
+        foreach (loud_last_lanes[index]) begin
+          real offset = env.random.uniform(-0.2, 0.2);
+          real phase = 42.0 - 360.0 * offset * (256 + 47);
+          int lane = (loud_last_lanes[index] - 255 - 47) % TB_LANES;
+          if (lane < 0) lane += TB_LANES;
+          phase = phase - 360.0 * $floor(phase / 360.0);
+          env.guard_to_lane(lane);
+          pcr_burst_channel_set_ring_weights(env.burst_channel, 1, 1, 1, 0);
+          void'(env.add_burst(offset, 1.0, 47, BURST_FULL, phase));
+          pcr_burst_channel_set_ring_weights(env.burst_channel, 0, 0, 0, 1);
+          pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_DATA, TB_LANES, offset, 1.0);
+        end
+        env.guard_to_lane(0);
+        env.send_queued();
+        env.wait_burst_quiet();
+        foreach (loud_last_lanes[burst]) begin
+          env.require_delivered(burst, 47);
           env.expect_report(burst);
         end
         env.expect_empty();
