@@ -273,7 +273,7 @@ The detector estimates, for every symbol ``k``, the carrier phase modulo a quadr
 Two weight tables are used. ``weight1`` gives 1, 4 and 8 for the inner, middle and outer class of 16-QAM. ``weight`` gives 1, 5 and 9 for the inner, middle and outer decided ring, close to the ratio 2 : 10 : 18 of the ring powers. Both give 1 for every QPSK symbol.
 
 Symbols that enter nothing
-  Throughout this section a symbol ahead of the start (see Flags) is handled exactly as a zero-magnitude symbol, so the guard never enters a tap, base or anchor of the burst. A *tap symbol* is a symbol that is neither zero magnitude nor saturated. Only tap symbols enter a window, a base or the anchor, because clipping moves the phase of a saturated symbol towards the diagonal. A saturated symbol is still decided, and it still serves as the quadrant predecessor of the symbol after it (see Output), since the differential code needs the direct predecessor. History before a clear consists of zero-magnitude symbols, and the anchor register starts at phase 0.
+  Throughout this section a symbol ahead of the start (see Flags) is handled exactly as a zero-magnitude symbol, and so is a symbol after the last payload symbol in the beat that holds it or in the closing beat of a truncated burst. The detector takes these lanes from the tracker's payload window (burst chapter), which travels with the beat. The guard therefore never enters a tap, base or anchor of the burst, although the windows of passes 2 and 3 reach up to 8 symbols ahead of ``k``. In the continuous build the window holds every lane. A *tap symbol* is a symbol that is neither zero magnitude nor saturated. Only tap symbols enter a window, a base or the anchor, because clipping moves the phase of a saturated symbol towards the diagonal. A saturated symbol is still decided, and it still serves as the quadrant predecessor of the symbol after it (see Output), since the differential code needs the direct predecessor. History before a clear consists of zero-magnitude symbols, and the anchor register starts at phase 0.
 
 Pass 1 (tentative decisions)
   The anchor ``A(k)`` of symbol ``k`` is ``psi`` of the most recent diagonal tap symbol on an earlier lane of the same beat, and when there is none, the anchor register ``AR(n)`` of the beat. For symbol ``k`` of 16-QAM, ``base1`` is ``psi`` of the most recent outer-class tap symbol among ``k-1 .. k-16``. When there is none, and always for QPSK, ``base1 = A(k)``. An outer symbol is the preferred base because its phase is three times less noisy than that of an inner one. ``D1`` is the set of ``i`` in 1 .. 16 for which symbol ``k-i`` is a diagonal tap symbol. The pass-1 window is 16 symbols whatever L, because a window of L diagonal taps is too noisy for the decisions that every later tap depends on. When ``D1`` is not empty::

@@ -113,9 +113,9 @@ Payload and end of burst
 
 The payload is the symbols ``ks + 1`` to ``ks + PAYLOAD_LEN``. When the gate closes first, the burst is truncated: the payload ends before lane 0 of the beat that holds the gate-closing symbol, and that beat is the closing beat. The end-of-burst beat is the beat that holds the last payload symbol, the closing beat of a truncated burst, or the beat that holds the symbol where the sync search stopped.
 
-The lanes that follow the last payload symbol in the end-of-burst beat carry guard, and no estimate that acts on a payload symbol or on the report may use them. The detector's taps reach back only. The envelope of a 16-QAM burst takes a sample of its own beat only on beats 0 to 3, which hold no payload, and the envelope of a QPSK burst acts on no output. The tracker derotates a beat with a frequency that includes the measurement of that same beat, so it counts those lanes as not measurable for its pairs (algorithm chapter), and every lane of the closing beat of a truncated burst as well, whose payload ended in the beat before.
+The lanes that follow the last payload symbol in the end-of-burst beat carry guard, and no estimate that acts on a payload symbol or on the report may use them. The envelope of a 16-QAM burst takes a sample of its own beat only on beats 0 to 3, which hold no payload, and the envelope of a QPSK burst acts on no output. The tracker derotates a beat with a frequency that includes the measurement of that same beat, so it counts those lanes as not measurable for its pairs (algorithm chapter), and every lane of the closing beat of a truncated burst as well, whose payload ended in the beat before.
 
-The tracker finds these lanes with a payload window of its own, which follows the rules of the egress on the same beats: it opens on the beat that carries the sync (unless that beat also carries a gate close or the no-sync event), ends after payload symbol ``PAYLOAD_LEN`` - 1 (after the last sync symbol when ``PAYLOAD_LEN`` is 0), and ends with the closing beat when the gate closes before the last payload symbol. Only a burst start restarts the window, so the window of a burst cut by a disable runs on through the beats of the next run, where it takes the lanes after the would-be last payload symbol out of that beat's measurement.
+The tracker finds these lanes with a payload window of its own, which follows the rules of the egress on the same beats: it opens on the beat that carries the sync (unless that beat also carries a gate close or the no-sync event), ends after payload symbol ``PAYLOAD_LEN`` - 1 (after the last sync symbol when ``PAYLOAD_LEN`` is 0), and ends with the closing beat when the gate closes before the last payload symbol. Only a burst start restarts the window, so the window of a burst cut by a disable runs on through the beats of the next run, where it takes the lanes after the would-be last payload symbol out of that beat's measurement. The window's end lane travels with its beat in the sideband to the detector, which handles the lanes at or after it as zero magnitude, because passes 2 and 3 take up to 8 taps ahead of a symbol in the same beat.
 
 In the burst build the output carries only payload lanes. A beat without a payload lane is not delivered (``m_tvalid_o`` stays low), except the closing beat of a truncated burst. ``m_tkeep_o`` marks the payload lanes, the start marker is set on the beat that holds payload symbol 0, and ``m_tlast_o`` is set on the beat that holds the last payload symbol when the payload reaches ``PAYLOAD_LEN``. The closing beat of a truncated burst is delivered with ``m_tkeep_o`` all zero, ``m_tlast_o`` set and a zero start marker. Lanes outside ``m_tkeep_o`` carry zero data and reliability. A burst without sync delivers nothing.
 

@@ -489,8 +489,8 @@ The tracker's specification (algorithm chapter, sections Frequency tracker, Ramp
    * - forward taps past the end of a burst
      - minor
      - Passes 2 and 3 take up to 8 taps after ``k`` in the same beat, and only symbols ahead of the start enter nothing. After the last payload symbol the gate stays open for at least ``GATE_HOLD`` + 1 symbols of guard. A guard noise symbol is not zero magnitude, its class and decided ring are both inner, so it is a consistent tap of weight 1 with a phase uniform over the quadrant. For a 16-QAM payload ending on lane 39, lanes 32 to 39 take up to 8 such taps against a past weight of about 40, which adds about 4.4 LSB (1.5°) rms to their estimates.
-     - Treat symbols after the last payload symbol, or after the gate-closing symbol, as symbols that enter nothing, as the start already does. The preamble unit knows ``ks`` before the last payload beat reaches the detector.
-     - none yet
+     - The tracker's payload window gives the end lane of each beat, which travels with the beat in the sideband (``burst.end_lane``). The detector handles the lanes at or after it as zero magnitude, exactly as the lanes ahead of the opening, so neither the guard after the last payload symbol nor the closing beat of a truncated burst enters a tap. The model takes the same end lane.
+     - ``msdd_end_lane``, model self-test (detector exclusions), ``burst_short_payload`` (payloads followed by loud data inside the gate-close hold)
    * - ``W_EST`` timing in the burst build
      - minor
      - The interface chapter gives one rule for both builds, ``w`` of the last beat accepted at or before edge *E* - 31. In the burst build the tracker sits behind the 10-clock delay line, so ``w`` of a beat exists 10 clocks later than in the continuous build and the rule can hold in one build only.

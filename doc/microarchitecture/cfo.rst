@@ -52,7 +52,7 @@ Ports
    * - ``sb_o``
      - out
      - ``sideband_t``
-     - ``sb_i`` of the same beat, with ``burst.w`` and ``burst.out_of_range`` written in the burst build
+     - ``sb_i`` of the same beat, with ``burst.w`` and ``burst.out_of_range`` written in the burst build and ``burst.end_lane`` in both builds
    * - ``w_est_o``
      - out
      - ``logic signed [W_W-1:0]``
@@ -125,7 +125,7 @@ Detector
 
 A symbol is measurable when it is neither zero magnitude nor saturated, its lane is not below ``sb.burst.open_lane``, which is 0 on every beat but the burst-start beat, and its lane is below the end lane of the payload window, which is ``LANES`` on every beat but the end of a payload.
 
-The payload window of the burst build sits in front of the detector and repeats the egress's state machine (search, payload, idle) on the sync, no-sync and gate-close fields of the sideband and the burst's ``PAYLOAD_LEN``. It gives the end lane of the sync beat (payload symbol 0 plus ``PAYLOAD_LEN`` when the payload ends in that beat) and of each payload beat, and 0 for the closing beat of a truncated burst. Whether the payload ends in the next beat, and its number of payload lanes there, are registered with the remaining count, so only the compare of the gate-closing lane and the sync beat's sum lie in front of the mask. The continuous build ties the end lane to ``LANES``. Three registers per polarization keep whether the last symbol of the previous beat was diagonal, middle or outer, for the pair of lane 0, and a beat with ``sb.first`` pairs lane 0 with nothing. The weight of a masked pair is 4, 2 or 1 from the number of outer-class symbols in it, and the weighted residual is the sign-extended ``f`` shifted left by 2, 1 or 0.
+The payload window of the burst build sits in front of the detector and repeats the egress's state machine (search, payload, idle) on the sync, no-sync and gate-close fields of the sideband and the burst's ``PAYLOAD_LEN``. It gives the end lane of the sync beat (payload symbol 0 plus ``PAYLOAD_LEN`` when the payload ends in that beat) and of each payload beat, and 0 for the closing beat of a truncated burst. Whether the payload ends in the next beat, and its number of payload lanes there, are registered with the remaining count, so only the compare of the gate-closing lane and the sync beat's sum lie in front of the mask. The continuous build ties the end lane to ``LANES``. The end lane is written into ``sb.burst.end_lane`` at the input of the sideband delay line, so it reaches the detector with its own beat. Three registers per polarization keep whether the last symbol of the previous beat was diagonal, middle or outer, for the pair of lane 0, and a beat with ``sb.first`` pairs lane 0 with nothing. The weight of a masked pair is 4, 2 or 1 from the number of outer-class symbols in it, and the weighted residual is the sign-extended ``f`` shifted left by 2, 1 or 0.
 
 The table of ``recip`` covers every count from 1 to ``4*2*LANES`` and is built at elaboration from the rule of the algorithm chapter, which keeps the division out of the logic. ``12 - s`` lies in 0 .. 8. Each product ``e*m << (12 - s)`` is at most three shifted copies of ``e``, at most one of them negated, selected one-hot by the count, and the selects of d3 serve the second mean as well.
 

@@ -34,7 +34,7 @@ Ports
    * - ``sb_i``
      - in
      - ``sideband_t``
-     - uses ``first``, ``burst.open_lane``, ``env[POL]``, ``settings.modulation`` and ``settings.lsel``
+     - uses ``first``, ``burst.open_lane``, ``burst.end_lane``, ``env[POL]``, ``settings.modulation`` and ``settings.lsel``
    * - ``valid_o``
      - out
      - ``logic``
@@ -81,7 +81,7 @@ Every pass carries its result as the error ``ep = psi - Cp`` rather than the est
 Input flags
 -----------
 
-On the beat with ``sb.first`` the lanes below ``sb.burst.open_lane`` are handled as zero magnitude (absent). A symbol is a tap symbol when it is neither absent nor saturated. Only tap symbols enter a tap, a base, the anchor or a sub-point average. An absent symbol is decided inner and is never the quadrant predecessor, while a saturated symbol is decided as usual and may be the quadrant predecessor. The zero flag passed on to the slicer is the input's own. In the continuous build ``open_lane`` is always 0.
+On the beat with ``sb.first`` the lanes below ``sb.burst.open_lane`` are handled as zero magnitude (absent), and so are the lanes at or above ``sb.burst.end_lane`` on every beat. A symbol is a tap symbol when it is neither absent nor saturated. Only tap symbols enter a tap, a base, the anchor or a sub-point average. An absent symbol is decided inner and is never the quadrant predecessor, while a saturated symbol is decided as usual and may be the quadrant predecessor. The zero flag passed on to the slicer is the input's own. In the continuous build ``open_lane`` is always 0 and ``end_lane`` always ``LANES``.
 
 Pipeline
 --------

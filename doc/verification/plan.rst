@@ -42,7 +42,7 @@ The tests below reach cases that the other tests leave out. They run in the top-
      - 48 noise-free 16-QAM bursts of 96 payload symbols, with preamble symbol 0 on each lane once, in an order drawn from the seed, and offsets drawn from -0.2 Rs to 0.2 Rs. Every payload symbol is delivered once and decoded exactly, and every report is complete, with the offset within the testbench tolerance.
    * - ``burst_short_payload``
      - 60
-     - eight noise-free 16-QAM bursts of 24 payload symbols at offsets -0.2 Rs to 0.15 Rs in steps of 0.05 Rs, then payloads of 1, 2, 47, 48 and 49 symbols whose last symbol falls on lanes 0, 1, 23, 46 and 47. Decoding must be exact from payload symbol 0.
+     - eight noise-free 16-QAM bursts of 24 payload symbols at offsets -0.2 Rs to 0.15 Rs in steps of 0.05 Rs, then payloads of 1, 2, 47, 48 and 49 symbols whose last symbol falls on lanes 0, 1, 23, 46 and 47, then two groups of five 47-symbol payloads of inner and middle symbols, each followed by full-power outer-ring data 42° off its carrier, which keeps the gate open. Decoding must be exact from payload symbol 0.
    * - ``burst_fifo_corners``
      - 63
      - a pop of the empty report FIFO, after which ``LOST_COUNT`` is 0 and the FIFO is empty, then two noise-free QPSK bursts of 96 payload symbols with a pop write timed so that it meets the push of the second report while the first is stored. ``LOST_COUNT`` stays 0 and the one report left is that of the second burst.

@@ -459,8 +459,8 @@ Tests
      - exact decoding from payload symbol 0, 2000 symbols delivered per burst, reports with lock and offset
    * - ``burst_short_payload``
      - 60
-     - eight noise-free 16-QAM bursts, L = 2, no rate seed, ``PAYLOAD_LEN`` 24, at offsets from -0.2 to 0.15 Rs in steps of 0.05 Rs, preamble symbol 0 on lanes 3, 8 and so on to 38, then for each ``PAYLOAD_LEN`` of 1, 2, 47, 48 and 49 five 16-QAM bursts whose last payload symbol falls on lanes 0, 1, 23, 46 and 47, at L = 1, 2, 4, 8 and 1 and random offsets within ±0.2 Rs
-     - exact decoding from payload symbol 0, every payload symbol delivered, reports with lock and offset
+     - eight noise-free 16-QAM bursts, L = 2, no rate seed, ``PAYLOAD_LEN`` 24, at offsets from -0.2 to 0.15 Rs in steps of 0.05 Rs, preamble symbol 0 on lanes 3, 8 and so on to 38, then for each ``PAYLOAD_LEN`` of 1, 2, 47, 48 and 49 five 16-QAM bursts whose last payload symbol falls on lanes 0, 1, 23, 46 and 47, at L = 1, 2, 4, 8 and 1 and random offsets within ±0.2 Rs, then two groups (L = 1 and 4) of five bursts with 47 payload symbols of inner and middle 16-QAM points ending on lanes 0, 1, 23, 39 and 46, each followed by 48 outer-ring data symbols at the burst's frequency and 42° off its carrier
+     - exact decoding from payload symbol 0, every payload symbol delivered, reports with lock and offset. A copy of the model whose detector takes taps after the last payload symbol, which is not kept, differed from the RTL on 6 output beats of the last groups
    * - ``burst_start_lanes``
      - 64
      - noise-free bursts whose gate opens on preamble symbol 0 on lanes 0, 1, 23, 46 and 47, five 16-QAM bursts at L = 8 and five QPSK bursts at L = 2 with the rate seed, ``PAYLOAD_LEN`` 96, random offsets within ±0.24 Rs

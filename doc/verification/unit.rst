@@ -127,6 +127,12 @@ Tests
      - constellation with phase noise of ±24 LSB, magnitude noise of ±12 and a slope of 0.7 LSB per symbol
    * - ``msdd_outer_runs``
      - 16-QAM with 90 % outer symbols, noise-free and noisy, so that 16 outer taps give the largest pass-1 weight of 128
+   * - ``msdd_start_lane``
+     - noise-free runs of 6 beats for every L and both modulations, each opening on a random lane above 0 with random symbols ahead of it
+   * - ``msdd_end_lane``
+     - noise-free runs of 8 beats for every L and both modulations in which 30 % of the beats carry a random ``end_lane`` below ``LANES`` with full-amplitude symbols after it, and half of the 16-QAM runs open on a late lane
+   * - ``msdd_saturated``
+     - 30 % saturated symbols in random 16-QAM and QPSK runs, then 10 % in runs of middle-ring symbols
 
 Running
 -------

@@ -119,7 +119,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
 | setup slack not measured on the current RTL (`synth`) | the specification asks for no negative slack in two runs of each build, because slack moves by about 50 ps between runs. `make synth` was not run on the merged tracker and detector, because the machine ran out of memory with the test builds beside it. The last runs, on the RTL before the redesign, gave -49.3 ps in the continuous build (the old tracker's loop and the envelope refinement, since changed) and +20.6 ps in the burst build. The four-pass `pcr_msdd` synthesized alone misses 1667 ps by 142.8 ps in the netlist report (the opening lane and the saturation flag in front of the stage-1 anchor prefix, and the first stage of the normalizations), while the layout estimate meets it by 4 ps. The per-clock tracker has no figure yet, and its payload window puts the sync beat's 7 bit sum and the compare of the gate-closing lane in front of the measurable mask of the detector's first stage |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
-| findings of the review of the zero-lag tracker (`doc/design_review.rst`) | passes 2 and 3 take up to eight taps from the guard after the last payload symbol. This is not changed yet |
 | layout, equivalence and the gate-level test on the current RTL (`pnr`) | the figures of the results table come from the RTL before the tracker and detector redesign, and `make pnr` has not been run on the current RTL |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation not proved for the tracker, the delay line, the MSDD, the envelopes and the preamble seed | the burst registers of the ingress, the gate's count, the preamble detection and sync search, the egress and the slicer are proved. The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation |
