@@ -13,6 +13,9 @@ dv/formal/pcr_isolation_cfo_check.sv
 dv/formal/pcr_isolation_anchor_check.sv
 dv/formal/pcr_isolation_refine_check.sv
 dv/formal/pcr_isolation_msdd_check.sv
+dv/formal/pcr_isolation_seed_check.sv
+dv/formal/pcr_isolation_fit_check.sv
+dv/formal/pcr_isolation_seed_event_check.sv
 dv/formal/pcr_bind_isolation_ingress.sv
 dv/formal/pcr_bind_isolation_gate.sv
 dv/formal/pcr_bind_isolation_pream.sv
@@ -22,3 +25,5 @@ dv/formal/pcr_bind_isolation_envelope.sv
 dv/formal/pcr_bind_isolation_delay.sv
 dv/formal/pcr_bind_isolation_cfo.sv
 dv/formal/pcr_bind_isolation_msdd.sv
+dv/formal/pcr_bind_isolation_seed.sv
+dv/formal/pcr_bind_isolation_seed_event.sv
