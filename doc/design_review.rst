@@ -344,8 +344,8 @@ A second read of the landed RTL, tests and documents found the cases below. Rows
    * - R-4
      - Burst isolation was proved for the egress and the slicer only, and the egress proof assumed that no cut of a disable is on its way at a burst start. A burst that opens on the last beat before a disable has its own cut behind its first beat, so that assumption does not hold in general.
      - serious
-     - Single-copy isolation properties for the burst registers of the ingress, the gate's count, the detection and sync search state of the preamble unit and the egress state, each proved at four lanes and bound as concurrent SVA into every burst test. A proof on the whole burst build that no cut reaches the egress in the slot of a beat, so a cut on its way at a burst start belongs to that burst, and the egress miter shares such cuts between its copies instead of excluding them. The gate's energy history is kept on purpose and has no miter. Single-copy properties in the same pattern cover the tracker (restart values, the reference history read only from the same burst, the loop restart, the gears, the ramp and ``W_EST``), the MSDD anchor and windows, the delay line (every beat leaves as it entered) and the ingress envelope with its queue of decided-ring samples. The decided-ring envelope of ``pcr_amp`` and the sample unit of the envelope hold no state from beat to beat. The preamble seed has no property yet.
-     - ``make formal`` (``isolation_ingress``, ``isolation_gate``, ``isolation_pream``, ``isolation_egress_clear``, ``isolation_cut``, ``isolation_egress``, ``isolation_cfo``, ``isolation_msdd``, ``isolation_delay``, ``isolation_envelope``), every burst test of ``make test``
+     - Single-copy isolation properties for the burst registers of the ingress, the gate's count, the detection and sync search state of the preamble unit and the egress state, each proved at four lanes and bound as concurrent SVA into every burst test. A proof on the whole burst build that no cut reaches the egress in the slot of a beat, so a cut on its way at a burst start belongs to that burst, and the egress miter shares such cuts between its copies instead of excluding them. The gate's energy history is kept on purpose and has no miter. Single-copy properties in the same pattern cover the tracker (restart values, the reference history read only from the same burst, the loop restart, the gears, the ramp and ``W_EST``), the MSDD anchor and windows, the delay line (every beat leaves as it entered) and the ingress envelope with its queue of decided-ring samples. The decided-ring envelope of ``pcr_amp`` and the sample unit of the envelope hold no state from beat to beat. The preamble seed and fit have properties of the same kind (beat count and fit anchor from the opening lane, detection and seed only after a detection beat of the same burst, the window sum restarted by that beat, the fit sums cleared at the first beat and restarted by the first part, the rotator history read only within the burst, and the no-sync cancel of a late seed limited to the burst). The window sum is kept across the first beat on purpose, because no seed reads it before the detection beat restarts it.
+     - ``make formal`` (``isolation_ingress``, ``isolation_gate``, ``isolation_pream``, ``isolation_egress_clear``, ``isolation_cut``, ``isolation_egress``, ``isolation_cfo``, ``isolation_msdd``, ``isolation_delay``, ``isolation_envelope``, ``isolation_seed``, ``isolation_seed_event``), every burst test and the preamble unit tests of ``make test``
    * - R-5
      - In a burst starting on lane 47, lanes 0 to 46 of the burst-start beat brought guard into the first beat's taps, tracker pairs, preamble agreements and envelope sample. The seed and the second envelope load hid it at the ports, so the noise-free tests passed.
      - minor

@@ -6,7 +6,7 @@ The formal proofs run in SymbiYosys on small configurations of the RTL, at ``LAN
 Checkers and harnesses
 ----------------------
 
-Every property is written twice in its checker. The formal form is a clocked ``assert property`` of one expression, which is all that the proof front end accepts, with the registers that the expression needs kept in the checker. The concurrent form beside it uses implication and delays and is compiled only outside the proofs. The checkers are bound into the design by ``dv/formal/pcr_bind_*.sv``, which the testbench file lists include through ``dv/formal/pcr_checks.f``, so both forms also run in the simulator in every top-level test and in the tracker's unit testbench. The isolation checkers are bound through ``dv/formal/pcr_checks_burst.f``, which only the burst testbench lists, because several of their units exist only in the burst build and the others are checked where bursts start. A checker reads the ports of its unit and, where a property is about internal state, the named registers of that state.
+Every property is written twice in its checker. The formal form is a clocked ``assert property`` of one expression, which is all that the proof front end accepts, with the registers that the expression needs kept in the checker. The concurrent form beside it uses implication and delays and is compiled only outside the proofs. The checkers are bound into the design by ``dv/formal/pcr_bind_*.sv``, which the testbench file lists include through ``dv/formal/pcr_checks.f``, so both forms also run in the simulator in every top-level test and in the tracker's unit testbench. The isolation checkers are bound through ``dv/formal/pcr_checks_burst.f``, which only the burst testbench lists, because several of their units exist only in the burst build and the others are checked where bursts start. The preamble unit testbench also binds the seed checkers, through ``dv/formal/pcr_checks_pream.f``. A checker reads the ports of its unit and, where a property is about internal state, the named registers of that state.
 
 The harnesses (``pcr_*_formal.sv``) exist only for the proofs. They drive every input freely and add the assumptions below, and some add induction lemmas, which are assertions on internal state that make the property inductive. A lemma is proved like any other assertion and has no concurrent form, except in the checkers of the gate, the tracker and the envelope, which hold their lemmas themselves and run them in the simulator in their formal form. The isolation miters are harnesses as well. Their property compares two copies of a unit, so it has no form that a testbench could bind to the one copy it holds, and it does not run in the simulator.
 
@@ -23,6 +23,8 @@ The harnesses (``pcr_*_formal.sv``) exist only for the proofs. They drive every 
      - ``cfo_*``, ``isolation_cfo``
    * - every envelope update returns its decided-ring sample exactly ``RETURN`` clocks later, and no other sample returns
      - ``isolation_envelope``
+   * - a valid beat with a detection marks exactly one earliest lane, and the opening lane lies inside the beat
+     - ``isolation_seed``
    * - no reset, the second copy takes the inputs of the first from a burst-start beat on, and the cuts still on their way at that beat are the same in both copies
      - ``isolation_egress``
    * - no reset, both copies start from any state and share every input, and the first clock carries a burst-start beat
@@ -129,6 +131,16 @@ Proofs
      - none
      - PDR, unbounded, one task per property
      - envelope state on a clear, and the queue head of the decided-ring samples
+   * - ``isolation_seed.sby``
+     - ``pcr_pream_seed`` and ``pcr_pream_fit``, connected as in ``pcr_pream``
+     - ``pcr_pream_detect`` left out, the inputs of the seed free
+     - PDR, unbounded
+     - seed and fit state on a burst's first beat, the window sum and the fit sums read only from the same burst
+   * - ``isolation_seed_event.sby``
+     - ``pcr_pream``
+     - none
+     - PDR, unbounded
+     - the no-sync flag that cancels a late seed
 
 The tracker proofs are split into one task per checked sum and per lane, because the solver proves each adder against its plain sum in seconds to a minute but takes several minutes for all of them at once. Cutting the detector out of the tracker proofs makes them stronger, because its measurements and gains then take any value in every clock. The latency proofs keep the whole top, and logic that drives no assertion is removed before the proof, so the data path does not enter it. In the continuous build the first-beat check adds the path of the ``first`` flag from the ingress to the detectors.
 
@@ -189,6 +201,38 @@ Burst isolation
        - ``done_q``
        - masked, so the search is open
        - ``sync_search_open``
+     * - ``pcr_pream_seed``
+       - ``beat_q``, ``anchor_beat_q``, ``anchor_lane_q``
+       - masked, so the beat count restarts at 0 and the fit anchor is taken from the opening lane
+       - ``seed_start_clear``, ``seed_anchor_current``, ``seed_turn_current``
+     * - ``pcr_pream_seed``
+       - ``detected_q``, ``seed_pending_q``, ``mean_done_q``, ``fit_done_q``
+       - masked, so each holds only what the beat itself sets
+       - ``seed_start_clear``, ``seed_detection_current``, ``seed_event_current``
+     * - ``pcr_pream_seed``
+       - ``next_pos_q``, ``base_q``
+       - not read before the detection beat of the same burst replaces them
+       - ``seed_detection_current``
+     * - ``pcr_pream_seed``
+       - ``fit_base_q``
+       - not read before the anchor beat of the same burst loads it
+       - ``seed_turn_current``
+     * - ``pcr_pream_seed``
+       - ``mean_sum_q``, ``mean_carry_q``
+       - kept, see below
+       - ``seed_mean_restart``, ``seed_event_current``
+     * - ``pcr_pream_fit``
+       - ``last_step_q``
+       - not read, and every beat loads it
+       - ``fit_history_current``
+     * - ``pcr_pream_fit``
+       - ``nw_sum_q``, ``nw_carry_q``, ``nr_sum_q``, ``nr_carry_q``
+       - cleared, and restarted again by the first part of the fit
+       - ``fit_sums_clear``, ``fit_sums_restart``, ``fit_parts_in_order``, ``fit_seed_complete``
+     * - ``pcr_pream``
+       - ``nosync_seen_q``
+       - masked, so only a no-sync of the burst cancels a late seed
+       - ``seed_cancel_current``
      * - ``pcr_egress``
        - ``mode_q``, ``base_q``
        - masked to the sync search and burst symbol 0
@@ -347,7 +391,15 @@ Burst isolation
 
   A first version of the tracker checker required only that the history entries read be of the current burst and written, under the tracker's own count ``since_new``. The first bug of the table passed it, because that checker took the tracker's condition for a read rather than the burst chapter's. ``tracker_ramp_reference`` and ``tracker_ramp_next_reference`` now require ``ref_q`` and ``ref_next_q`` to come from the restart ramp for the first ``TRACK_LAG`` beats and ``TRACK_LAG`` - 1 beats of a restart. For the tracker, the delay line and the envelope queue, the induction of the proof fails first on the bug, and the bounded check named gives the counterexample from reset. For the envelope, PDR found the counterexample but the tool failed to convert its trace, so the bounded check was run as well.
 
-  A unit that gets its own isolation property follows the same pattern: a checker ``pcr_isolation_<unit>_check`` with both forms of each property, a bind in ``dv/formal/pcr_bind_isolation_<unit>.sv`` listed in ``pcr_checks_burst.f``, and a proof that drives the unit's inputs freely. The preamble seed (``pcr_pream_seed``) sits between the two preamble units of ``isolation_pream.sby`` and adds its registers there.
+  The window sum of the seed (``mean_sum_q``, ``mean_carry_q``) is kept on purpose at a first beat. It is restarted by the detection beat, which is the first beat that can read it into ``w_sync`` of a seed, and a burst without a detection has no seed. ``seed_mean_restart`` requires the sum after a detection beat to equal the window words of that beat alone. ``seed_detection_current`` and ``seed_event_current`` require a detection, a pending seed and a seed only after a detection beat of the same burst, and a seed only once the fit of that burst has ended. The checker counts the beats since the burst start and takes the fit anchor from the opening lane by its own arithmetic (symbol g + 32), and ``seed_turn_current`` compares the anchor beat, the turn beats and their parts with that count. The turn beats are the only beats that read ``fit_base_q``, and the anchor beat of the same burst loads it before them.
+
+  The fit sums are cleared by the first beat and restarted again by the first part of the fit, which drops the old sums from its adder. The clear alone is therefore not needed for the outputs. ``fit_sums_clear`` checks the clear and ``fit_sums_restart`` the restart, and ``fit_parts_in_order`` and ``fit_seed_complete`` require the parts to come in order after a first beat and a seed to follow all of them. The reference for the restart is a second instance of the carry-save adder with zeros in place of the old sums, because the property is about which operands enter. A first form compared the two carry-save words with the plain sum of the tree words (18 words of 51 bits for ``Nw``), and the same form for the window sum. PDR timed out on both while it proved every other property, so both restart checks now use the adder as reference. The rotator history (``last_step_q``) is read only on turn beats, and ``fit_history_current`` requires every turn beat to follow a first beat, so the beat before it in the history is of the same burst.
+
+  The no-sync flag of ``pcr_pream`` (``nosync_seen_q``) reaches the seed event through the cancel of a late seed. ``seed_cancel_current`` requires the cancel to see exactly the no-sync events of the burst up to the beat, which the checker follows with its own flag. ``isolation_seed_event.sby`` proves it on the whole preamble unit at four lanes.
+
+  A copy of ``pcr_pream_fit`` whose first beat clears ``nw_carry_q``, ``nr_sum_q`` and ``nr_carry_q`` but not ``nw_sum_q`` fails ``fit_sums_clear`` (PDR, counterexample of 16 clocks). The same copy in the preamble unit testbench (``pream.sim``, 24 tests) fires ``FitSumsClear`` and its formal form, while every test still matches the model, because the first part of the fit restarts the sums. This is a deliberate test bug, applied to a throw-away copy of the RTL and never committed.
+
+  A unit that gets its own isolation property follows the same pattern: a checker ``pcr_isolation_<unit>_check`` with both forms of each property, a bind in ``dv/formal/pcr_bind_isolation_<unit>.sv`` listed in ``pcr_checks_burst.f``, and a proof that drives the unit's inputs freely.
 
 Results
 -------
@@ -424,9 +476,24 @@ The four isolation proofs added after that run were run on their own, with ``mak
      - pass, covers reached
      - 170
 
+The two proofs of the preamble seed were run after that with ``make formal-isolation_seed_event`` and then ``make formal-isolation_seed``, at a load average of about 12 to 20. Both passed, every cover point was reached and neither read an undriven wire. The cover points of ``isolation_seed.sby`` reach a first beat after a detection of the burst before, a first beat that finds the fit sums non-zero, and a seed (34 clocks from reset). The cover point of ``isolation_seed_event.sby`` reaches a first beat after a no-sync of the burst before (28 clocks).
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - result
+     - seconds
+   * - ``isolation_seed.sby``
+     - pass, covers reached
+     - 188
+   * - ``isolation_seed_event.sby``
+     - pass, cover reached
+     - 162
+
 An earlier run, on commit 4e17106, failed in ``latency_cont.sby`` and ``latency_burst.sby``. A beat was accepted by the latency checker after a write to ``CTRL.ENABLE`` whose access phase came in the first clock after reset without a setup phase. The register block now answers such an access with an error and does not write, as APB4 allows no access phase without its setup phase, while the checker counted the write. The requester assumption (``pcr_apb_assume.sv``) now keeps the requester idle in the first clock after reset, so every access phase follows its own setup phase.
 
 Limits
 ------
 
-The detector's own sums are not checked, because the tracker proofs leave it out. Burst isolation is proved for every unit that holds state across beats except the preamble seed (``pcr_pream_seed``), and the gate's energy history has no miter. The proof of the envelope queue assumes the fixed return time of the decided-ring samples, which ``EnvelopeReturn`` checks in every burst test and no proof shows. The proof front end leaves the code of the gate's own checks undriven (``mask_opening``, ``loud_6_q`` and the other copies inside ```ifndef SYNTHESIS``), so a formal property may not read it. ``make formal`` fails a proof whose log reports a wire that is used but has no driver. A miter of ``pcr_cfo`` without lemmas was not decided (bounded checking stalled after six clocks and PDR had not finished after nine minutes), and the tracker has single-copy properties instead. Without stage lemmas, k-induction on the slicer miter did not finish its last step at depth 6 in several minutes, so lemmas are needed for any of these units. The whole burst build was not proved as one miter. The lemmas of the slicer miter name the slicer's stage registers, and the tracker checkers, the MSDD checkers and the envelope checker bind to the names of internal registers and nets, so a change of that structure needs the checkers to follow. The tracker's isolation checker also takes the history write to lie ``LAT_TRACK`` - 1 clocks behind the tracker input. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
+The detector's own sums are not checked, because the tracker proofs leave it out. Burst isolation is proved for every unit that holds state across beats, and the gate's energy history has no miter. The seed proof cuts the detector away, so it covers any detection and opening lane, and the seed checkers bind to the names of internal registers and nets of ``pcr_pream_seed``, ``pcr_pream_fit`` and ``pcr_pream``. The proof of the envelope queue assumes the fixed return time of the decided-ring samples, which ``EnvelopeReturn`` checks in every burst test and no proof shows. The proof front end leaves the code of the gate's own checks undriven (``mask_opening``, ``loud_6_q`` and the other copies inside ```ifndef SYNTHESIS``), so a formal property may not read it. ``make formal`` fails a proof whose log reports a wire that is used but has no driver. A miter of ``pcr_cfo`` without lemmas was not decided (bounded checking stalled after six clocks and PDR had not finished after nine minutes), and the tracker has single-copy properties instead. Without stage lemmas, k-induction on the slicer miter did not finish its last step at depth 6 in several minutes, so lemmas are needed for any of these units. The whole burst build was not proved as one miter. The lemmas of the slicer miter name the slicer's stage registers, and the tracker checkers, the MSDD checkers and the envelope checker bind to the names of internal registers and nets, so a change of that structure needs the checkers to follow. The tracker's isolation checker also takes the history write to lie ``LAT_TRACK`` - 1 clocks behind the tracker input. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
