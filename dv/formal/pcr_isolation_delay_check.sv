@@ -45,10 +45,16 @@ module pcr_isolation_delay_check #(
   cover property (@(posedge clk_i) rst_ni && count_q == COUNT_W'(DEPTH) && kept_q != '0);
 
 `ifndef FORMAL
-  // concurrent form
+  // concurrent form, with its own copy of the line since $past over many clocks is slow
+  logic [DEPTH-1:0][WIDTH-1:0] sent_q;
+
+  always_ff @(posedge clk_i) begin
+    sent_q <= {sent_q[DEPTH-2:0], data_i};
+  end
+
   DelayBeatKept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid_i |-> ##DEPTH valid_o && data_o == $past(data_i, DEPTH));
+                   valid_i |-> ##DEPTH valid_o && data_o == sent_q[DEPTH-1]);
 `endif
 
 endmodule
