@@ -94,13 +94,13 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - burst payload at ``SNR_ref``, steps of ±0.2 Rs, QPSK
      - 2e-3
-     - 1.530e-3 and 1.488e-3 (seeds 7 and 8)
+     - 1.530e-3 and 1.487e-3 (seeds 7 and 8)
      - ``acquisition``
      - 2.1 M per seed
      - met
    * - burst payload as above with ``CTRL.RATE_SEED`` set, 16-QAM and QPSK
      - none stated
-     - 6.73e-3 and 6.89e-3 for 16-QAM, 2.36e-3 and 2.35e-3 for QPSK (seeds 7 and 8)
+     - 6.73e-3 and 6.88e-3 for 16-QAM, 2.36e-3 and 2.35e-3 for QPSK (seeds 7 and 8)
      - ``acquisition_rate_seed``
      - 4.2 M and 2.1 M per seed
      - measured
@@ -283,7 +283,7 @@ The budget follows the chain at L = 8 and zero offset from the known-carrier bou
      - not measured
      - 1.752e-3, 1.768e-3
      - not measured
-     - 1.530e-3, 1.488e-3
+     - 1.530e-3, 1.487e-3
      - ``acquisition``
 
 The genie takes the quadrant step of symbol ``k`` against the true quadrant of symbol ``k-1``, while every decision-directed detector takes it against a decision, which doubles the quadrant errors as in the known-carrier chain. This is why the QPSK genie lies below the known-carrier chain, and it is the whole gap between the genie and the serial detector for QPSK, which has no sub-point to decide.
@@ -498,7 +498,7 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - 2,097,152
    * - QPSK
      - 8
-     - 1.488e-3
+     - 1.487e-3
      - 1.530e-3
      - 2,097,152
 

@@ -93,7 +93,7 @@ Every figure below was produced by the make target named beside it. The performa
 | 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 17 (2 of 16 sweeps above 16) / 4 | `chirp` |
 | 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | 15 / 4, carrier held in every burst | `burst_chirp` |
 | burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.75e-3 and 1.77e-3 / 1.53e-3 and 1.49e-3 | `acquisition` |
-| the same bursts with `CTRL.RATE_SEED` set, 16-QAM / QPSK | stated, no limit | 6.73e-3 and 6.89e-3 / 2.36e-3 and 2.35e-3 | `acquisition_rate_seed` |
+| the same bursts with `CTRL.RATE_SEED` set, 16-QAM / QPSK | stated, no limit | 6.73e-3 and 6.88e-3 / 2.36e-3 and 2.35e-3 | `acquisition_rate_seed` |
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.040 times the bypassed block | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build on the RTL before the tracker and detector redesign, none on the current RTL (`syn/README.rst`) | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2, on the RTL before the redesign | `synth` |
