@@ -94,8 +94,8 @@ Every figure below was produced by the make target named beside it. The performa
 | 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | carrier lost in 3 / 7 of 8 bursts | `burst_chirp` |
 | burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.73e-3 and 1.77e-3 / 1.51e-3 and 1.48e-3 | `acquisition` |
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.042 times the bypassed block | `review` |
-| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build on the RTL before the tracker and detector redesign, none on the current RTL (`syn/README.rst`) | `synth` |
-| size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2, on the RTL before the redesign | `synth` |
+| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +62.5 ps / +53.5 ps in the netlist report, met with 141 ps / 106 ps to spare by the layout estimate, no failing endpoint, in one run of each build on the current RTL; a second run had not finished (`syn/README.rst`) | `synth` |
+| size at 48 lanes, continuous / burst build | | 2,079,418 cells, 335,238 flip-flops, 285,766 um2 / 2,320,181 cells, 391,108 flip-flops, 321,285 um2 | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed, the gate's isolation in a run of its own after its lemmas were added | `formal` |
 | layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +178.2 ps and +24.5 ps / +174.7 ps and +22.7 ps, on the RTL before the redesign | `pnr` |
 | layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +864.8 ps and +62.1 ps / +824.4 ps and +56.5 ps, on the RTL before the redesign | `pnr` |
@@ -119,7 +119,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | test `burst_regs_midburst` | after register writes in mid-burst the output keeps lanes outside the testbench's payload window and `m_tlast` is low on its last payload symbol. The cause is not found |
 | test `burst_saturated_roles` | a noise-free 16-QAM burst at +0.14 Rs with one polarization overdriven 1.5 times finds no sync, because its seed lands a quarter of Rs away. The model agrees with the RTL, so both seed wrongly under clipping. The cause is not found |
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
-| setup slack not measured on the current RTL (`synth`) | the specification asks for no negative slack in two runs of each build, because slack moves by about 50 ps between runs. `make synth` was not run on the merged tracker and detector, because the machine ran out of memory with the test builds beside it. The last runs, on the RTL before the redesign, gave -49.3 ps in the continuous build (the old tracker's loop and the envelope refinement, since changed) and +20.6 ps in the burst build. The four-pass `pcr_msdd` synthesized alone misses 1667 ps by 142.8 ps in the netlist report (the opening lane and the saturation flag in front of the stage-1 anchor prefix, and the first stage of the normalizations), while the layout estimate meets it by 4 ps. The per-clock tracker has no figure yet |
+| setup slack met in one run of each build only (`synth`) | the specification asks for no negative slack in two runs of each build, because slack moves by about 50 ps between runs. The first run of each build on the current RTL met the clock (+62.5 ps continuous, +53.5 ps burst, in the netlist report), and the second run had not finished when this table was written, so `make synth` does not yet fail on negative slack |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
 | preamble seeds as built | the quadratic rate fit over 96 symbols after detection held the carrier in every burst of `burst_chirp` in a model study (longest runs 14 and 4), with the preamble unit's exclusion of saturated symbols and of the lanes ahead of the gate opening. Its RTL needs a lane rotator ahead of constant-weight trees and was not built, so the preamble keeps the window mean and the two half-window means, counts saturated symbols and takes the lanes ahead of the gate opening like any other symbol |
 | findings of the review of the zero-lag tracker (`doc/design_review.rst`) | the burst build's reset `GAIN` runs the reference loop in its tracking pair (7, 15) from the seed, so an error of the rate seed is corrected over about 256 beats, and `CTRL.RATE_SEED` resets clear, so a swept burst needs the bit written. Passes 2 and 3 take up to eight taps from the guard after the last payload symbol. None of these is changed yet |
@@ -127,5 +127,5 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation not proved for the tracker, the delay line, the MSDD, the envelopes and the preamble seed | the burst registers of the ingress, the gate's count, the preamble detection and sync search, the egress and the slicer are proved. The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation |
 | CI run time on 8 cores | the specification's 30 minutes is not shown. The steps run side by side, but the test binaries are now built one after another under a lock, because two top-level builds beside the other steps ran the development machine out of memory. A clean `.ci/run` started on the final tree had built no test binary after 16 minutes on the loaded machine and was not seen to its end (`doc/verification/plan.rst`) |
-| layout at 4 lanes only (`pnr`) | the full block of about 1.5 million cells is not placed and routed, so the wiring of 48 lanes is known only from the estimate of `synth` |
+| layout at 4 lanes only (`pnr`) | the full block of about 2.1 million (continuous) and 2.3 million (burst) cells is not placed and routed, so the wiring of 48 lanes is known only from the estimate of `synth` |
 | equivalence proofs let an x of the RTL take any value (`pnr`) | the reciprocal table of `pcr_pkg.sv` is a `unique case`, and the burst build's report FIFO holds an unreachable x, so the job follows the checker's notes and a netlist that differs only where the reference has x still passes |
