@@ -301,9 +301,10 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 include tools/synth.mk
 
 .PHONY: synth synth-one
+# the shipped builds fail on negative slack, a run of synth-one alone only reports it
 synth: tools
 	@set -e; $(foreach build,$(SHIPPED),$(MAKE) --no-print-directory synth-one RTL_F=$($(build)_F) \
-	  'SYN_PARAMS=LANES=48 BURST=$($(build)_BURST)' SYN_DIR=$(BUILD)/synth/$(build);)
+	  'SYN_PARAMS=LANES=48 BURST=$($(build)_BURST)' SYN_DIR=$(BUILD)/synth/$(build) SYN_REQUIRE_MET=1;)
 
 synth-one: tools $(RTL_F) $(SYN_SDC)
 	@rm -rf $(SYN_DIR)
@@ -314,7 +315,7 @@ synth-one: tools $(RTL_F) $(SYN_SDC)
 	$(call synth_run,$(SYN_DIR)) > $(SYN_DIR)/synth.out 2> $(SYN_DIR)/synth.log; status=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(SYN_DIR)/runtime_s; \
 	if [ $$status -ne 0 ]; then tail -20 $(SYN_DIR)/synth.log; echo "error: synthesis exited with $$status" >&2; exit 1; fi
-	python3 scripts/synth_report.py $(SYN_DIR) $(SYN_REPORT_OPTIONS)
+	python3 scripts/synth_report.py $(SYN_DIR) $(SYN_REPORT_OPTIONS) $(if $(SYN_REQUIRE_MET),--require-met)
 
 # performance figures of the bit-exact model, one target per figure
 
