@@ -97,12 +97,12 @@ Every figure below was produced by the make target named beside it. The performa
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | -49.3 ps / +20.6 ps in the netlist report (17 / 0 failing endpoints), met with 1 ps / 67 ps to spare by the layout estimate; one run of each build on the RTL before the tracker and detector redesign, none on the current RTL (`syn/README.rst`) | `synth` |
 | size at 48 lanes, continuous / burst build | | 1,471,010 cells, 200,812 um2 / 1,686,276 cells, 232,423 um2, on the RTL before the redesign | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed, the gate's isolation in a run of its own after its lemmas were added | `formal` |
-| layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +178.2 ps and +24.5 ps / +174.7 ps and +22.7 ps, on the RTL before the redesign | `pnr` |
-| layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +864.8 ps and +62.1 ps / +824.4 ps and +56.5 ps, on the RTL before the redesign | `pnr` |
-| layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 163,465, 22,620 um2, 46.9 % / 209,123, 29,387 um2, 47.1 %, on the RTL before the redesign | `pnr` |
-| layout at 4 lanes, router DRC violations and unrouted nets, both builds | none | 0 and 0 / 0 and 0, on the RTL before the redesign | `pnr` |
-| routed netlist at 4 lanes against its RTL, continuous / burst build | proved, exit 0 | proved (1,658 s) / proved (2,663 s), one thread each, on the RTL before the redesign | `pnr` |
-| synthesized netlist at 4 lanes from X, one top-level test, continuous (`smoke`) / burst (`burst_basic`) | test passes, control outputs known out of reset | passed, known on 311 / 1,359 edges, on the RTL before the redesign | `pnr` |
+| layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +139.1 ps and +25.8 ps / +119.9 ps and +19.9 ps, commit `9272c8e` | `pnr` |
+| layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +810.6 ps and +60.0 ps / +807.2 ps and +43.7 ps, commit `9272c8e` | `pnr` |
+| layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 233,732, 32,292 um2, 46.9 % / 289,566, 40,493 um2, 47.1 %, commit `9272c8e` | `pnr` |
+| layout at 4 lanes, router DRC violations and unrouted nets, both builds | none | 0 and 0 / 0 and 0, commit `9272c8e` | `pnr` |
+| routed netlist at 4 lanes against its RTL, continuous / burst build | proved, exit 0 | no answer (exit 2) after 3,134 s / 2,923 s, two threads each, commit `9272c8e` | `pnr` |
+| synthesized netlist at 4 lanes from X, one top-level test, continuous (`smoke`) / burst (`burst_basic`) | test passes, control outputs known out of reset | passed, known on 344 / 1,411 edges, commit `9272c8e` | `pnr` |
 | mutants | 30 rows, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every point hit | 99.1 % lines, 97.2 % branches; three points short on that run, hit since by a new test and a fix of the cover code (`doc/verification/plan.rst`) | `coverage` |
 
@@ -123,7 +123,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
 | preamble seeds as built | the quadratic rate fit over 96 symbols after detection held the carrier in every burst of `burst_chirp` in a model study (longest runs 14 and 4), with the preamble unit's exclusion of saturated symbols and of the lanes ahead of the gate opening. Its RTL needs a lane rotator ahead of constant-weight trees and was not built, so the preamble keeps the window mean and the two half-window means, counts saturated symbols and takes the lanes ahead of the gate opening like any other symbol |
 | findings of the review of the zero-lag tracker (`doc/design_review.rst`) | the burst build's reset `GAIN` runs the reference loop in its tracking pair (7, 15) from the seed, so an error of the rate seed is corrected over about 256 beats, and `CTRL.RATE_SEED` resets clear, so a swept burst needs the bit written. Passes 2 and 3 take up to eight taps from the guard after the last payload symbol. None of these is changed yet |
-| layout, equivalence and the gate-level test on the current RTL (`pnr`) | the figures of the results table come from the RTL before the tracker and detector redesign, and `make pnr` has not been run on the current RTL |
+| equivalence of the routed netlists not proved (`pnr`) | on commit `9272c8e` the checker found no relation between the registers of the RTL and of the routed netlist (70,477 against 41,321 registers in the continuous build, 83,809 against 55,477 in the burst build) and gave no answer (exit 2) in either build. It asks for the reset to be named, so that the netlist cannot start in a state that the RTL lacks. The same job proved both builds on the RTL before the tracker and detector redesign |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation not proved for the tracker, the delay line, the MSDD, the envelopes and the preamble seed | the burst registers of the ingress, the gate's count, the preamble detection and sync search, the egress and the slicer are proved. The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation |
 | CI run time on 8 cores | the specification's 30 minutes is not shown. The steps run side by side, but the test binaries are now built one after another under a lock, because two top-level builds beside the other steps ran the development machine out of memory. A clean `.ci/run` started on the final tree had built no test binary after 16 minutes on the loaded machine and was not seen to its end (`doc/verification/plan.rst`) |
