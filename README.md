@@ -123,6 +123,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
 | preamble seeds as built | the quadratic rate fit over 96 symbols after detection held the carrier in every burst of `burst_chirp` in a model study (longest runs 14 and 4), with the preamble unit's exclusion of saturated symbols and of the lanes ahead of the gate opening. Its RTL needs a lane rotator ahead of constant-weight trees and was not built, so the preamble keeps the window mean and the two half-window means, counts saturated symbols and takes the lanes ahead of the gate opening like any other symbol |
 | findings of the review of the zero-lag tracker (`doc/design_review.rst`) | the burst build's reset `GAIN` runs the reference loop in its tracking pair (7, 15) from the seed, so an error of the rate seed is corrected over about 256 beats, and `CTRL.RATE_SEED` resets clear, so a swept burst needs the bit written. Passes 2 and 3 take up to eight taps from the guard after the last payload symbol. None of these is changed yet |
+| layout not rerun on the landing RTL (`pnr`) | the layout, equivalence and gate-level figures come from commit `9272c8e`. The preamble fit and the retiming of the detector and the tracker landed after it, and `make pnr` was not run on them, because the machine had no memory for the layout beside the CI run |
 | equivalence of the routed netlists not proved (`pnr`) | on commit `9272c8e` the checker found no relation between the registers of the RTL and of the routed netlist (70,477 against 41,321 registers in the continuous build, 83,809 against 55,477 in the burst build) and gave no answer (exit 2) in either build. It asks for the reset to be named, so that the netlist cannot start in a state that the RTL lacks. The same job proved both builds on the RTL before the tracker and detector redesign |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation not proved for the tracker, the delay line, the MSDD, the envelopes and the preamble seed | the burst registers of the ingress, the gate's count, the preamble detection and sync search, the egress and the slicer are proved. The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation |
