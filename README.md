@@ -98,12 +98,12 @@ Every figure below was produced by the make target named beside it. The performa
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +62.5 ps / +53.5 ps in the netlist report, met with 141 ps / 106 ps to spare by the layout estimate, no failing endpoint, the same in both runs of each build (`syn/README.rst`) | `synth` |
 | size at 48 lanes, continuous / burst build | | 2,079,418 cells, 335,238 flip-flops, 285,766 um2 / 2,320,181 cells, 391,108 flip-flops, 321,285 um2 | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed in one run, and the gate's isolation after its lemmas were added and the six isolation proofs added since (20 files in all) passed in runs of their own | `formal` |
-| layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +178.2 ps and +24.5 ps / +174.7 ps and +22.7 ps, on the RTL before the redesign | `pnr` |
-| layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +864.8 ps and +62.1 ps / +824.4 ps and +56.5 ps, on the RTL before the redesign | `pnr` |
-| layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 163,465, 22,620 um2, 46.9 % / 209,123, 29,387 um2, 47.1 %, on the RTL before the redesign | `pnr` |
-| layout at 4 lanes, router DRC violations and unrouted nets, both builds | none | 0 and 0 / 0 and 0, on the RTL before the redesign | `pnr` |
-| routed netlist at 4 lanes against its RTL, continuous / burst build | proved, exit 0 | proved (1,658 s) / proved (2,663 s), one thread each, on the RTL before the redesign | `pnr` |
-| synthesized netlist at 4 lanes from X, one top-level test, continuous (`smoke`) / burst (`burst_basic`) | test passes, control outputs known out of reset | passed, known on 311 / 1,359 edges, on the RTL before the redesign | `pnr` |
+| layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +139.1 ps and +25.8 ps / +119.9 ps and +19.9 ps, commit `9272c8e` | `pnr` |
+| layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +810.6 ps and +60.0 ps / +807.2 ps and +43.7 ps, commit `9272c8e` | `pnr` |
+| layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 233,732, 32,292 um2, 46.9 % / 289,566, 40,493 um2, 47.1 %, commit `9272c8e` | `pnr` |
+| layout at 4 lanes, router DRC violations and unrouted nets, both builds | none | 0 and 0 / 0 and 0, commit `9272c8e` | `pnr` |
+| routed netlist at 4 lanes against its RTL, continuous / burst build | proved, exit 0 | no answer (exit 2) after 3,134 s / 2,923 s, two threads each, commit `9272c8e` | `pnr` |
+| synthesized netlist at 4 lanes from X, one top-level test, continuous (`smoke`) / burst (`burst_basic`) | test passes, control outputs known out of reset | passed, known on 344 / 1,411 edges, commit `9272c8e` | `pnr` |
 | mutants | 30 rows, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every point hit | 99.1 % lines, 97.2 % branches; three points short on that run, hit since by a new test and a fix of the cover code (`doc/verification/plan.rst`) | `coverage` |
 
@@ -119,7 +119,8 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | rate seed when the gate opens far from the preamble start | with `CTRL.RATE_SEED` set both seeds come from the fit over the symbols 33 to 128 after the gate-opening symbol, which lie in part A only when the gate opens between 32 symbols before and 63 symbols after the first preamble symbol. Loud noise right ahead of a burst or a weak burst start can break that, and no test drives it. In the model runs of the burst targets the gate opened on preamble symbol 0 in every burst |
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
-| layout, equivalence and the gate-level test on the current RTL (`pnr`) | the figures of the results table come from the RTL before the tracker and detector redesign, and `make pnr` has not been run on the current RTL |
+| layout not rerun on the landing RTL (`pnr`) | the layout, equivalence and gate-level figures come from commit `9272c8e`. The preamble fit and the retiming of the detector and the tracker landed after it, and `make pnr` was not run on them, because the machine had no memory for the layout beside the CI run |
+| equivalence of the routed netlists not proved (`pnr`) | on commit `9272c8e` the checker found no relation between the registers of the RTL and of the routed netlist (70,477 against 41,321 registers in the continuous build, 83,809 against 55,477 in the burst build) and gave no answer (exit 2) in either build. It asks for the reset to be named, so that the netlist cannot start in a state that the RTL lacks. The same job proved both builds on the RTL before the tracker and detector redesign |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation limits | every unit that holds state across beats has a single-copy property proved at 4 lanes (`formal`). The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation. The proof of the envelope's decided-ring queue assumes that every sample returns a fixed number of clocks after its update, which the burst tests check but no proof shows |
 | CI run time on 8 cores | the specification's 30 minutes is not shown. A clean `.ci/run` of the schedule before the test groups was stopped after 56 minutes on the loaded machine with no test run started, and the new schedule has not been run to its end (`doc/verification/plan.rst`) |
