@@ -114,8 +114,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | issue | reason |
 | --- | --- |
 | 16-QAM chirp target missed (`chirp`) | longest run 17, 2 of 16 sweeps above 16. The run on seed 8 upwards ends in beat 4, while the applied loop learns the sweep's rate from measurements with a noise of about 0.005 Rs per beat. In a model study of 1,600 sweeps of 160 beats, 16 % made a run above 16 with the reset gains and 12 % with a least-squares line fit in place of the applied loop, so no choice of gains meets the limit from the first symbol (`doc/performance.rst`, Chirp). The run on seed 13 downwards ends in beat 10463 under the tracking pair, on a stretch of 15 middle-ring symbols in 17, and comes from the detector's sub-point decisions, not from the tracker |
-| Verilator runs of the burst tests fixed for the report offset, the disable cut and the mid-burst register writes (`burst_back_to_back`, `burst_fifo_corners`, `burst_fifo_full`, `burst_gate_close_preamble`, `burst_open_lanes`, `burst_qpsk_offsets`, `burst_reset_mid`, `burst_reset_states`, `burst_ring_mix`, `burst_seed`, `burst_start_lanes`, `burst_disable_cut`, `burst_regs_midburst`) | they pass on the simulator since the fixes of rows R-12 to R-16 of `doc/design_review.rst`, and their Verilator runs, which also feed the coverage, have not been repeated since |
-| Verilator run of test `burst_saturated_roles` | it passes on the simulator since the preamble unit stands a clean polarization in for a clipped one, and the Verilator build of the burst testbench has not been run since |
 | rate seed when the gate opens far from the preamble start | with `CTRL.RATE_SEED` set both seeds come from the fit over the symbols 33 to 128 after the gate-opening symbol, which lie in part A only when the gate opens between 32 symbols before and 63 symbols after the first preamble symbol. Loud noise right ahead of a burst or a weak burst start can break that, and no test drives it. In the model runs of the burst targets the gate opened on preamble symbol 0 in every burst |
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
