@@ -494,8 +494,8 @@ The tracker's specification (algorithm chapter, sections Frequency tracker, Ramp
    * - ``W_EST`` timing in the burst build
      - minor
      - The interface chapter gives one rule for both builds, ``w`` of the last beat accepted at or before edge *E* - 31. In the burst build the tracker sits behind the 10-clock delay line, so ``w`` of a beat exists 10 clocks later than in the continuous build and the rule can hold in one build only.
-     - Give the burst build its own offset, or state the rule relative to the tracker.
-     - none yet
+     - The interface chapter keeps *E* - 31 for the continuous build and refers to the burst chapter, which gives the burst build *E* - 41 and the value before its first burst. The model reads ``W_EST`` with the offset of its build.
+     - ``burst_seed`` (a ``W_EST`` read once the beat it shows lies in the payload), ``burst_long_lead``, ``reg_reset``
    * - frequency seed extrapolation bound
      - minor
      - The pairs of beat ``m + 1`` centre on lane 23. A fit window ending on lane 47 of beat ``m`` is 24 lanes from that centre, so the seed's frequency is off by up to 0.50 beats of rate (0.0023 Rs at 80 GHz/µs), not 0.48 (0.0022 Rs) as the burst chapter and the capture analysis state.
