@@ -504,7 +504,7 @@ The tracker's specification (algorithm chapter, sections Frequency tracker, Ramp
    * - budget lines
      - open
      - The performance chapter of the detector gives ``review`` 1.964e-3, 1.8 % below the limit on one 3.1 M bit count, while its own five seeds scatter by 2.4 %, so the count does not resolve the margin and "met" is not shown. That figure comes with the old tracker at a share of 1.15. The tracker's chapter gives a share of 1.066 (within 1.08) with the three-pass detector. Their product, 1.715e-3 × 1.066 = 1.83e-3 (8.6 % below the limit, about 3.6 times the scatter), is a prediction only, and neither chapter measures ``review`` or ``acquisition`` with both changes.
-     - Measure ``review``, ``acquisition`` and the tracker's share on the merged model over several seeds, and state each margin against the seed scatter. Until then ``review`` stays open.
+     - Measure ``review``, ``acquisition`` and the tracker's share on the merged model over several seeds, and state each margin against the seed scatter. On the merged model one count of ``review`` gave 1.785e-3 with a share of 1.040, 10.8 % below the limit and about 4.5 times the scatter of 2.4 % between seeds, and ``acquisition`` gave at most 1.768e-3 (16-QAM). Neither was repeated over several seeds.
      - ``review``, ``acquisition``, ``genie``, ``penalty``
    * - sweep of 80 GHz/µs from the first beat after a clear (W0 = R0 = 0)
      - works
