@@ -113,17 +113,19 @@ module pcr_cfo_loop
   assign r_next = add_fast(r_sum, r_carry, 1'b1);
 
   // step R(n-1) - dref(n) + (eps >>> kw) of the beat that reaches the loop next, with R(n-1)
-  // in the operands of the R adder so it never waits for the new R
+  // in the operands of the R adder so it never waits for the new R. The step of a restart beat
+  // takes R0 in place of R(n-1) and of the pending update. Both steps are summed and the restart
+  // flag picks one at the end, because the flag drives every loop copy and arrives late.
   logic [4:0][FREQ_W-1:0] step_operand;
   logic [FREQ_W-1:0]      step_sum;
   logic [FREQ_W-1:0]      step_carry;
+  logic [FREQ_W-1:0]      step_run;
+  logic [FREQ_W-1:0]      step_restart_sum;
+  logic [FREQ_W-1:0]      step_restart_carry;
+  logic [FREQ_W-1:0]      step_restart;
   logic [FREQ_W-1:0]      step_next;
 
-  assign step_operand[0] = eps_w;
-  assign step_operand[1] = ndref_i;
-  assign step_operand[2] = restart_i ? rate_i : r_q;
-  assign step_operand[3] = restart_i ? '0 : eps_r_q;
-  assign step_operand[4] = restart_i ? '1 : ~v_shift_r_q;
+  assign step_operand = {~v_shift_r_q, eps_r_q, r_q, ndref_i, eps_w};
 
   pcr_cfo_csa #(
       .OPERANDS(5),
@@ -134,7 +136,18 @@ module pcr_cfo_loop
       .carry_o  (step_carry)
   );
 
-  assign step_next = add_fast(step_sum, step_carry, 1'b1);
+  pcr_cfo_csa #(
+      .OPERANDS(3),
+      .WIDTH   (FREQ_W)
+  ) u_step_restart_tree (
+      .operand_i({rate_i, ndref_i, eps_w}),
+      .sum_o    (step_restart_sum),
+      .carry_o  (step_restart_carry)
+  );
+
+  assign step_run = add_fast(step_sum, step_carry, 1'b1);
+  assign step_restart = add_fast(step_restart_sum, step_restart_carry, 1'b0);
+  assign step_next = restart_i ? step_restart : step_run;
 
   // A restart replaces the state instead of a shifted copy. V takes its whole state as copy, R
   // a zero copy and the rate operand R0 + eps_r - R(n-1), so the loop adders give V = step and

@@ -138,7 +138,7 @@ Both loops take the same ``eps``, ``dref``, restart and measurement flag and dif
 
 The loop registers update only when stage l2 holds a beat. Stage l1 forms, for the beat it holds, the step ``R(n-1) - dref(n) + (eps >>> kw)`` and the copies ``V(n-1) >>> kw`` and ``V(n-1) >>> kr``. ``V(n-1)`` and ``R(n-1)`` are the results that the loop adders form in the same clock for the beat ahead, which keeps the new ``R`` out of the step tree. A clock without a beat at l1 loads zero into step, copies and ``eps >>> kr``, and the loop adders then return the state unchanged, so the next beat needs no select between old and new state.
 
-A restart beat replaces the state in the same adders. l1 forms its step from ``R0``, loads the whole ``V`` as its copy, zero as the copy of ``R`` and ``R0 + (eps >>> kr) - R(n-1)`` as the rate operand, with ``R(n-1)`` taken from the operands of the R adder, so l2 gives ``V(n0) = R0 - dref + (eps >>> kw)`` and ``R(n0) = R0 + (eps >>> kr)``. Beats ahead of the restart finish with the state they started with.
+A restart beat replaces the state in the same adders. l1 forms its step from ``R0`` in an adder of its own beside the running step, and the restart flag picks between the two sums at the end of l1, because the flag drives every loop copy and would otherwise sit in front of the step's carry-save tree. l1 loads the whole ``V`` as its copy, zero as the copy of ``R`` and ``R0 + (eps >>> kr) - R(n-1)`` as the rate operand, with ``R(n-1)`` taken from the operands of the R adder, so l2 gives ``V(n0) = R0 - dref + (eps >>> kw)`` and ``R(n0) = R0 + (eps >>> kr)``. Beats ahead of the restart finish with the state they started with.
 
 The zero copies of a clock without a beat and the whole ``V`` of a restart are made by the selects of the shifts, which are formed from registered flags beside the loop adders. The loop path from ``V`` back to its copies therefore holds one 3:2 level, the 28 bit adder and the two select levels, and no mux behind them.
 

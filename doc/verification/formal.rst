@@ -291,7 +291,7 @@ Burst isolation
        - ``loop_restart_state``
      * - ``pcr_cfo_loop``
        - ``v_step_q``, ``eps_r_q``, ``v_shift_w_q``, ``v_shift_r_q``
-       - the step of a restart beat reads the restart rate in place of ``R`` and of the pending update
+       - the step of a restart beat is its restart rate plus ``-dref`` plus ``eps >>> kw``, with neither ``R`` nor the pending update
        - ``loop_restart_operands``
      * - ``pcr_cfo_loop``
        - ``r_before_q``

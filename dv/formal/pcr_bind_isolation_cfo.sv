@@ -69,7 +69,7 @@ bind pcr_cfo_loop pcr_isolation_loop_check u_isolation_check (
     .ndref_i     (ndref_i),
     .eps_w       (eps_w),
     .eps_r       (eps_r),
-    .step_operand(step_operand),
+    .step_next   (step_next),
     .valid9_q    (valid9_q),
     .restart9_q  (restart9_q),
     .rate9_q     (rate9_q),

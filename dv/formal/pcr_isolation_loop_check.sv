@@ -9,7 +9,7 @@ module pcr_isolation_loop_check
     input logic [FREQ_W-1:0]           ndref_i,
     input logic [FREQ_W-1:0]           eps_w,
     input logic [FREQ_W-1:0]           eps_r,
-    input logic [       4:0][FREQ_W-1:0] step_operand,
+    input logic [FREQ_W-1:0]           step_next,
     input logic                        valid9_q,
     input logic                        restart9_q,
     input logic [FREQ_W-1:0]           rate9_q,
@@ -18,11 +18,10 @@ module pcr_isolation_loop_check
     input logic [FREQ_W-1:0]           r_before_q
 );
 
-  // the step of a restart beat reads the restart rate in place of R and of the pending update
+  // the step of a restart beat takes the restart rate in place of R and of the pending update
   logic restart_operands;
 
-  assign restart_operands = step_operand[2] == rate_i && step_operand[3] == '0
-      && step_operand[4] == '1;
+  assign restart_operands = step_next == FREQ_W'(rate_i + ndref_i + eps_w);
 
   // The loop does not clear V and R. A restart cancels the state from before instead, so after
   // the update of a restart beat V must hold the step of that beat and R the restart rate plus
