@@ -95,8 +95,8 @@ Every figure below was produced by the make target named beside it. The performa
 | burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.75e-3 and 1.77e-3 / 1.53e-3 and 1.49e-3 | `acquisition` |
 | the same bursts with `CTRL.RATE_SEED` set, 16-QAM / QPSK | stated, no limit | 6.73e-3 and 6.88e-3 / 2.36e-3 and 2.35e-3 | `acquisition_rate_seed` |
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.040 times the bypassed block | `review` |
-| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +62.5 ps / +53.5 ps in the netlist report, met with 141 ps / 106 ps to spare by the layout estimate, no failing endpoint, the same in both runs of each build (`syn/README.rst`) | `synth` |
-| size at 48 lanes, continuous / burst build | | 2,079,418 cells, 335,238 flip-flops, 285,766 um2 / 2,320,181 cells, 391,108 flip-flops, 321,285 um2 | `synth` |
+| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +55.7 ps / +34.9 ps in the netlist report, met with 137 ps / 135 ps to spare by the layout estimate, no failing endpoint, on commit `ff4452d`; earlier runs and the fixes behind them in `syn/README.rst` | `synth` |
+| size at 48 lanes, continuous / burst build | | 2,081,559 cells, 335,238 flip-flops, 285,925 um2 / 2,380,622 cells, 394,761 flip-flops, 328,571 um2 | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed in one run, and the gate's isolation after its lemmas were added and the six isolation proofs added since (20 files in all) passed in runs of their own | `formal` |
 | layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +139.1 ps and +25.8 ps / +119.9 ps and +19.9 ps, commit `9272c8e` | `pnr` |
 | layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +810.6 ps and +60.0 ps / +807.2 ps and +43.7 ps, commit `9272c8e` | `pnr` |
