@@ -97,7 +97,7 @@ Every figure below was produced by the make target named beside it. The performa
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.040 times the bypassed block | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +55.7 ps / +34.9 ps in the netlist report, met with 137 ps / 135 ps to spare by the layout estimate, no failing endpoint, on commit `ff4452d`; earlier runs and the fixes behind them in `syn/README.rst` | `synth` |
 | size at 48 lanes, continuous / burst build | | 2,081,559 cells, 335,238 flip-flops, 285,925 um2 / 2,380,622 cells, 394,761 flip-flops, 328,571 um2 | `synth` |
-| formal proofs at 4 lanes | every proof decided and passed | every proof of the 14 proof files passed in one run, and the gate's isolation after its lemmas were added and the six isolation proofs added since (20 files in all) passed in runs of their own | `formal` |
+| formal proofs at 4 lanes | every proof decided and passed | every proof of the 20 proof files passed in one run of `.ci/run` on commit `7f372e2` | `formal` |
 | layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +139.1 ps and +25.8 ps / +119.9 ps and +19.9 ps, commit `9272c8e` | `pnr` |
 | layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +810.6 ps and +60.0 ps / +807.2 ps and +43.7 ps, commit `9272c8e` | `pnr` |
 | layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 233,732, 32,292 um2, 46.9 % / 289,566, 40,493 um2, 47.1 %, commit `9272c8e` | `pnr` |
@@ -105,7 +105,7 @@ Every figure below was produced by the make target named beside it. The performa
 | routed netlist at 4 lanes against its RTL, continuous / burst build | proved, exit 0 | no answer (exit 2) after 3,134 s / 2,923 s, two threads each, commit `9272c8e` | `pnr` |
 | synthesized netlist at 4 lanes from X, one top-level test, continuous (`smoke`) / burst (`burst_basic`) | test passes, control outputs known out of reset | passed, known on 344 / 1,411 edges, commit `9272c8e` | `pnr` |
 | mutants | 30 rows, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every point hit | 99.1 % lines, 97.2 % branches; three points short on that run, hit since by a new test and a fix of the cover code (`doc/verification/plan.rst`) | `coverage` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every point hit | 98.8 % lines, 97.3 % branches, every cover point hit, in one run of `.ci/run` on commit `7f372e2` | `coverage` |
 
 ## Known issues
 
@@ -121,6 +121,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | equivalence of the routed netlists not proved (`pnr`) | on commit `9272c8e` the checker found no relation between the registers of the RTL and of the routed netlist (70,477 against 41,321 registers in the continuous build, 83,809 against 55,477 in the burst build) and gave no answer (exit 2) in either build. It asks for the reset to be named, so that the netlist cannot start in a state that the RTL lacks. The same job proved both builds on the RTL before the tracker and detector redesign |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation limits | every unit that holds state across beats has a single-copy property proved at 4 lanes (`formal`). The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation. The proof of the envelope's decided-ring queue assumes that every sample returns a fixed number of clocks after its update, which the burst tests check but no proof shows |
-| CI run time on 8 cores | the specification's 30 minutes is not shown. A clean `.ci/run` of the schedule before the test groups was stopped after 56 minutes on the loaded machine with no test run started, and the new schedule has not been run to its end (`doc/verification/plan.rst`) |
+| CI run time on 8 cores | the specification's 30 minutes is missed. A clean `.ci/run` on commit `7f372e2`, with two synthesis runs and three proofs of a later commit beside it for its first 40 minutes, passed in 3,868 s. The compile of the 48-lane top-level and burst testbenches took 25 and 21 minutes, for most of that time with only two compiler processes, and the run ended with make reporting 3 of its 8 job tokens returned, so a runner keeps tokens it has taken. Neither cause was fixed (`doc/verification/plan.rst`) |
 | layout at 4 lanes only (`pnr`) | the full block of about 2.1 million (continuous) and 2.3 million (burst) cells is not placed and routed, so the wiring of 48 lanes is known only from the estimate of `synth` |
 | equivalence proofs let an x of the RTL take any value (`pnr`) | the reciprocal table of `pcr_pkg.sv` is a `unique case`, and the burst build's report FIFO holds an unreachable x, so the job follows the checker's notes and a netlist that differs only where the reference has x still passes |
