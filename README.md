@@ -121,6 +121,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | equivalence of the routed netlists not proved (`pnr`) | on commit `9272c8e` the checker found no relation between the registers of the RTL and of the routed netlist (70,477 against 41,321 registers in the continuous build, 83,809 against 55,477 in the burst build) and gave no answer (exit 2) in either build. It asks for the reset to be named, so that the netlist cannot start in a state that the RTL lacks. The same job proved both builds on the RTL before the tracker and detector redesign |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation limits | every unit that holds state across beats has a single-copy property proved at 4 lanes (`formal`). The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation. The proof of the envelope's decided-ring queue assumes that every sample returns a fixed number of clocks after its update, which the burst tests check but no proof shows |
-| CI run time on 8 cores | the specification's 30 minutes is missed. A clean `.ci/run` on commit `7f372e2`, with two synthesis runs and three proofs of a later commit beside it for its first 40 minutes, passed in 3,868 s. The compile of the 48-lane top-level and burst testbenches took 25 and 21 minutes, for most of that time with only two compiler processes, and the run ended with make reporting 3 of its 8 job tokens returned, so a runner keeps tokens it has taken. Neither cause was fixed (`doc/verification/plan.rst`) |
+| CI run time on 8 cores | the specification's 30 minutes is missed. A clean `.ci/run` on commit `7f372e2`, with two synthesis runs and three proofs of a later commit beside it for its first 40 minutes, passed in 3,868 s. The compile of the 48-lane top-level and burst testbenches took 25 and 21 minutes, for much of that time with only two compiler processes, and the run ended with make reporting 3 of its 8 job tokens returned, so a runner keeps tokens it has taken. Neither cause was fixed (`doc/verification/plan.rst`) |
 | layout at 4 lanes only (`pnr`) | the full block of about 2.1 million (continuous) and 2.3 million (burst) cells is not placed and routed, so the wiring of 48 lanes is known only from the estimate of `synth` |
 | equivalence proofs let an x of the RTL take any value (`pnr`) | the reciprocal table of `pcr_pkg.sv` is a `unique case`, and the burst build's report FIFO holds an unreachable x, so the job follows the checker's notes and a netlist that differs only where the reference has x still passes |
