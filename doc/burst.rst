@@ -33,7 +33,7 @@ Every burst starts with a preamble of 256 symbols on both polarizations, all on 
 Burst gate
 ----------
 
-The gate is part of the ingress and works on the aligned symbols. With ``a`` the magnitude estimate of the algorithm chapter, the energy of symbol ``k`` is the sum of ``a`` over both polarizations and the 32 symbols ``k-31 .. k``. A closed gate opens at the first symbol whose energy is at least ``GATE_OPEN``. An open gate closes at the symbol where the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols. After reset, after enable and after every close, the gate first waits until the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, so a burst whose start was not seen is ignored and produces no report.
+The gate is part of the ingress and works on the aligned symbols. With ``a`` the magnitude estimate of the algorithm chapter, the energy of symbol ``k`` is the sum of ``a`` over both polarizations and the 32 symbols ``k-31 .. k``. An armed gate opens at the first symbol whose energy is at least ``GATE_OPEN``. An open gate closes at the symbol where the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, and is armed again from the beat after the closing beat, so an opening symbol that follows the close in the closing beat opens the gate at the first symbol of a later beat whose energy is at least ``GATE_OPEN``. After reset and after enable the gate is not armed until the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, so a burst whose start was not seen is ignored and produces no report. It is then armed from the symbol after that wait, and opens there or later in the same beat.
 
 A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters.
 
@@ -41,7 +41,7 @@ The symbols of the burst-start beat that precede the gate-opening symbol count i
 
 Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = b << 4`` on both, with the beat sample ``b`` of the algorithm chapter), runs with the fast gain (shift 2) on beats 2 and 3 and with the slow gain (shift 5) from beat 4 on, with the samples that the algorithm chapter gives for the slow beats. Beats 1 to 3 hold the burst symbols 48 to 191, which lie inside the preamble whenever the gate opens within the first 64 preamble symbols. Without noise the gate opens within the first 32 preamble symbols or hardly ever, because from then on the energy window holds part A alone, whose ring pattern repeats every 16 symbols. The preamble therefore sets the amplitude with the plain mean ``u``, which the ring pattern of part A makes right, and no load or fast sample of a burst contains payload or guard. A beat with a saturated symbol on a polarization takes the refined sample instead, so the inner symbols of part A set the amplitude when its outer points clip. Zero-magnitude guard symbols in the burst-start beat are replaced by usable symbols of the same beat, as every zero-magnitude symbol is.
 
-``GATE_HOLD`` must be at least LANES - 1. A smaller hold can put a close and an open into one beat, and the gate then defers the second event to the next beat. A new run (enable after a drain) restarts the lane alignment and the gate.
+``GATE_HOLD`` must lie between LANES - 1 and 160. A smaller hold can put an opening and a close into one beat, and the gate then defers the second event to the next beat. The energy of the 32 symbols after a burst still holds burst symbols, so the close falls at most 32 + ``GATE_HOLD`` symbols after the last burst symbol, and a hold above 160 can leave the gate open into a burst that follows after the minimum guard of 192 symbols, which is then lost. A new run (enable after a drain) restarts the lane alignment and the gate.
 
 Burst settings
 --------------
@@ -98,13 +98,16 @@ Seeds
   and with it clear ``w_seed = w_sync`` and ``r_seed = 0``. The sums are integers below 2^41 in magnitude, so they can be formed in any order and width that gives their value modulo 2^42, read as a signed number. ``Nw / 679108640`` is the fitted frequency at the end of the window and ``Nr / 67910864`` its rate per symbol, both in deviation units of the two polarizations together. The constants 1619 / 2^27 and 759 / 2^13 scale them to ``w`` units and to ``R`` units per beat within 1e-4. A seed without a rate takes ``w_sync``, because a static offset is best estimated by the mean.
 
 Seed binding
-  The seeds are produced on symbol ``e = max(kd + 64, g + 128)``, which lies in beat ``m``, once both windows are complete. They are not produced when the sync search has ended with the no-sync event on a symbol before ``e``. A no-sync event on ``e`` itself comes with the seeds, and a sync found before ``e``, which only a low ``SYNC_TH`` allows, does not cancel them. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. With a rate seed, ``W0`` takes the fitted frequency one beat of rate beyond the end of the fit window. That is the centre of beat ``m + 1`` when the window ends on lane 23 and ``e = g + 128``, and it is off by at most 0.48 beats of rate otherwise. When part A is detected after ``g + 64``, the seeds wait for the mean window and ``W0`` lags by a further ``kd - g - 64`` symbols of rate, which the applied loop's acquisition gear removes. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
+  The seeds are produced on symbol ``e = max(kd + 64, g + 128)``, which lies in beat ``m``, once both windows are complete. They are not produced when the search has ended without sync (see End of the search) on a symbol before ``e``. An end without sync on ``e`` itself comes with the seeds, and a sync found before ``e``, which only a low ``SYNC_TH`` allows, does not cancel them, even when the payload ends before ``e``. The seed acts on beat ``m + 1`` and after, counted in valid beats of the burst, whatever the bubbles. From that beat both tracker loops behave as after a clear with ``n0 = m + 1``, ``W0 = (w_seed << 4) + r_seed`` and ``R0 = r_seed``: ``REF(n) = W0 + (n - m - 1)*r_seed`` for ``m + 1 <= n <= m + 13``, no measurement of a beat before ``m + 1`` reaches the state after it, ``V`` and ``V2`` are 0, ``R`` and ``R2`` are ``r_seed``, and the gears restart at beat ``m + 1``, except that the applied loop runs its tracking pair from there when ``CTRL.RATE_SEED`` is clear. With a rate seed, ``W0`` takes the fitted frequency one beat of rate beyond the end of the fit window. That is the centre of beat ``m + 1`` when the window ends on lane 23 and ``e = g + 128``, and it is off by at most 0.48 beats of rate otherwise. When part A is detected after ``g + 64``, the seeds wait for the mean window and ``W0`` lags by a further ``kd - g - 64`` symbols of rate, which the applied loop's acquisition gear removes. The fold stage never compares a beat on or after the seed with a reference formed before it, so the stale folds that would pull the tracker to an alias Rs/4 away cannot occur, and the loops' history before the seed holds only the preamble's data-aided estimate. The ramp accumulator is not cleared by a seed. Lane 0 of beat ``m + 1`` is still paired with the last symbol of beat ``m``. With ``CTRL.BYPASS`` set the seed is ignored and the tracker stays at zero.
 
 Sync search
   From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o_p(k) = uwrap10(dphi_p(k) - (w_sync >> 14) + 128) >> 8``, and ``match(k, i)`` combines ``o_p(k) = SYNC[i]`` over the polarizations in use at ``k``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63``, from 0 to 128. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
 
 Timeout
   The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on symbol ``kd + 64`` when ``SYNC_TIMEOUT`` is 0). If no sync is found there, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
+
+End of the search
+  The search of a burst ends without sync at the first of these symbols: the no-sync event of the timeout, the gate-closing symbol when no sync was found in a beat before the closing beat, and the last symbol of the last beat of a run that a disable cuts before its sync. A disable also ends the search of a burst whose sync was found, at the same symbol. From the symbol after the end, the preamble unit detects no part A, finds no sync word and produces no seed for that burst, and a seed whose ``e`` lies after the end is cancelled. Nothing of the burst reaches a later run. The unit starts again on the next burst-start beat.
 
 The delay line between the converters and the tracker holds ``LAT_DELAY`` = 10 clocks, so the seeds, formed within 10 clocks of beat ``m`` entering the preamble unit, ride beat ``m`` into the tracker and act on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 10 clocks from an input beat to its output beat, with the value given in the interface chapter.
 
