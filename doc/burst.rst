@@ -41,7 +41,9 @@ The symbols of the burst-start beat that precede the gate-opening symbol count i
 
 Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = b << 4`` on both, with the beat sample ``b`` of the algorithm chapter), runs with the fast gain (shift 2) on beats 2 and 3 and with the slow gain (shift 5) from beat 4 on, with the samples that the algorithm chapter gives for the slow beats. Beats 1 to 3 hold the burst symbols 48 to 191, which lie inside the preamble whenever the gate opens within the first 64 preamble symbols. Without noise the gate opens within the first 32 preamble symbols or hardly ever, because from then on the energy window holds part A alone, whose ring pattern repeats every 16 symbols. The preamble therefore sets the amplitude with the plain mean ``u``, which the ring pattern of part A makes right, and no load or fast sample of a burst contains payload or guard. A beat with a saturated symbol on a polarization takes the refined sample instead, so the inner symbols of part A set the amplitude when its outer points clip. Zero-magnitude guard symbols in the burst-start beat are replaced by usable symbols of the same beat, as every zero-magnitude symbol is.
 
-``GATE_HOLD`` must lie between LANES - 1 and 160. A smaller hold can put an opening and a close into one beat, and the gate then defers the second event to the next beat. The energy of the 32 symbols after a burst still holds burst symbols, so the close falls at most 32 + ``GATE_HOLD`` symbols after the last burst symbol, and a hold above 160 can leave the gate open into a burst that follows after the minimum guard of 192 symbols, which is then lost. A new run (enable after a drain) restarts the lane alignment and the gate.
+``GATE_HOLD`` must lie between LANES - 1 and 160. A smaller hold can put an opening and a close into one beat, and the gate then defers the second event to the next beat. The energy of the 32 symbols after a burst still holds burst symbols, so the close falls at most 32 + ``GATE_HOLD`` symbols after the last burst symbol, and a hold above 160 can leave the gate open into a burst that follows after the minimum guard of 192 symbols, which is then lost.
+
+A new run (enable after a drain) restarts the lane alignment, the gate and the envelope, and every other state runs on. Until the next burst-start beat the envelope runs the beats of a continuous run, counted from the first beat of the run: a load on that beat, the fast gain to beat 5, the refined sample as the beat sample of 16-QAM, and decided samples from beat ``ENV_LAG`` on.
 
 Burst settings
 --------------
