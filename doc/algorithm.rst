@@ -320,7 +320,7 @@ Output
     ref  = wrap10(a + fold8(C4(k) - a))
     d(k) = wrap10(psi(k) - ref)
 
-  ``d(k)`` is the differential phase passed to the slicer: a multiple of 256 (the quadrant step) plus the within-quadrant offset of symbol ``k``. Since ``fold8(d(k)) = t4(k)``, the slicer's ring of symbol ``k`` equals ``ring_4(k)``, and the detector passes ``ring_4`` on in the ring field. The quadrant is taken from the pass-3 decision of the predecessor, which rests on an estimate over 16 symbols and is more reliable than its pass-4 decision.
+  ``d(k)`` is the differential phase passed to the slicer: a multiple of 256 (the quadrant step) plus the within-quadrant offset of symbol ``k``. Since ``fold8(d(k)) = t4(k)``, the slicer's ring of a symbol that is not zero magnitude equals ``ring_4(k)``, and the detector passes ``ring_4`` on in the ring field. For a zero-magnitude symbol ``ring_4`` is inner, while the slicer's ring rule gives middle or outer whenever ``Tin`` is 0 (in every bin when ``ENV`` is below 9), and the slicer's rule decides. The quadrant is taken from the pass-3 decision of the predecessor, which rests on an estimate over 16 symbols and is more reliable than its pass-4 decision.
 
 Pipeline
   The unit has ``LAT_MSDD`` = 25 register stages. Pass 1 with its decision takes stages 1 to 6, pass 2 with its decision stages 7 to 12, pass 3 with its decision stages 13 to 18, pass 4 with its decision stages 19 to 24, and stage 25 forms ``d``. A pass takes its taps ahead of ``k`` from the results of the pass before in the same beat, and its taps in the previous valid beat from that beat's results of the pass before, which it finished at least one stage before they are needed. The anchor register is the only value that passes from one beat to the next within a pass, and its update is one subtraction and a select. Every value is bound to the beat it belongs to, so bubbles never change the output.
