@@ -59,7 +59,7 @@ Pairs
   A symbol is kept when it does not have zero magnitude and is not ahead of the gate-opening symbol, and it is clean when it is kept and not saturated. The pair of polarization ``p`` ending at ``k`` is clean when both of its symbols are clean and kept when both are kept. At every symbol the unit uses the polarizations whose pair is clean, or, when neither is, those whose pair is kept. A quantity ``x_p`` of each polarization is combined over the polarizations in use as ``x_0 + x_1`` when both are, as ``2*x_p`` when only ``p`` is, and as 0 when neither is. Both polarizations share one laser, so a polarization that cannot be measured takes the value of the other at the same symbol. A saturated symbol is left out because clipping moves the phase of a rotated point, and a clipped polarization at an offset between two diagonals steps by a quarter turn at random. It is still used when both polarizations are clipped, because clipping keeps the phase of a point that lies on a diagonal.
 
 Part A detection
-  ``a_p(k)`` is 1 when ``|wrap10(z(k) - z(k-1))| < 128`` on polarization ``p``. It is combined over the polarizations whose pairs ending at ``k`` and at ``k-1`` are both clean, or, when there is none, both kept, to ``agree(k)`` in 0 .. 2. ``C(k)`` is the sum of ``agree`` over the 64 symbols ``k-63 .. k``, so it ranges from 0 to 128, and symbols before the burst-start beat count as 0. Part A is detected at the first symbol ``kd`` of the burst with ``C(kd) >= PREAMBLE_TH``. On random data and on noise ``a_p`` is 1 with a probability of about 1/4, and on part A it is 1 with a probability close to 1.
+  ``a_p(k)`` is 1 when ``|wrap10(z(k) - z(k-1))| < 128`` on polarization ``p``. It is combined over the polarizations whose pairs ending at ``k`` and at ``k-1`` are both clean, or, when there is none, both kept, to ``agree(k)`` in 0 .. 2. ``C(k)`` is the sum of ``agree`` over the 64 symbols ``k-63 .. k``, so it ranges from 0 to 128, and symbols before the burst-start beat count as 0. Part A is detected at the first symbol ``kd`` of the burst with ``C(kd) >= PREAMBLE_TH``. With ``PREAMBLE_TH`` 0 that is burst symbol 0, which lies ahead of the gate-opening symbol when the gate opens above lane 0. On random data and on noise ``a_p`` is 1 with a probability of about 1/4, and on part A it is 1 with a probability close to 1.
 
 Steps
   The step ``t`` of a symbol about a reference ``zr`` combines ``d_p = wrap10(z_p - zr)``. The reference is ``z`` of the first polarization in use at the reference symbol (polarization 0 before polarization 1), and 0 when neither is in use. Two windows are formed:
