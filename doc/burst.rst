@@ -48,7 +48,7 @@ A new run (enable after a drain) restarts the lane alignment, the gate and the e
 Burst settings
 --------------
 
-Every setting that a burst depends on is copied into the active copy on the burst-start beat and travels with the beats of that burst: modulation, L, bypass, lane alignment, gains and gear length, ``INIT_OFFSET``, ``PAYLOAD_LEN``, ``PREAMBLE_TH``, ``SYNC_TH``, ``SYNC_TIMEOUT`` and ``CTRL.RATE_SEED``. A write to any of them while a burst is in flight applies from the next burst on, and the burst in flight keeps the length it started with. ``ALIGN`` is the exception that cannot wait for a burst, because the gate works on aligned symbols, so it is copied on enable as in the continuous build. The gate thresholds and hold time act on the gate itself and take effect at the next beat boundary.
+Every setting that a burst depends on is copied into the active copy on the burst-start beat and travels with the beats of that burst: modulation, L, bypass, lane alignment, gains and gear length, ``INIT_OFFSET``, ``PAYLOAD_LEN``, ``PREAMBLE_TH``, ``SYNC_TH``, ``SYNC_TIMEOUT`` and ``CTRL.RATE_SEED``. A write to any of them that completes at edge *E* applies to the bursts whose burst-start beat is accepted at edge *E* + 1 or later, so a burst in flight keeps the settings and the length it started with. ``ALIGN`` is the exception that cannot wait for a burst, because the gate works on aligned symbols, so it is copied on enable as in the continuous build. A write of ``GATE_OPEN``, ``GATE_CLOSE`` or ``GATE_HOLD`` acts on the gate itself, and when it completes at edge *E* it applies to the beats accepted at edge *E* + 1 or later.
 
 Preamble unit
 -------------
