@@ -187,7 +187,7 @@ The report of an end-of-burst beat whose output edge is *t* is stored at edge *t
 
 Without noise, with a static offset within ±0.25 Rs and the reset gains, ``w`` of every beat from the beat after the seed to the end-of-burst beat lies within 2^14 of the offset (one phase LSB per symbol), and so do ``REPORT_OFFSET`` of a burst that delivers its whole payload and ``W_EST`` read while it is in the payload. Guard beats after the end-of-burst beat are measured like any other beat, so ``W_EST`` then drifts with the guard and has no bound.
 
-The FIFO holds 16 reports. ``REPORT_*`` read the oldest report, and read as zero when the FIFO is empty. A write of any value to ``REPORT_POP`` removes the oldest report, and does nothing when the FIFO is empty. A report that arrives while the FIFO is full is dropped, ``LOST_COUNT`` counts it, and the next stored report carries the lost flag. A pop and a push in the same clock are both carried out, the pop first, so a push into a full FIFO that meets a pop is stored.
+The FIFO holds 16 reports. ``REPORT_*`` read the oldest report, and read as zero when the FIFO is empty. A write of any value to ``REPORT_POP`` removes the oldest report, and does nothing when the FIFO is empty. A report that arrives while the FIFO is full is dropped, ``LOST_COUNT`` counts it, and the next stored report carries the lost flag. A write to ``REPORT_POP`` that completes at edge *E* pops at edge *E*, so a report stored at edge *E* into a full FIFO is kept.
 
 Registers
 ---------
