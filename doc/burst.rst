@@ -183,7 +183,7 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
      - 4
      - reports were lost between the previous stored report and this one
 
-The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 10, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 12, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 11. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 41. The tracker has no defined state before the first burst-start beat after reset, so ``W_EST`` keeps its reset value of 0 until that beat has passed the tracker. From then on every accepted beat updates it, guard beats included, with ``w`` of the tracker that the latest burst start cleared and the latest seed set.
+The report of an end-of-burst beat whose output edge is *t* is stored at edge *t* + 1, so ``irq_o`` rises after edge *t* + 1 and a read that completes at edge *t* + 2 or later sees it. A write to ``REPORT_POP`` that completes at edge *E* is seen by reads completing at edge *E* + 2 or later. ``NOSYNC_COUNT`` and ``LOST_COUNT`` change with the FIFO push that counts them. A burst-start beat accepted at edge *t* is added to ``BURST_COUNT`` at edge *t* + 10, so a read that completes at edge *E* counts the burst starts accepted up to edge *E* - 12, and ``STATUS.GATE`` shows the gate state decided by the beats accepted up to edge *E* - 11. While the block is idle or draining, ``STATUS.GATE`` keeps the last gate state, and the restart of the gate by a new run shows in reads that complete at edge *F* + 10 or later, where *F* is the first edge of the run. A read of ``W_EST`` in the burst build returns ``w`` of the last beat accepted at or before edge *E* - 41. The tracker has no defined state before the first burst-start beat after reset, so ``W_EST`` keeps its reset value of 0 until that beat has passed the tracker. From then on every accepted beat updates it, guard beats included, with ``w`` of the tracker that the latest burst start cleared and the latest seed set.
 
 Without noise, with a static offset within ±0.25 Rs and the reset gains, ``w`` of every beat from the beat after the seed to the end-of-burst beat lies within 2^14 of the offset (one phase LSB per symbol), and so do ``REPORT_OFFSET`` of a burst that delivers its whole payload and ``W_EST`` read while it is in the payload. Guard beats after the end-of-burst beat are measured like any other beat, so ``W_EST`` then drifts with the guard and has no bound.
 
