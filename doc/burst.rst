@@ -106,7 +106,7 @@ Sync search
   From symbol ``kd + 65`` on, each symbol is compared with the known step: ``o_p(k) = uwrap10(dphi_p(k) - (w_sync >> 14) + 128) >> 8``, and ``match(k, i)`` combines ``o_p(k) = SYNC[i]`` over the polarizations in use at ``k``. The sync statistic of symbol ``k`` is the sum of ``match(k - 63 + i, i)`` over ``i = 0 .. 63``, from 0 to 128. Symbols before ``kd + 65`` count as no match. The sync word is found at the first symbol ``ks`` whose statistic is at least ``SYNC_TH``. Part A steps never match, because ``SYNC`` holds only the steps 1 and 3. Payload symbol 0 is ``ks + 1`` and may fall on any lane.
 
 Timeout
-  The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on symbol ``kd + 64`` when ``SYNC_TIMEOUT`` is 0). If no sync is found there, or if the gate closes first, the burst ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
+  The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on symbol ``kd + 64`` when ``SYNC_TIMEOUT`` is 0). A burst whose search ends without sync (see End of the search) ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
 
 End of the search
   The search of a burst ends without sync at the first of these symbols: the no-sync event of the timeout, the gate-closing symbol when no sync was found in a beat before the closing beat, and the last symbol of the last beat of a run that a disable cuts before its sync. A disable also ends the search of a burst whose sync was found, at the same symbol. From the symbol after the end, the preamble unit detects no part A, finds no sync word and produces no seed for that burst, and a seed whose ``e`` lies after the end is cancelled. Nothing of the burst reaches a later run. The unit starts again on the next burst-start beat.
@@ -116,11 +116,11 @@ The delay line between the converters and the tracker holds ``LAT_DELAY`` = 10 c
 Payload and end of burst
 ------------------------
 
-The payload is the symbols ``ks + 1`` to ``ks + PAYLOAD_LEN``. When the gate closes first, the burst is truncated: the payload ends before lane 0 of the beat that holds the gate-closing symbol, and that beat is the closing beat. The end-of-burst beat is the beat that holds the last payload symbol, the closing beat of a truncated burst, or the beat that holds the symbol where the sync search stopped.
+The payload is the symbols ``ks + 1`` to ``ks + PAYLOAD_LEN``. The beat that holds the gate-closing symbol is the closing beat. A sync counts only when it was found in a beat before the closing beat, so a burst whose sync and gate close fall in one beat ends without sync. When the gate closes before the last payload symbol of a burst with sync, the burst is truncated: the payload ends before lane 0 of the closing beat. The end-of-burst beat is the beat that holds the last payload symbol, the closing beat of a truncated burst, or the beat that holds the symbol where the sync search stopped. With ``PAYLOAD_LEN`` 0 nothing is delivered, the beat that carries the sync is the end-of-burst beat, and the report has ``REPORT_LOCK`` = ``ks + 1`` and no flag.
 
 The lanes that follow the last payload symbol in the end-of-burst beat carry guard, and no estimate that acts on a payload symbol or on the report may use them. The envelope of a 16-QAM burst takes a sample of its own beat only on beats 0 to 3, which hold no payload, and the envelope of a QPSK burst acts on no output. The tracker derotates a beat with a frequency that includes the measurement of that same beat, so it counts those lanes as not measurable for its pairs (algorithm chapter), and every lane of the closing beat of a truncated burst as well, whose payload ended in the beat before.
 
-The tracker finds these lanes with a payload window of its own, which follows the rules of the egress on the same beats: it opens on the beat that carries the sync (unless that beat also carries a gate close or the no-sync event), ends after payload symbol ``PAYLOAD_LEN`` - 1 (after the last sync symbol when ``PAYLOAD_LEN`` is 0), and ends with the closing beat when the gate closes before the last payload symbol. Only a burst start restarts the window, so the window of a burst cut by a disable runs on through the beats of the next run, where it takes the lanes after the would-be last payload symbol out of that beat's measurement. The window's end lane travels with its beat in the sideband to the detector, which handles the lanes at or after it as zero magnitude, because passes 2 and 3 take up to 8 taps ahead of a symbol in the same beat.
+The tracker finds these lanes with a payload window of its own, which follows the rules of the egress on the same beats: it opens on the beat that carries the sync of a burst with sync, ends after payload symbol ``PAYLOAD_LEN`` - 1 (after the last sync symbol when ``PAYLOAD_LEN`` is 0), and ends with the closing beat when the gate closes before the last payload symbol. Only a burst start restarts the window, so the window of a burst cut by a disable runs on through the beats of the next run, where it takes the lanes after the would-be last payload symbol out of that beat's measurement. The window's end lane travels with its beat in the sideband to the detector, which handles the lanes at or after it as zero magnitude, because passes 2 and 3 take up to 8 taps ahead of a symbol in the same beat.
 
 In the burst build the output carries only payload lanes. A beat without a payload lane is not delivered (``m_tvalid_o`` stays low), except the closing beat of a truncated burst. ``m_tkeep_o`` marks the payload lanes, the start marker is set on the beat that holds payload symbol 0, and ``m_tlast_o`` is set on the beat that holds the last payload symbol when the payload reaches ``PAYLOAD_LEN``. The closing beat of a truncated burst is delivered with ``m_tkeep_o`` all zero, ``m_tlast_o`` set and a zero start marker. Lanes outside ``m_tkeep_o`` carry zero data and reliability. A burst without sync delivers nothing.
 
