@@ -37,7 +37,7 @@ The gate is part of the ingress and works on the aligned symbols. With ``a`` the
 
 A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters.
 
-The symbols of the burst-start beat that precede the gate-opening symbol count in the symbol index ``b`` but carry guard. They enter no estimate of the tracker, the MSDD, the envelope or the preamble unit, exactly as if they had zero magnitude: they form no tracker pair, no MSDD tap, no anchor and no preamble pair, and a burst-start beat that opens above lane 0 takes no envelope sample. The sideband of the burst-start beat carries the lane of the gate-opening symbol to every unit that estimates, and the symbols themselves pass unchanged. ``BEAT_COUNT``, ``SAT_COUNT``, ``ZERO_COUNT`` and ``REPORT_SAT`` count the input as it arrived.
+The symbols of the burst-start beat that precede the gate-opening symbol count in the symbol index ``b`` but carry guard. They enter no estimate of the tracker, the MSDD, the envelope or the preamble unit, exactly as if they had zero magnitude: they form no tracker pair, no MSDD tap, no anchor and no preamble pair, and a burst-start beat that opens above lane 0 takes no envelope sample. The sideband of the burst-start beat carries the lane of the gate-opening symbol to every unit that estimates, and the symbols themselves pass unchanged. ``BEAT_COUNT``, ``SAT_COUNT`` and ``ZERO_COUNT`` count the input as it arrived.
 
 Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = b << 4`` on both, with the beat sample ``b`` of the algorithm chapter), runs with the fast gain (shift 2) on beats 2 and 3 and with the slow gain (shift 5) from beat 4 on, with the samples that the algorithm chapter gives for the slow beats. Beats 1 to 3 hold the burst symbols 48 to 191, which lie inside the preamble whenever the gate opens within the first 64 preamble symbols. Without noise the gate opens within the first 32 preamble symbols or hardly ever, because from then on the energy window holds part A alone, whose ring pattern repeats every 16 symbols. The preamble therefore sets the amplitude with the plain mean ``u``, which the ring pattern of part A makes right, and no load or fast sample of a burst contains payload or guard. A beat with a saturated symbol on a polarization takes the refined sample instead, so the inner symbols of part A set the amplitude when its outer points clip. Zero-magnitude guard symbols in the burst-start beat are replaced by usable symbols of the same beat, as every zero-magnitude symbol is.
 
@@ -166,7 +166,7 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
      - burst symbol index ``b`` of payload symbol 0 (0 without sync), saturating at 65535
    * - ``REPORT_SAT``
      - 15:0
-     - saturated symbols of the burst on both polarizations, up to the end-of-burst beat, saturating
+     - saturated symbols of the input beats from the burst-start beat to the end-of-burst beat on both polarizations, counted as they arrived before lane alignment and with the guard lanes of those beats, saturating
    * - ``REPORT_FLAGS``
      - 0
      - valid (a report is at the head of the FIFO)
