@@ -178,7 +178,7 @@ At the end of each burst a report is pushed into the report FIFO, carried to the
      - truncated
    * - ``REPORT_FLAGS``
      - 3
-     - tracker out of range: ``|w - w_seed|`` of the end-of-burst beat at least Rs/8 (2^21), taken without wrap, where ``w_seed`` is the seed from the beat that carries it on and ``INIT_OFFSET`` before it
+     - tracker out of range: ``|w - w_seed|`` of the end-of-burst beat at least Rs/8 (2^21), taken without wrap, where ``w_seed`` is the seed from the beat that carries it on and ``INIT_OFFSET`` before it. With ``CTRL.BYPASS`` set the flag compares ``w`` = 0 with this ``w_seed``, which from the seed beat on is the seed that the preamble unit produced although the tracker ignores it
    * - ``REPORT_FLAGS``
      - 4
      - reports were lost between the previous stored report and this one
