@@ -204,7 +204,7 @@ The three-pass detector, the stepped tracker gears and the rate term of the ramp
    * - E-7
      - The known-carrier chain reaches 2e-3 at 16.36 dB, so the burst target leaves 0.61 dB, and the serial detector at L = 8 costs about that alone.
      - serious
-     - The target stands. The loss budget in the performance chapter shows where the margin goes, and the 16-QAM target is listed as missed.
+     - The target stands, and the loss budget in the performance chapter shows where the margin goes. ``acquisition`` meets it for 16-QAM with 1.77e-3 on the worse seed, 11.6 % below the limit.
      - ``make genie``, ``make acquisition``, ``make review``
    * - E-8
      - The performance chapter gave two figures for one configuration and quoted stale figures in two sections.
@@ -224,12 +224,12 @@ The three-pass detector, the stepped tracker gears and the rate term of the ramp
    * - E-11
      - A burst starting on lane 47 passes lanes 0 to 46 of guard noise into the pass-1 taps, the tracker's first beat and the first decided envelope sample.
      - minor
-     - Not fixed, listed as a known issue. The output still matches the model bit for bit.
-     - ``burst_lane47``
+     - Fixed with R-5. The lanes ahead of the gate-opening symbol enter no estimate, exactly as if they had zero magnitude (burst chapter).
+     - ``burst_lane47``, ``burst_start_lanes``, ``burst_open_lanes``
    * - E-12
      - The invariant of exact noise-free decoding has no stated start for an offset away from ``INIT_OFFSET``.
      - minor
-     - Not fixed, listed as a known issue. The tests compare decoded bits from beat 128 on in that case.
+     - Fixed with R-7. The algorithm chapter states beat 64 for a static offset within ±0.12 Rs of ``INIT_OFFSET`` with the reset ``GAIN``, and payload symbol 0 in the burst build for a static offset within ±0.25 Rs. The tests start their check there.
      - ``static_offset``, ``ring_subsets``
    * - E-13
      - Clipped QPSK symbols and clipped middle-ring symbols could still enter references.
