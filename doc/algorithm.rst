@@ -91,7 +91,7 @@ Decision-directed sample
   The factors are 64 * 4/3 times the ratio of the mean magnitude of equiprobable 16-QAM (2.9954 d) to the ring radius (1.4142 d, 3.1623 d, 4.2426 d), within 0.5 %. For correct decisions ``ud`` is the mean magnitude that the same amplitude gives with equiprobable rings. The substitution uses the flags that travel with the symbol, so a saturated or zero-magnitude symbol never enters ``ud``.
 
 Envelope
-  The envelope is computed per polarization from a 19 bit state ``E`` with 10 fraction bits. The beat index ``n`` counts valid beats from the clear (beat 0 of a run, or the burst-start beat in the burst build). Each beat has a gain mode and a sample ``U``:
+  The envelope is computed per polarization from a 19 bit state ``E`` with 10 fraction bits. The beat index ``n`` counts valid beats from the clear (beat 0 of a run, and in the burst build also every burst-start beat). Each beat has a gain mode and a sample ``U``:
 
   .. list-table::
      :header-rows: 1
