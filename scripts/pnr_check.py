@@ -36,6 +36,8 @@ def worst_path(path, problems):
         if match:
             paths.append((float(match.group(1)), start, end))
             start = end = None
+        elif "slack (" in line:
+            problems.append(f"{path}: cannot read '{line.strip()}'")
         elif line.startswith("Startpoint:"):
             start = line.split(":", 1)[1].strip()
         elif line.startswith("Endpoint:"):
@@ -61,7 +63,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("reports", type=Path, help="report folder of the run")
     parser.add_argument("--runtime", type=Path, help="file holding the run time in seconds")
-    parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("--corners", default="WC BC",
+                        help="corners whose setup and hold reports must exist")
     args = parser.parse_args()
 
     problems = []
@@ -94,16 +97,17 @@ def main():
         if drc != 0:
             failures.append(f"{drc} router DRC violations")
 
-    # setup is judged at WC and hold at BC, the other two are printed
-    judged = {("setup", "WC"), ("hold", "BC")}
+    corners = args.corners.split()
+    if not corners:
+        problems.append("no corner given")
     for check in ("setup", "hold"):
-        for corner in args.corners.split():
+        for corner in corners:
             result = worst_path(args.reports / f"pcr_{check}_{corner}.rpt", problems)
             if result is None:
                 continue
             slack, start, end = result
             print(f"{check} slack {corner:3}    {slack:+.1f} ps")
-            if (check, corner) in judged and slack < 0:
+            if slack < 0:
                 failures.append(f"{check} slack {slack:+.1f} ps at {corner}: {start} -> {end}")
 
     for problem in problems:

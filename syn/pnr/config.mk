@@ -8,7 +8,7 @@ export SYNTH_NETLIST_FILES = $(PCR_NETLIST)
 PCR_PNR_DIR := $(dir $(DESIGN_CONFIG))
 export SDC_FILE = $(PCR_PNR_DIR)pcr_top.sdc
 
-# both corners at the clock of the SDC, setup at WC and hold at BC
+# both corners at the clock of the SDC, each timed for setup and hold
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
