@@ -109,7 +109,7 @@ Timeout
   The search covers the symbols ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. If no sync is found there, the no-sync event falls on the last of them (on symbol ``kd + 64`` when ``SYNC_TIMEOUT`` is 0). A burst whose search ends without sync (see End of the search) ends with the no-sync flag at the symbol where the search stopped, and no payload is delivered.
 
 End of the search
-  The search of a burst ends without sync at the first of these symbols: the no-sync event of the timeout, the gate-closing symbol when no sync was found in a beat before the closing beat, and the last symbol of the last beat of a run that a disable cuts before its sync. A disable also ends the search of a burst whose sync was found, at the same symbol. From the symbol after the end, the preamble unit detects no part A, finds no sync word and produces no seed for that burst, and a seed whose ``e`` lies after the end is cancelled. Nothing of the burst reaches a later run. The unit starts again on the next burst-start beat.
+  The search of a burst ends without sync at the first of these symbols: the no-sync event of the timeout, the gate-closing symbol when no sync was found in a beat before the closing beat, and the last symbol of the last beat of a run that a disable cuts before its sync. A disable also ends the search of a burst whose sync was found, at the same symbol. From the symbol after the end, the preamble unit detects no part A, finds no sync word and produces no seed for that burst, and a seed whose ``e`` lies after the end is cancelled, so no detection, sync or seed of the burst falls into a later run. A seed whose ``e`` lies in the last beat of a cut run is produced, and the tracker state that it sets runs on into the next run, as every tracker state does until the next burst-start beat. The unit starts again on that beat.
 
 The delay line between the converters and the tracker holds ``LAT_DELAY`` = 10 clocks, so the seeds, formed within 10 clocks of beat ``m`` entering the preamble unit, ride beat ``m`` into the tracker and act on the next valid beat. The latency of the burst build is ``LATENCY_BURST`` = ``LATENCY_CONT`` + 10 clocks from an input beat to its output beat, with the value given in the interface chapter.
 
