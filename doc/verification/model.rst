@@ -118,9 +118,9 @@ The burst chapter leaves the following open, and the model makes the choices bel
    * - gate thresholds and hold
      - register values at the edge that accepts each beat
    * - gate counts
-     - the close count starts after the opening symbol, the wait count starts after the closing symbol and at every run start, and the energy window holds zeros at a run start
-   * - gate closing and opening in one beat
-     - the burst in flight ends at that beat with the ``w`` of the new burst, then the new burst starts
+     - the close count starts after the opening symbol, the wait count starts at every run start, and the energy window holds zeros at a run start
+   * - ``GATE_HOLD`` below LANES - 1
+     - a close in the beat of the opening ends the new burst in that beat, and the second event is not deferred
    * - run start in the burst build
      - alignment and gate restart, and a burst cut off by the drain ends without a report
    * - sync search
@@ -190,11 +190,13 @@ The self-test checks the model against facts that it does not compute itself. It
    * - preamble unit on ideal steps of 37 and -300 LSB, on a staircase and an exact frequency ramp, with the opening on lane 40, with late detection, with polarization 0 saturated on every third symbol, and without sync word
      - detection at symbol 51, seeds in beat 2 (beat 3 for the opening on lane 40 and for detection at symbol 81), sync in beat 5 lane 15, exact ``w_seed`` and ``r_seed`` on the exact ramp, the same seeds with saturated symbols and with late detection, no-sync in beat 10
    * - gate on loud and quiet stretches
-     - openings and closings at the symbols the rules give, a signal within the wait ignored
+     - openings and closings at the symbols the rules give, a signal present from reset ignored, and a signal that starts in the closing beat after the close opening the gate on lane 0 of the next beat
    * - burst register resets, masks, byte strobes, error responses, latency and ``BUILD``
      - exact
    * - six bursts per run at the minimum guard, offsets of alternating sign up to 0.25 Rs, both modulations, every L, zero or noise guard, bubbles
      - no payload error from payload symbol 0, start marker, keep, ``tlast``, edges, report lock, offset within 2^14 LSB, ``BURST_COUNT``
+   * - 16-QAM at L = 8 with ``GATE_HOLD`` 100, bursts at +0.2 and -0.2 Rs with 192 symbols of guard noise (3 LSB rms) between them, at 48 and 4 lanes
+     - both payloads without error, both reports, ``BURST_COUNT`` 2
    * - gate closing in the payload, then a normal burst
      - payload up to lane 0 of the closing beat, empty closing beat with ``tlast``, truncated report
    * - sync timeout, gate closing in the preamble, loud noise only

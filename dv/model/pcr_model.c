@@ -738,7 +738,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   pcr_gate_events_t events;
   int env[PCR_NUM_POL];
   long long sat_count, zero_count;
-  int opened = 0, open_lane = 0, close_before = -1, close_after = -1;
+  int opened = 0, open_lane = 0, close_lane = -1;
   int seed = 0, w_seed = 0, r_seed = 0, sync = 0, sync_lane = 0, nosync = 0;
   int index, pol, lane, w, out_of_range, previous_sat, end_lane;
   pending_t* counts;
@@ -759,19 +759,17 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   read_input(st, tdata, in_i, in_q, &sat_count, &zero_count);
   pcr_ingress_align(&st->ingress, in_i, in_q, symbols);
 
-  /* gate on the live thresholds, events in lane order */
+  /* gate on the live thresholds. no opening follows a close in its beat, so a close in an
+     opening beat belongs to the new burst */
   pcr_gate_beat(&st->gate, lanes, (const pcr_symbol_t(*)[PCR_MAX_LANES])symbols,
                 (int)st->gate_regs.open_th, (int)st->gate_regs.close_th, (int)st->gate_regs.hold,
                 &events);
   for (index = 0; index < events.count; index++) {
     if (events.kind[index] == PCR_GATE_EVENT_OPEN) {
-      opened++;
+      opened = 1;
       open_lane = events.lane[index];
-      close_after = -1;
-    } else if (opened) {
-      close_after = events.lane[index];
     } else {
-      close_before = events.lane[index];
+      close_lane = events.lane[index];
     }
   }
 
@@ -812,7 +810,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
     pcr_pream_model_beat(st->pream, dphi, zero, sat, open_lane, &seed, &w_seed, &r_seed, &sync,
                          &sync_lane, &nosync);
 
-  end_lane = tracker_end_lane(st, opened ? close_after : close_before, sync, sync_lane, nosync);
+  end_lane = tracker_end_lane(st, close_lane, sync, sync_lane, nosync);
   data_path(st, &st->burst_settings, symbols, env, open_lane, end_lane, nibble, rel, &w);
   if (st->tracker_started)
     push_pending(&st->w_updates, edge + st->w_est_delay)->value[0] = w;
@@ -824,11 +822,6 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   st->last_w = w;
   st->last_out_of_range = out_of_range;
 
-  /* a burst in flight that the gate closed ahead of the opening */
-  if (opened && close_before >= 0 && st->egress_state != EGRESS_IDLE) {
-    st->burst_sat = previous_sat;
-    egress_beat(st, edge, close_before, 0, 0, 0, nibble, rel, w, out_of_range);
-  }
   if (opened) {
     st->egress_state = EGRESS_SEARCH;
     st->burst_beat = 0;
@@ -836,8 +829,7 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
   } else {
     st->burst_sat = previous_sat;
   }
-  egress_beat(st, edge, opened ? close_after : close_before, sync, sync_lane, nosync, nibble, rel,
-              w, out_of_range);
+  egress_beat(st, edge, close_lane, sync, sync_lane, nosync, nibble, rel, w, out_of_range);
   st->burst_beat++;
 }
 

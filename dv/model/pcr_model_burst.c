@@ -2,7 +2,8 @@
 
 #include "pcr_model_int.h"
 
-enum { GATE_WAIT, GATE_ARMED, GATE_OPEN };
+/* a closed gate is armed again from the beat after its closing beat */
+enum { GATE_WAIT, GATE_ARMED, GATE_OPEN, GATE_CLOSED };
 
 void pcr_gate_clear(pcr_gate_t* gate) {
   memset(gate, 0, sizeof *gate);
@@ -18,6 +19,7 @@ void pcr_gate_beat(pcr_gate_t* gate, int lanes,
   long long needed = (long long)(hold & 0xFFFF) + 1;
 
   events->count = 0;
+  if (gate->mode == GATE_CLOSED) gate->mode = GATE_ARMED;
   for (lane = 0; lane < lanes; lane++) {
     int slot = gate->position;
     int amount = pcr_magnitude_estimate(symbols[0][lane].i, symbols[0][lane].q) +
@@ -43,14 +45,16 @@ void pcr_gate_beat(pcr_gate_t* gate, int lanes,
           events->lane[events->count++] = lane;
         }
         break;
-      default:
+      case GATE_OPEN:
         gate->quiet = quiet ? gate->quiet + 1 : 0;
         if (gate->quiet >= needed) {
-          gate->mode = GATE_WAIT;
+          gate->mode = GATE_CLOSED;
           gate->quiet = 0;
           events->kind[events->count] = PCR_GATE_EVENT_CLOSE;
           events->lane[events->count++] = lane;
         }
+        break;
+      default:
         break;
     }
   }

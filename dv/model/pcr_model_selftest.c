@@ -1085,6 +1085,21 @@ static void emit_guard(int count) {
   }
 }
 
+/* guard of Gaussian noise from the Box-Muller transform */
+static void emit_noise(int count, double rms) {
+  int n, pol;
+  for (n = 0; n < count && stream_len < STREAM_MAX; n++) {
+    for (pol = 0; pol < PCR_NUM_POL; pol++) {
+      double radius = sqrt(-2.0 * log((rng() + 1.0) / 4294967296.0));
+      double angle = 2 * PI * (rng() / 4294967296.0);
+      stream_i[pol][stream_len] = (int)lround(rms * radius * cos(angle));
+      stream_q[pol][stream_len] = (int)lround(rms * radius * sin(angle));
+      stream_nibble[pol][stream_len] = -1;
+    }
+    stream_len++;
+  }
+}
+
 static void emit_point(int pol, int quadrant, int ring, double amplitude, double angle) {
   static const int point_x[4] = {1, 1, 3, 3};
   static const int point_y[4] = {1, 3, 1, 3};
@@ -1181,17 +1196,18 @@ typedef void (*burst_hook_t)(bench_t* bench, long long beat, void* context);
 static void burst_feed_from(bench_t* bench, burst_run_t* run, long long first_beat,
                             long long end_beat, burst_hook_t hook, void* context) {
   svBitVecVal tdata[IN_WORDS];
-  long long beat, beats = (stream_len + LANES - 1) / LANES;
+  int lanes = bench->lanes;
+  long long beat, beats = (stream_len + lanes - 1) / lanes;
   int pol, lane;
   if (end_beat < beats) beats = end_beat;
   for (beat = first_beat; beat < beats; beat++) {
     while (run->bubbles && rng() % 4 == 0) bench->edge++;
     memset(tdata, 0, sizeof tdata);
     for (pol = 0; pol < PCR_NUM_POL; pol++) {
-      for (lane = 0; lane < LANES; lane++) {
-        long long k = beat * LANES + lane;
+      for (lane = 0; lane < lanes; lane++) {
+        long long k = beat * lanes + lane;
         if (k < stream_len)
-          put_symbol(tdata, LANES, pol, lane, stream_i[pol][k], stream_q[pol][k]);
+          put_symbol(tdata, lanes, pol, lane, stream_i[pol][k], stream_q[pol][k]);
       }
     }
     bench_beat(bench, tdata);
@@ -1208,16 +1224,17 @@ static void burst_feed(bench_t* bench, burst_run_t* run) {
 static void burst_collect(bench_t* bench, burst_run_t* run, const burst_place_t* place,
                           int bursts) {
   svBitVecVal out_data[OUT_WORDS], out_keep[2], out_user[USER_WORDS];
+  int lanes = bench->lanes;
   int tlast, lane, pol, current = -1, open = 0;
   long long out_edge;
 
   memset(burst_out, 0, sizeof burst_out);
   while (pcr_model_beat_out(bench->model, out_data, out_keep, out_user, &tlast, &out_edge)) {
-    int marker = (int)get_field(out_user, 6 * LANES, 1);
+    int marker = (int)get_field(out_user, 6 * lanes, 1);
     int first_lane = -1, last_lane = -1, kept = 0;
     burst_out_t* out;
     run->outputs++;
-    for (lane = 0; lane < LANES; lane++) {
+    for (lane = 0; lane < lanes; lane++) {
       if (get_field(out_keep, lane, 1)) {
         if (first_lane < 0) first_lane = lane;
         last_lane = lane;
@@ -1241,14 +1258,14 @@ static void burst_collect(bench_t* bench, burst_run_t* run, const burst_place_t*
       out->keep_errors++;
     }
     if (marker && kept > 0 &&
-        first_lane != (int)(place[current].payload_start % LANES))
+        first_lane != (int)(place[current].payload_start % lanes))
       out->marker_errors++;
 
     /* the payload symbol of the first kept lane fixes the input beat */
     if (kept > 0) {
       long long symbol = place[current].payload_start + out->count;
-      long long in_beat = symbol / LANES;
-      if (symbol % LANES != first_lane) out->keep_errors++;
+      long long in_beat = symbol / lanes;
+      if (symbol % lanes != first_lane) out->keep_errors++;
       if (in_beat >= bench->beats_in ||
           out_edge != bench->in_edge[in_beat] + PCR_LATENCY_BURST)
         out->edge_errors++;
@@ -1259,7 +1276,7 @@ static void burst_collect(bench_t* bench, burst_run_t* run, const burst_place_t*
           out->nibble[pol][out->count] = (int)get_field(out_data, 8 * lane + 4 * pol, 4);
       out->count++;
     }
-    for (lane = 0; lane < LANES; lane++) {
+    for (lane = 0; lane < lanes; lane++) {
       if (!get_field(out_keep, lane, 1) &&
           (get_field(out_data, 8 * lane, 8) != 0 || get_field(out_user, 6 * lane, 6) != 0))
         out->keep_errors++;
@@ -1599,47 +1616,50 @@ static void test_pream_unit(void) {
 }
 
 /*
- * gate on symbols of estimate 100 per polarization, so each symbol adds 200 to the energy.
- * with GATE_OPEN 1000 the gate opens at the fifth loud symbol. with GATE_CLOSE 500 and
- * GATE_HOLD 3 it closes at the fourth symbol whose window holds at most two loud symbols,
- * 33 symbols after the last one. a signal that starts within the wait after a close is
- * ignored until it has ended and the wait is over.
+ * gate on symbols of estimate 100 per polarization, so each symbol adds 200 to the energy. with
+ * GATE_OPEN 1000 the gate opens at the fifth loud symbol. with GATE_CLOSE 500 a window of at
+ * most two loud symbols is quiet, from 30 symbols after the last loud one, so GATE_HOLD 47 closes
+ * the gate 77 symbols after it. the stretch present from reset ends at 39, the wait is quiet from
+ * 69 and arms the gate from 117. the stretch from 307 follows the close at 306 in beat 6, so the
+ * gate opens at 336, lane 0 of beat 7. the close at 476 is on lane 44 of beat 9, and the stretch
+ * from 480 opens the gate at its fifth symbol.
  */
 static void test_gate_unit(void) {
   static const struct {
     int first, last;
-  } loud[] = {{10, 109}, {144, 243}, {400, 419}};
+  } loud[] = {{0, 39}, {130, 229}, {307, 399}, {480, 489}};
+  static const int expected[] = {134, 306, 336, 476, 484, 566};
   pcr_gate_t gate;
   pcr_gate_events_t events;
   pcr_symbol_t symbols[PCR_NUM_POL][PCR_MAX_LANES];
-  int seen_kind[8], seen_symbol[8], seen = 0, beat, lane, pol, index;
+  int seen_kind[8], seen_symbol[8], seen = 0, bad = 0, beat, lane, pol, index;
   char name[200];
 
   pcr_gate_clear(&gate);
-  for (beat = 0; beat < 12; beat++) {
+  for (beat = 0; beat < 13; beat++) {
     for (lane = 0; lane < LANES; lane++) {
       int k = beat * LANES + lane, on = 0;
-      for (index = 0; index < 3; index++) on |= k >= loud[index].first && k <= loud[index].last;
+      for (index = 0; index < 4; index++) on |= k >= loud[index].first && k <= loud[index].last;
       for (pol = 0; pol < PCR_NUM_POL; pol++) {
         memset(&symbols[pol][lane], 0, sizeof symbols[pol][lane]);
         symbols[pol][lane].i = on ? 100 : 0;
       }
     }
-    pcr_gate_beat(&gate, LANES, (const pcr_symbol_t(*)[PCR_MAX_LANES])symbols, 1000, 500, 3,
+    pcr_gate_beat(&gate, LANES, (const pcr_symbol_t(*)[PCR_MAX_LANES])symbols, 1000, 500, 47,
                   &events);
     for (index = 0; index < events.count && seen < 8; index++) {
       seen_kind[seen] = events.kind[index];
       seen_symbol[seen++] = beat * LANES + events.lane[index];
     }
   }
-  snprintf(name, sizeof name, "gate events: %d, at %d %d %d %d", seen, seen_symbol[0],
+  for (index = 0; index < seen && index < 6; index++)
+    bad += seen_symbol[index] != expected[index] ||
+           seen_kind[index] != (index & 1 ? PCR_GATE_EVENT_CLOSE : PCR_GATE_EVENT_OPEN);
+  snprintf(name, sizeof name, "gate events: %d, at %d %d %d %d %d %d", seen, seen_symbol[0],
            seen > 1 ? seen_symbol[1] : -1, seen > 2 ? seen_symbol[2] : -1,
-           seen > 3 ? seen_symbol[3] : -1);
-  check(seen == 4 && seen_kind[0] == PCR_GATE_EVENT_OPEN && seen_symbol[0] == 14 &&
-            seen_kind[1] == PCR_GATE_EVENT_CLOSE && seen_symbol[1] == 142 &&
-            seen_kind[2] == PCR_GATE_EVENT_OPEN && seen_symbol[2] == 404 &&
-            seen_kind[3] == PCR_GATE_EVENT_CLOSE && seen_symbol[3] == 452,
-        name);
+           seen > 3 ? seen_symbol[3] : -1, seen > 4 ? seen_symbol[4] : -1,
+           seen > 5 ? seen_symbol[5] : -1);
+  check(seen == 6 && bad == 0, name);
 }
 
 /* registers of the burst build */
@@ -1851,6 +1871,73 @@ static burst_tx_t plain_burst(double offset, int payload_len, int guard) {
   burst.payload_sent = -1;
   burst.guard = guard;
   return burst;
+}
+
+/*
+ * back-to-back bursts with GATE_HOLD 100. the energy of 32 symbols holds a burst symbol for 31
+ * symbols after the burst, so the gate closes by 133 symbols after its last symbol and is armed
+ * from the next beat, ahead of the second burst 192 symbols after it. guard noise of 3 LSB rms
+ * adds about 240 to the energy, and the first preamble symbol adds about 850, so each burst opens
+ * the gate on its preamble symbol 0.
+ */
+static void test_burst_hold_back_to_back(void) {
+  static const int lanes_at[] = {LANES, 4};
+  static const double offsets[] = {0.2, -0.2};
+  size_t index;
+
+  for (index = 0; index < sizeof lanes_at / sizeof lanes_at[0]; index++) {
+    int lanes = lanes_at[index];
+    bench_t bench;
+    burst_run_t run;
+    burst_place_t place[2];
+    int format = 0, errors = 0, report_errors = 0, reports, b;
+    unsigned burst_count, nosync_count;
+    char name[240];
+
+    memset(&run, 0, sizeof run);
+    stream_len = 0;
+    stream_noise = 0;
+    bench_open_build(&bench, lanes, 1);
+    burst_configure(&bench, PCR_MOD_QAM16, 3, 300);
+    bench_write(&bench, 0x048, 100, 0xF);
+    emit_noise(400, 3.0);
+    for (b = 0; b < 2; b++) {
+      burst_tx_t burst = plain_burst(offsets[b], 300, 0);
+      if (b > 0) emit_noise(MIN_GUARD, 3.0);
+      emit_burst(PCR_MOD_QAM16, &burst, &place[b]);
+    }
+    emit_noise(600, 3.0);
+    burst_feed(&bench, &run);
+    bench.edge += 80;
+    burst_collect(&bench, &run, place, 2);
+    bench_read(&bench, 0x060, &burst_count);
+    bench_read(&bench, 0x068, &nosync_count);
+    reports = burst_read_reports(&bench, BURSTS_MAX);
+
+    for (b = 0; b < 2; b++) {
+      const burst_out_t* out = &burst_out[b];
+      const pcr_report_t* report = &burst_report[b];
+      long long lock = place[b].payload_start - (place[b].preamble_start / lanes) * lanes;
+      errors += payload_errors(PCR_MOD_QAM16, &place[b], out, 300);
+      if (out->count != 300 || !out->has_last || out->truncated_beats || out->marker_errors ||
+          out->keep_errors || out->edge_errors)
+        format++;
+      if (b >= reports || report->lock != lock || report->nosync || report->truncated ||
+          report->out_of_range || report->lost ||
+          llabs((long long)report->offset - offset_units(offsets[b])) > W_EST_TOLERANCE)
+        report_errors++;
+    }
+    snprintf(name, sizeof name,
+             "16qam L=8 at %d lanes, GATE_HOLD 100, bursts at +0.2 and -0.2 Rs 192 symbols apart: "
+             "%d payload errors, %d format, %d of %d reports wrong, BURST_COUNT %u, "
+             "NOSYNC_COUNT %u, %d stray beats",
+             lanes, errors, format, report_errors, reports, burst_count, nosync_count,
+             run.stray_beats);
+    check(errors == 0 && format == 0 && report_errors == 0 && reports == 2 && burst_count == 2 &&
+              nosync_count == 0 && run.stray_beats == 0,
+          name);
+    pcr_model_free(bench.model);
+  }
 }
 
 /* gate closing in the payload, then a normal burst */
@@ -2642,6 +2729,7 @@ int main(int argc, char** argv) {
   test_burst_registers();
   test_burst_status_edges();
   test_burst_links();
+  test_burst_hold_back_to_back();
   test_burst_truncated();
   test_burst_nosync();
   test_burst_saturation();
