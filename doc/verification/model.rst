@@ -99,12 +99,12 @@ The model makes the following choices where the specification leaves room.
    * - counter clear in the clock of an increment
      - discards the increment of the cleared counter only
 
-Phases are exchanged as their 10 bit patterns (0 to 1023). Phase and phase-step inputs are reduced modulo 1024, so signed values are accepted too. ``w`` is returned sign extended. The preamble unit returns one set of events per beat as scalars: ``w_seed`` sign extended from 24 bits, ``r_seed`` from 28 bits and ``sync_lane`` as the lane of the last sync symbol. ``pcr_cfo_model_seed(h, w_seed, r_seed)`` applies a seed after the beat just modelled, for a tracker testbench that drives seeds.
+Phases are exchanged as their 10 bit patterns (0 to 1023). Phase and phase-step inputs are reduced modulo 1024, so signed values are accepted too. ``w`` is returned sign extended. The preamble unit returns one set of events per beat as scalars: ``w_seed`` sign extended from 24 bits, ``r_seed`` from 28 bits and ``sync_lane`` as the lane of the last sync symbol. ``pcr_pream_model_beat_close`` also takes the lane of the gate-closing symbol in the beat (-1 without a close), and ``pcr_pream_model_beat`` is the same call without a close. ``pcr_pream_model_cut`` ends the search as a disable does, after the last beat of the run. ``pcr_cfo_model_seed(h, w_seed, r_seed)`` applies a seed after the beat just modelled, for a tracker testbench that drives seeds.
 
 Burst build
 -----------
 
-The burst build runs every accepted beat through the data path. The gate works on the aligned symbols of every beat, and a beat that holds a gate-opening symbol clears the envelope, converter predecessor, tracker, ramp, preamble unit, detector, slicer predecessor, egress and saturation count before its own symbols are processed. The tracker takes the seed after the beat that carries it (``pcr_cfo_model_seed``). It fills the 13 history slots of the reference loop so that ``REF`` follows ``W0 + (n - m - 1) r_seed`` of the burst chapter, sets ``V`` and ``V2`` to 0 and ``R`` and ``R2`` to ``r_seed``, and restarts the gear count. The egress delivers the payload lanes and builds the report of the end-of-burst beat. Ahead of the tracker the model runs the tracker's own payload window on the same sync, no-sync and gate-close events and passes ``pcr_cfo_model_beat`` the first lane from which the beat carries no measurement (``LANES`` except at the end of a payload). A new run restarts the lane alignment, the gate and the egress, and keeps the converter's predecessor and the payload window, which only a burst start clears.
+The burst build runs every accepted beat through the data path. The gate works on the aligned symbols of every beat, and a beat that holds a gate-opening symbol clears the envelope, converter predecessor, tracker, ramp, preamble unit, detector, slicer predecessor, egress and saturation count before its own symbols are processed. The tracker takes the seed after the beat that carries it (``pcr_cfo_model_seed``). It fills the 13 history slots of the reference loop so that ``REF`` follows ``W0 + (n - m - 1) r_seed`` of the burst chapter, sets ``V`` and ``V2`` to 0 and ``R`` and ``R2`` to ``r_seed``, and restarts the gear count. The egress delivers the payload lanes and builds the report of the end-of-burst beat. Ahead of the tracker the model runs the tracker's own payload window on the same sync, no-sync and gate-close events and passes ``pcr_cfo_model_beat`` the first lane from which the beat carries no measurement (``LANES`` except at the end of a payload). The preamble unit takes the lane of a gate close with each beat and ends its search there unless it found the sync in an earlier beat. A disable ends the search of the burst in flight, so the preamble unit gives nothing more for it in the next run. A new run restarts the lane alignment, the gate and the egress, and keeps the converter's predecessor and the payload window, which only a burst start clears.
 
 The burst chapter leaves the following open, and the model makes the choices below.
 
@@ -125,6 +125,10 @@ The burst chapter leaves the following open, and the model makes the choices bel
      - alignment and gate restart, and a burst cut off by the drain ends without a report
    * - sync search
      - symbols before ``kd`` + 65 never match, and with no sync the search stops at ``kd`` + 64 + ``SYNC_TIMEOUT``
+   * - events after the end of the search
+     - none, so a close or disable before the timeout also takes away its no-sync event, and a sync found on or before the end symbol is still returned
+   * - seed on the last beat of a cut run
+     - produced when ``e`` lies in that beat, and it acts on the first beat of the next run, because a run start does not clear the tracker
    * - zero-magnitude, saturated and early symbols in the preamble unit
      - a pair with a zero-magnitude symbol or a symbol ahead of the opening enters no step, ``agree`` or match, a pair with a saturated symbol only when neither polarization has a clean pair, and a lone polarization counts twice
    * - seed with ``CTRL.BYPASS``
@@ -189,6 +193,8 @@ The self-test checks the model against facts that it does not compute itself. It
      - exact
    * - preamble unit on ideal steps of 37 and -300 LSB, on a staircase and an exact frequency ramp, with the opening on lane 40, with late detection, with polarization 0 saturated on every third symbol, and without sync word
      - detection at symbol 51, seeds in beat 2 (beat 3 for the opening on lane 40 and for detection at symbol 81), sync in beat 5 lane 15, exact ``w_seed`` and ``r_seed`` on the exact ramp, the same seeds with saturated symbols and with late detection, no-sync in beat 10
+   * - preamble unit with a gate close before, on and after ``e``, before the sync, after a sync of an earlier beat and after a sync earlier in the closing beat, and with a disable before and after ``e``
+     - seeds and syncs at the symbols the rules give, no seed after the end of the search
    * - gate on loud and quiet stretches
      - openings and closings at the symbols the rules give, a signal present from reset ignored, and a signal that starts in the closing beat after the close opening the gate on lane 0 of the next beat
    * - burst register resets, masks, byte strobes, error responses, latency and ``BUILD``
@@ -197,6 +203,10 @@ The self-test checks the model against facts that it does not compute itself. It
      - no payload error from payload symbol 0, start marker, keep, ``tlast``, edges, report lock, offset within 2^14 LSB, ``BURST_COUNT``
    * - 16-QAM at L = 8 with ``GATE_HOLD`` 100, bursts at +0.2 and -0.2 Rs with 192 symbols of guard noise (3 LSB rms) between them, at 48 and 4 lanes
      - both payloads without error, both reports, ``BURST_COUNT`` 2
+   * - burst at +0.25 Rs with ``GATE_CLOSE`` 65535, ``GATE_HOLD`` 95 to 127 at 48 lanes and 100 to 126 at 4 lanes, so the gate closes before ``e`` or on it (127)
+     - ``REPORT_FLAGS`` 0x03 (0x0b with the close on ``e``), nothing delivered, ``W_EST`` below Rs/8 through the preamble
+   * - disable between detection and ``e`` at 4 lanes, the rest of the burst in the next run, then a burst at -0.2 Rs
+     - no-sync report of the cut burst, ``W_EST`` below Rs/8 until the next burst start, which is received normally
    * - gate closing in the payload, then a normal burst
      - payload up to lane 0 of the closing beat, empty closing beat with ``tlast``, truncated report
    * - sync timeout, gate closing in the preamble, loud noise only

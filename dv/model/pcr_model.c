@@ -314,7 +314,10 @@ static void advance(pcr_model_t* st, long long edge) {
         if (!enable) {
           st->state = RUN_DRAINING;
           st->drain_clocks = 1;
-          if (st->burst) cut_burst(st, st->edge + 1);
+          if (st->burst) {
+            cut_burst(st, st->edge + 1);
+            pcr_pream_model_cut(st->pream);
+          }
         }
         break;
       default:
@@ -807,8 +810,8 @@ static void process_burst_beat(pcr_model_t* st, long long edge, const svBitVecVa
     }
   }
   if (st->tracker_started)
-    pcr_pream_model_beat(st->pream, dphi, zero, sat, open_lane, &seed, &w_seed, &r_seed, &sync,
-                         &sync_lane, &nosync);
+    pcr_pream_model_beat_close(st->pream, dphi, zero, sat, open_lane, close_lane, &seed, &w_seed,
+                               &r_seed, &sync, &sync_lane, &nosync);
 
   end_lane = tracker_end_lane(st, close_lane, sync, sync_lane, nosync);
   data_path(st, &st->burst_settings, symbols, env, open_lane, end_lane, nibble, rel, &w);

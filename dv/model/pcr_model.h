@@ -57,6 +57,12 @@ void pcr_pream_model_clear(void* h, int preamble_th, int sync_th, int sync_timeo
 void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* sat,
                           int first_lane, int* seed, int* w_seed, int* r_seed, int* sync,
                           int* sync_lane, int* nosync);
+/* close_lane is the lane of the gate-closing symbol, -1 in a beat without a close */
+void pcr_pream_model_beat_close(void* h, const int* dphi, const int* zero, const int* sat,
+                                int first_lane, int close_lane, int* seed, int* w_seed,
+                                int* r_seed, int* sync, int* sync_lane, int* nosync);
+/* a disable ends the search after the last beat of the run */
+void pcr_pream_model_cut(void* h);
 void pcr_pream_model_free(void* h);
 
 #ifdef __cplusplus

@@ -12,7 +12,8 @@
 #define FIT_SCALE_R 759
 #define FIT_SHIFT_R 13
 
-enum { SEARCH_DETECT, SEARCH_SEED, SEARCH_SYNC, SEARCH_DONE };
+/* found: sync found, seeds still due at e; ended: nothing more of the burst */
+enum { SEARCH_DETECT, SEARCH_SEED, SEARCH_SYNC, SEARCH_FOUND, SEARCH_ENDED };
 
 typedef struct {
   int lanes;
@@ -122,11 +123,27 @@ static int step_reference(const int* z, const int* usable) {
   return usable[0] ? z[0] : usable[1] ? z[1] : 0;
 }
 
+/* end of the search without sync, which cancels a seed still due */
+static void end_search(pcr_pream_model_t* st) {
+  st->mode = SEARCH_ENDED;
+  st->seed_pending = 0;
+}
+
+void pcr_pream_model_cut(void* h) { end_search((pcr_pream_model_t*)h); }
+
 void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* sat,
                           int first_lane, int* seed, int* w_seed, int* r_seed, int* sync,
                           int* sync_lane, int* nosync) {
+  pcr_pream_model_beat_close(h, dphi, zero, sat, first_lane, -1, seed, w_seed, r_seed, sync,
+                             sync_lane, nosync);
+}
+
+void pcr_pream_model_beat_close(void* h, const int* dphi, const int* zero, const int* sat,
+                                int first_lane, int close_lane, int* seed, int* w_seed,
+                                int* r_seed, int* sync, int* sync_lane, int* nosync) {
   pcr_pream_model_t* st = (pcr_pream_model_t*)h;
   int lanes = st->lanes;
+  int found_before = st->mode == SEARCH_FOUND;
   int lane, pol;
 
   *seed = *w_seed = *r_seed = *sync = *sync_lane = *nosync = 0;
@@ -207,8 +224,7 @@ void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* 
           st->mode = SEARCH_SYNC;
           if (st->sync_timeout == 0) {
             *nosync = 1;
-            st->mode = SEARCH_DONE;
-            st->seed_pending = 0;
+            end_search(st);
           }
         }
         break;
@@ -224,11 +240,10 @@ void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* 
         if (sync_statistic(st) >= st->sync_th) {
           *sync = 1;
           *sync_lane = lane;
-          st->mode = SEARCH_DONE;
+          st->mode = SEARCH_FOUND;
         } else if (st->symbol >= st->detect + WINDOW + st->sync_timeout) {
           *nosync = 1;
-          st->mode = SEARCH_DONE;
-          st->seed_pending = 0;
+          end_search(st);
         }
         break;
       }
@@ -236,6 +251,9 @@ void pcr_pream_model_beat(void* h, const int* dphi, const int* zero, const int* 
       default:
         break;
     }
+
+    /* a sync of the closing beat does not hold off the end at the close */
+    if (lane == close_lane && !found_before) end_search(st);
     st->symbol++;
   }
 }

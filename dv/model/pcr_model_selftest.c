@@ -1442,10 +1442,11 @@ typedef struct {
  * chirp 1: the step grows by 1/8 LSB per symbol in whole LSB, 2: by exactly 1 LSB per symbol.
  * late: the first 30 symbols have zero magnitude, which delays detection to symbol 81. clipped:
  * polarization 0 is saturated on every third symbol from symbol 20 on, with a step error
- * small enough to keep its quadrant.
+ * small enough to keep its quadrant. close: symbol of a gate close, 0 for none. cut: beats of the
+ * run before a disable, 0 for none. any_sync: SYNC_TH 0, so the sync comes at kd + 65.
  */
 typedef struct {
-  int rate_seed, chirp, broken, z0, open, late, clipped;
+  int rate_seed, chirp, broken, z0, open, late, clipped, close, cut, any_sync;
 } pream_case_t;
 
 static pream_result_t run_pream_case(const pream_case_t* c) {
@@ -1455,8 +1456,10 @@ static pream_result_t run_pream_case(const pream_case_t* c) {
   int beat, lane, pol;
 
   memset(&result, 0, sizeof result);
-  pcr_pream_model_clear(pream, PREAMBLE_TH_TEST, SYNC_TH_TEST, SYNC_TIMEOUT_TEST, c->rate_seed);
+  pcr_pream_model_clear(pream, PREAMBLE_TH_TEST, c->any_sync ? 0 : SYNC_TH_TEST,
+                        SYNC_TIMEOUT_TEST, c->rate_seed);
   for (beat = 0; beat < 14; beat++) {
+    int close_lane = c->close && c->close / LANES == beat ? c->close % LANES : -1;
     int seed, w_seed, r_seed, sync, sync_lane, nosync;
     for (lane = 0; lane < LANES; lane++) {
       int k = beat * LANES + lane;
@@ -1471,8 +1474,9 @@ static pream_result_t run_pream_case(const pream_case_t* c) {
         sat[pol * LANES + lane] = clip;
       }
     }
-    pcr_pream_model_beat(pream, dphi, zero, sat, beat == 0 ? c->open : 0, &seed, &w_seed,
-                         &r_seed, &sync, &sync_lane, &nosync);
+    pcr_pream_model_beat_close(pream, dphi, zero, sat, beat == 0 ? c->open : 0, close_lane, &seed,
+                               &w_seed, &r_seed, &sync, &sync_lane, &nosync);
+    if (beat + 1 == c->cut) pcr_pream_model_cut(pream);
     if (seed) {
       result.seeds++;
       result.seed_beat = beat;
@@ -1511,6 +1515,53 @@ static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
  * a step growing by exactly one LSB per symbol gives t(i) = 2i, whose accumulated phase is a
  * quadratic that the fit matches exactly: Nw = 2 * 96.5 * 679108640 and Nr = 2 * 67910864.
  */
+/*
+ * end of the search on ideal steps of 37 LSB, as in the unit checks above: e = 128 and the sync at
+ * 255. a close before e cancels the seed, a close on e comes with it, and a close after the seed
+ * and before the sync leaves the seed alone and stops the sync. a close after a sync found in an
+ * earlier beat ends nothing, and a disable ends the search after the last beat of its run. with
+ * SYNC_TH 0 and the gate opening on lane 20, kd = 71, the sync comes at kd + 65 = 136 (beat 2,
+ * lane 40) and e = 20 + 128 = 148 (beat 3). a close in beat 3 follows a sync of an earlier beat
+ * and keeps the seed, and a close in beat 2 after the sync ends the search ahead of e.
+ */
+static void test_pream_end(void) {
+  static const struct {
+    int close, cut, any_sync, open;
+    int seeds, seed_beat, syncs, sync_beat, sync_lane;
+  } cases[] = {
+      {127, 0, 0, 0, 0, 0, 0, 0, 0},  {128, 0, 0, 0, 1, 2, 0, 0, 0},
+      {250, 0, 0, 0, 1, 2, 0, 0, 0},  {300, 0, 0, 0, 1, 2, 1, 5, 15},
+      {0, 2, 0, 0, 0, 0, 0, 0, 0},    {0, 3, 0, 0, 1, 2, 0, 0, 0},
+      {0, 0, 1, 20, 1, 3, 1, 2, 40},  {146, 0, 1, 20, 1, 3, 1, 2, 40},
+      {138, 0, 1, 20, 0, 0, 1, 2, 40}, {0, 4, 1, 20, 1, 3, 1, 2, 40},
+      {0, 3, 1, 20, 0, 0, 1, 2, 40},
+  };
+  size_t index;
+  char name[200];
+
+  for (index = 0; index < sizeof cases / sizeof cases[0]; index++) {
+    pream_case_t c;
+    pream_result_t result;
+    memset(&c, 0, sizeof c);
+    c.rate_seed = 1;
+    c.z0 = 37;
+    c.close = cases[index].close;
+    c.cut = cases[index].cut;
+    c.any_sync = cases[index].any_sync;
+    c.open = cases[index].open;
+    result = run_pream_case(&c);
+    snprintf(name, sizeof name,
+             "preamble unit opening on lane %d, SYNC_TH %d, close at %d, cut after %d beats: seed "
+             "%d in beat %d, sync %d in beat %d lane %d, no-sync %d",
+             c.open, c.any_sync ? 0 : SYNC_TH_TEST, c.close, c.cut, result.seeds, result.seed_beat,
+             result.syncs, result.sync_beat, result.sync_lane, result.nosyncs);
+    check(result.seeds == cases[index].seeds && result.seed_beat == cases[index].seed_beat &&
+              result.syncs == cases[index].syncs && result.sync_beat == cases[index].sync_beat &&
+              result.sync_lane == cases[index].sync_lane && result.nosyncs == 0,
+          name);
+  }
+}
+
 static void test_pream_unit(void) {
   pream_result_t result, clean;
   pream_case_t c;
@@ -1613,6 +1664,8 @@ static void test_pream_unit(void) {
   snprintf(name, sizeof name, "preamble unit without sync word: no-sync %d in beat %d, sync %d",
            result.nosyncs, result.nosync_beat, result.syncs);
   check(result.nosyncs == 1 && result.nosync_beat == 515 / LANES && result.syncs == 0, name);
+
+  test_pream_end();
 }
 
 /*
@@ -1938,6 +1991,203 @@ static void test_burst_hold_back_to_back(void) {
           name);
     pcr_model_free(bench.model);
   }
+}
+
+/* W_EST read on every beat, with the edge of the read */
+#define TRACE_READS 1200
+
+typedef struct {
+  int count;
+  long long edge[TRACE_READS];
+  int value[TRACE_READS];
+} w_trace_t;
+
+static void w_trace_hook(bench_t* bench, long long beat, void* context) {
+  w_trace_t* trace = (w_trace_t*)context;
+  unsigned value;
+  (void)beat;
+  pcr_model_apb_read(bench->model, bench->edge, 0x01C, &value);
+  if (trace->count < TRACE_READS) {
+    trace->edge[trace->count] = bench->edge;
+    trace->value[trace->count++] = (int)value;
+  }
+}
+
+/* largest |W_EST| of the reads before an edge */
+static int trace_worst(const w_trace_t* trace, long long before_edge) {
+  int worst = 0, index;
+  for (index = 0; index < trace->count && trace->edge[index] < before_edge; index++)
+    if (abs(trace->value[index]) > worst) worst = abs(trace->value[index]);
+  return worst;
+}
+
+/* raw REPORT_FLAGS and REPORT_LOCK of every stored report, popping each */
+static int read_flags(bench_t* bench, unsigned* flags, unsigned* locks, int limit) {
+  int count = 0;
+  unsigned value;
+  for (;;) {
+    bench_read(bench, 0x08C, &value);
+    if (!(value & 1) || count >= limit) break;
+    flags[count] = value;
+    bench_read(bench, 0x084, &locks[count]);
+    count++;
+    bench_write(bench, 0x090, 0, 0xF);
+  }
+  return count;
+}
+
+/*
+ * a noise-free 16-QAM burst at +0.25 Rs on lane 0 after 384 symbols of zero guard, L = 8,
+ * PAYLOAD_LEN 200, INIT_OFFSET 0 and CTRL.RATE_SEED clear. the gate opens on preamble symbol 0
+ * (g = 0), part A is detected at kd = 51, and the seeds are due at e = max(kd + 64, g + 128) = 128
+ * with w_seed = w_sync of about 0.25 Rs. the preamble turns by a multiple of a quarter turn per
+ * symbol, which folds to zero in the tracker, so without a seed w stays near INIT_OFFSET there,
+ * and a read of W_EST at Rs/8 or more shows a seed.
+ */
+#define SEED_SEEN (1 << 21)
+
+static void quarter_burst(bench_t* bench, int lanes, unsigned close_th, unsigned hold,
+                          burst_place_t* place) {
+  burst_tx_t burst = plain_burst(0.25, 200, 384);
+  stream_len = 0;
+  stream_noise = 0;
+  bench_open_build(bench, lanes, 1);
+  burst_configure(bench, PCR_MOD_QAM16, 3, 200);
+  bench_write(bench, 0x044, close_th, 0xF);
+  bench_write(bench, 0x048, hold, 0xF);
+  emit_burst(PCR_MOD_QAM16, &burst, place);
+}
+
+/*
+ * GATE_CLOSE 65535 lies above every energy, so the gate closes on burst symbol GATE_HOLD + 1.
+ * a close before e ends the search without sync and cancels the seed, and the report compares
+ * w = 0 with INIT_OFFSET 0 (flags 0x03). with GATE_HOLD 127 the close falls on e, the seed comes
+ * with it and its 0.25 Rs puts w = 0 out of range (0x0b). the gate is armed again from the next
+ * beat and reopens while the burst lasts, and each of these bursts closes 128 symbols or less
+ * after its own opening, before its own e. a burst that opens in the payload loads its envelope
+ * on data, so W_EST is checked up to the last preamble beat only.
+ */
+static void test_burst_close_before_seed(void) {
+  static const struct {
+    int lanes, first_hold, last_hold;
+  } runs[] = {{LANES, 95, 127}, {4, 100, 126}};
+  size_t index;
+
+  for (index = 0; index < sizeof runs / sizeof runs[0]; index++) {
+    int lanes = runs[index].lanes;
+    int hold, wrong_first = 0, wrong_later = 0, delivered = 0, worst = 0, bursts = 0;
+    char name[260];
+
+    for (hold = runs[index].first_hold; hold <= runs[index].last_hold; hold++) {
+      bench_t bench;
+      burst_run_t run;
+      burst_place_t place;
+      w_trace_t trace;
+      unsigned flags[BURSTS_MAX], locks[BURSTS_MAX], burst_count;
+      long long after_preamble;
+      int reports, report, seen;
+
+      memset(&run, 0, sizeof run);
+      memset(&trace, 0, sizeof trace);
+      quarter_burst(&bench, lanes, 65535, (unsigned)hold, &place);
+      emit_guard(2 * MIN_GUARD + W_EST_DELAY_BURST * lanes);
+      burst_feed_from(&bench, &run, 0, 1LL << 40, w_trace_hook, &trace);
+      bench.edge += 80;
+      burst_collect(&bench, &run, &place, 0);
+      bench_read(&bench, 0x060, &burst_count);
+      reports = read_flags(&bench, flags, locks, BURSTS_MAX);
+      if (reports < 1 || flags[0] != (hold == 127 ? 0x0Bu : 0x03u) || locks[0] != 0)
+        wrong_first++;
+      for (report = 1; report < reports && hold < 127; report++)
+        if (flags[report] != 0x03u || locks[report] != 0) wrong_later++;
+      if (reports != (int)burst_count) wrong_later++;
+      delivered += run.outputs;
+      bursts += reports;
+      after_preamble = (place.preamble_start + PREAMBLE_LEN) / lanes;
+      seen = trace_worst(&trace, bench.in_edge[after_preamble] + W_EST_DELAY_BURST);
+      if (hold < 127 && seen > worst) worst = seen;
+      pcr_model_free(bench.model);
+    }
+    snprintf(name, sizeof name,
+             "%d lanes, GATE_CLOSE 65535, GATE_HOLD %d to %d: %d first reports with flags other "
+             "than 0x03%s, %d of the %d reports after them wrong, %d beats delivered, W_EST in "
+             "the preamble up to %d below 127",
+             lanes, runs[index].first_hold, runs[index].last_hold, wrong_first,
+             runs[index].last_hold == 127 ? " (0x0b at 127)" : "", wrong_later, bursts, delivered,
+             worst);
+    check(wrong_first == 0 && wrong_later == 0 && delivered == 0 && worst < SEED_SEEN, name);
+  }
+}
+
+/* disable after a given beat, the next run started by the caller after the drain */
+typedef struct {
+  long long last_beat;
+  w_trace_t trace;
+} cut_context_t;
+
+static void cut_hook(bench_t* bench, long long beat, void* context) {
+  cut_context_t* cut = (cut_context_t*)context;
+  w_trace_hook(bench, beat, &cut->trace);
+  if (beat == cut->last_beat)
+    pcr_model_apb_write(bench->model, bench->edge, 0x008, 0x0Cu, 0xF);
+}
+
+/*
+ * 4 lanes, GATE_CLOSE 400 and GATE_HOLD 47. a disable after the beat that holds burst symbol 69
+ * to 123, between the detection at kd = 51 and e = 128, ends the search on the last symbol of the
+ * run and cancels the seed. the rest of the stream, fed to the next run after the drain, brings no
+ * seed and no sync of the cut burst. the gate of the new run waits for quiet until the cut burst
+ * has passed, and the burst at -0.2 Rs 192 symbols after it is the next burst start.
+ */
+static void test_burst_disable_before_seed(void) {
+  long long first = 69 / 4, last = 123 / 4, beat;
+  int wrong = 0, worst = 0;
+  char name[240];
+
+  for (beat = first; beat <= last; beat++) {
+    bench_t bench;
+    burst_run_t run;
+    burst_place_t place[2];
+    burst_tx_t burst = plain_burst(-0.2, 200, MIN_GUARD);
+    cut_context_t cut;
+    unsigned burst_count, nosync_count;
+    long long start_edge;
+    int reports, seen;
+
+    memset(&run, 0, sizeof run);
+    memset(&cut, 0, sizeof cut);
+    quarter_burst(&bench, 4, 400, 47, &place[0]);
+    emit_burst(PCR_MOD_QAM16, &burst, &place[1]);
+    emit_guard(2 * MIN_GUARD);
+    cut.last_beat = place[0].preamble_start / 4 + beat;
+    burst_feed_from(&bench, &run, 0, cut.last_beat + 1, cut_hook, &cut);
+    bench.edge += PCR_LATENCY_BURST + 3;
+    bench_write(&bench, 0x008, 0x0Du, 0xF);
+    burst_feed_from(&bench, &run, cut.last_beat + 1, 1LL << 40, cut_hook, &cut);
+    bench.edge += 80;
+    burst_collect(&bench, &run, &place[1], 1);
+    bench_read(&bench, 0x060, &burst_count);
+    bench_read(&bench, 0x068, &nosync_count);
+    reports = burst_read_reports(&bench, BURSTS_MAX);
+
+    start_edge = bench.in_edge[place[1].preamble_start / 4];
+    seen = trace_worst(&cut.trace, start_edge + W_EST_DELAY_BURST);
+    if (seen > worst) worst = seen;
+    if (reports != 2 || !report_is(&burst_report[0], 0, 1, 0) || burst_report[0].out_of_range ||
+        !report_is(&burst_report[1], place[1].payload_start - place[1].preamble_start, 0, 0) ||
+        burst_report[1].out_of_range ||
+        llabs((long long)burst_report[1].offset - offset_units(-0.2)) > W_EST_TOLERANCE ||
+        burst_out[0].count != 200 || !burst_out[0].has_last ||
+        payload_errors(PCR_MOD_QAM16, &place[1], &burst_out[0], 200) != 0 || burst_count != 2 ||
+        nosync_count != 1 || run.stray_beats != 0 || seen >= SEED_SEEN)
+      wrong++;
+    pcr_model_free(bench.model);
+  }
+  snprintf(name, sizeof name,
+           "4 lanes, disable after burst symbol 69 to 123 and the rest of the burst in the next "
+           "run: %d of %lld cuts wrong, W_EST up to %d before the next burst start",
+           wrong, last - first + 1, worst);
+  check(wrong == 0 && worst < SEED_SEEN, name);
 }
 
 /* gate closing in the payload, then a normal burst */
@@ -2730,6 +2980,8 @@ int main(int argc, char** argv) {
   test_burst_status_edges();
   test_burst_links();
   test_burst_hold_back_to_back();
+  test_burst_close_before_seed();
+  test_burst_disable_before_seed();
   test_burst_truncated();
   test_burst_nosync();
   test_burst_saturation();
