@@ -1515,53 +1515,6 @@ static pream_result_t run_pream(int rate_seed, int chirp, int broken, int z0) {
  * a step growing by exactly one LSB per symbol gives t(i) = 2i, whose accumulated phase is a
  * quadratic that the fit matches exactly: Nw = 2 * 96.5 * 679108640 and Nr = 2 * 67910864.
  */
-/*
- * end of the search on ideal steps of 37 LSB, as in the unit checks above: e = 128 and the sync at
- * 255. a close before e cancels the seed, a close on e comes with it, and a close after the seed
- * and before the sync leaves the seed alone and stops the sync. a close after a sync found in an
- * earlier beat ends nothing, and a disable ends the search after the last beat of its run. with
- * SYNC_TH 0 and the gate opening on lane 20, kd = 71, the sync comes at kd + 65 = 136 (beat 2,
- * lane 40) and e = 20 + 128 = 148 (beat 3). a close in beat 3 follows a sync of an earlier beat
- * and keeps the seed, and a close in beat 2 after the sync ends the search ahead of e.
- */
-static void test_pream_end(void) {
-  static const struct {
-    int close, cut, any_sync, open;
-    int seeds, seed_beat, syncs, sync_beat, sync_lane;
-  } cases[] = {
-      {127, 0, 0, 0, 0, 0, 0, 0, 0},  {128, 0, 0, 0, 1, 2, 0, 0, 0},
-      {250, 0, 0, 0, 1, 2, 0, 0, 0},  {300, 0, 0, 0, 1, 2, 1, 5, 15},
-      {0, 2, 0, 0, 0, 0, 0, 0, 0},    {0, 3, 0, 0, 1, 2, 0, 0, 0},
-      {0, 0, 1, 20, 1, 3, 1, 2, 40},  {146, 0, 1, 20, 1, 3, 1, 2, 40},
-      {138, 0, 1, 20, 0, 0, 1, 2, 40}, {0, 4, 1, 20, 1, 3, 1, 2, 40},
-      {0, 3, 1, 20, 0, 0, 1, 2, 40},
-  };
-  size_t index;
-  char name[200];
-
-  for (index = 0; index < sizeof cases / sizeof cases[0]; index++) {
-    pream_case_t c;
-    pream_result_t result;
-    memset(&c, 0, sizeof c);
-    c.rate_seed = 1;
-    c.z0 = 37;
-    c.close = cases[index].close;
-    c.cut = cases[index].cut;
-    c.any_sync = cases[index].any_sync;
-    c.open = cases[index].open;
-    result = run_pream_case(&c);
-    snprintf(name, sizeof name,
-             "preamble unit opening on lane %d, SYNC_TH %d, close at %d, cut after %d beats: seed "
-             "%d in beat %d, sync %d in beat %d lane %d, no-sync %d",
-             c.open, c.any_sync ? 0 : SYNC_TH_TEST, c.close, c.cut, result.seeds, result.seed_beat,
-             result.syncs, result.sync_beat, result.sync_lane, result.nosyncs);
-    check(result.seeds == cases[index].seeds && result.seed_beat == cases[index].seed_beat &&
-              result.syncs == cases[index].syncs && result.sync_beat == cases[index].sync_beat &&
-              result.sync_lane == cases[index].sync_lane && result.nosyncs == 0,
-          name);
-  }
-}
-
 static void test_pream_unit(void) {
   pream_result_t result, clean;
   pream_case_t c;
@@ -1664,8 +1617,53 @@ static void test_pream_unit(void) {
   snprintf(name, sizeof name, "preamble unit without sync word: no-sync %d in beat %d, sync %d",
            result.nosyncs, result.nosync_beat, result.syncs);
   check(result.nosyncs == 1 && result.nosync_beat == 515 / LANES && result.syncs == 0, name);
+}
 
-  test_pream_end();
+/*
+ * end of the search on ideal steps of 37 LSB, as in the unit checks above: e = 128 and the sync at
+ * 255. a close before e cancels the seed, a close on e comes with it, and a close after the seed
+ * and before the sync leaves the seed alone and stops the sync. a close after a sync found in an
+ * earlier beat ends nothing, and a disable ends the search after the last beat of its run. with
+ * SYNC_TH 0 and the gate opening on lane 20, kd = 71, the sync comes at kd + 65 = 136 (beat 2,
+ * lane 40) and e = 20 + 128 = 148 (beat 3). a close in beat 3 follows a sync of an earlier beat
+ * and keeps the seed, and a close in beat 2 after the sync ends the search ahead of e.
+ */
+static void test_pream_end(void) {
+  static const struct {
+    int close, cut, any_sync, open;
+    int seeds, seed_beat, syncs, sync_beat, sync_lane;
+  } cases[] = {
+      {127, 0, 0, 0, 0, 0, 0, 0, 0},  {128, 0, 0, 0, 1, 2, 0, 0, 0},
+      {250, 0, 0, 0, 1, 2, 0, 0, 0},  {300, 0, 0, 0, 1, 2, 1, 5, 15},
+      {0, 2, 0, 0, 0, 0, 0, 0, 0},    {0, 3, 0, 0, 1, 2, 0, 0, 0},
+      {0, 0, 1, 20, 1, 3, 1, 2, 40},  {146, 0, 1, 20, 1, 3, 1, 2, 40},
+      {138, 0, 1, 20, 0, 0, 1, 2, 40}, {0, 4, 1, 20, 1, 3, 1, 2, 40},
+      {0, 3, 1, 20, 0, 0, 1, 2, 40},
+  };
+  size_t index;
+  char name[200];
+
+  for (index = 0; index < sizeof cases / sizeof cases[0]; index++) {
+    pream_case_t c;
+    pream_result_t result;
+    memset(&c, 0, sizeof c);
+    c.rate_seed = 1;
+    c.z0 = 37;
+    c.close = cases[index].close;
+    c.cut = cases[index].cut;
+    c.any_sync = cases[index].any_sync;
+    c.open = cases[index].open;
+    result = run_pream_case(&c);
+    snprintf(name, sizeof name,
+             "preamble unit opening on lane %d, SYNC_TH %d, close at %d, cut after %d beats: seed "
+             "%d in beat %d, sync %d in beat %d lane %d, no-sync %d",
+             c.open, c.any_sync ? 0 : SYNC_TH_TEST, c.close, c.cut, result.seeds, result.seed_beat,
+             result.syncs, result.sync_beat, result.sync_lane, result.nosyncs);
+    check(result.seeds == cases[index].seeds && result.seed_beat == cases[index].seed_beat &&
+              result.syncs == cases[index].syncs && result.sync_beat == cases[index].sync_beat &&
+              result.sync_lane == cases[index].sync_lane && result.nosyncs == 0,
+          name);
+  }
 }
 
 /*
@@ -2975,6 +2973,7 @@ int main(int argc, char** argv) {
   test_ring_mix_runs();
   make_sync_bits();
   test_pream_unit();
+  test_pream_end();
   test_gate_unit();
   test_burst_registers();
   test_burst_status_edges();
