@@ -645,6 +645,52 @@ package pcr_tb_burst_pkg;
       require(flags == 0, $sformatf("report FIFO not empty, flags %0h", flags));
     endtask
 
+    // beats from the channel until the next one starts at the symbol
+    task send_until(longint symbol);
+      while (pcr_burst_channel_position(burst_channel) < symbol) send_beat();
+    endtask
+
+    task write_burst_settings(int gate_open, int gate_close, int gate_hold, int payload,
+                              int preamble_th, int sync_th, int sync_timeout);
+      write_ok(ADDR_GATE_OPEN, gate_open);
+      write_ok(ADDR_GATE_CLOSE, gate_close);
+      write_ok(ADDR_GATE_HOLD, gate_hold);
+      write_ok(ADDR_PAYLOAD_LEN, payload);
+      write_ok(ADDR_PREAMBLE_TH, preamble_th);
+      write_ok(ADDR_SYNC_TH, sync_th);
+      write_ok(ADDR_SYNC_TIMEOUT, sync_timeout);
+    endtask
+
+    // W_EST within one phase LSB per symbol of the offset
+    task expect_w_est(real offset_rs, string what);
+      int value;
+      int error;
+      read_value(ADDR_W_EST, value);
+      error = ((value - offset_code(offset_rs)) << 8) >>> 8;
+      require(error <= OFFSET_TOLERANCE && error >= -OFFSET_TOLERANCE, $sformatf(
+              "%s: W_EST 0x%06h, expected 0x%06h", what, value, offset_code(offset_rs)));
+    endtask
+
+    // a no-sync report with its offset and out-of-range flag
+    task expect_nosync_flags(int flags, real offset_rs, string what);
+      report_read_t report;
+      int error;
+      pop_report(report);
+      error = ((report.offset - offset_code(offset_rs)) << 8) >>> 8;
+      require(report.flags == flags && report.lock == 0, $sformatf(
+              "%s: report flags 0x%02h lock %0d, expected 0x%02h and 0", what, report.flags,
+              report.lock, flags));
+      require(error <= OFFSET_TOLERANCE && error >= -OFFSET_TOLERANCE, $sformatf(
+              "%s: REPORT_OFFSET 0x%06h, expected 0x%06h", what, report.offset,
+              offset_code(offset_rs)));
+    endtask
+
+    task expect_count(bit [11:0] addr, int expected, string name);
+      int count;
+      read_value(addr, count);
+      require(count == expected, $sformatf("%s %0d, expected %0d", name, count, expected));
+    endtask
+
     // per-burst tallies start again with a new channel
     function void forget_bursts();
       burst_scoreboard.next_payload = '{default: 0};
@@ -1548,6 +1594,151 @@ package pcr_tb_burst_pkg;
     endfunction
   endclass
 
+  // GATE_HOLD 100 puts the close of the first burst about 130 symbols into the minimum guard,
+  // so the gate must be armed at the close to open on the second burst
+  class test_burst_hold_back_to_back extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 2 * 300 * 2;
+      min_reads   = 8;
+    endfunction
+
+    virtual task body();
+      env.new_burst_channel(seed, 0);
+      env.write_burst_settings(600, 400, 100, 300, 100, 110, 400);
+      env.write_ok(ADDR_CTRL, 32'h0000_000D);
+      pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_GUARD, 400, 0.0, 1.0);
+      void'(env.add_burst(0.2, 1.0, 300));
+      pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_GUARD, 192, 0.0, 1.0);
+      void'(env.add_burst(-0.2, 1.0, 300));
+      pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_GUARD, 600, 0.0, 1.0);
+      env.send_queued(0, 4, 0);
+      env.stop_snoop();
+      env.write_ok(ADDR_CTRL, 32'h0000_000C);
+      env.wait_burst_quiet();
+
+      for (int burst = 0; burst < 2; burst++) begin
+        env.require_delivered(burst, 300);
+        env.expect_report(burst);
+      end
+      env.expect_empty();
+      env.expect_count(ADDR_BURST_COUNT, 2, "BURST_COUNT");
+      env.expect_count(ADDR_NOSYNC_COUNT, 0, "NOSYNC_COUNT");
+    endtask
+  endclass
+
+  // GATE_CLOSE 65535 closes the gate GATE_HOLD + 1 symbols after it opens on preamble symbol 0.
+  // At +0.25 Rs and phase 0 every preamble symbol lies on a diagonal, part A is detected on
+  // symbol 51 and e = 128, and the tracker measures no error, so w stays where the clear or the
+  // seed put it.
+  class test_burst_close_seed_edge extends pcr_burst_test;
+    int holds[$];
+    int cut;
+
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_beats = 0;
+      min_reads = 6;
+      holds = '{100, 126, 127};
+      // The burst falls silent on symbol 112, and the guard after it is zero, so the gate stays
+      // shut when it is armed again on symbol 144 and w does not move.
+      cut = 112;
+    endfunction
+
+    virtual task body();
+      foreach (holds[pass]) begin
+        int burst;
+        bit seeded = holds[pass] + 1 >= 128;
+        string what = $sformatf("GATE_HOLD %0d", holds[pass]);
+        env.new_burst_channel(seed + pass, 0);
+        env.forget_bursts();
+        env.write_burst_settings(600, 65535, holds[pass], 200, 100, 110, 400);
+        env.write_ok(ADDR_INIT_OFFSET, 0);
+        env.write_ok(ADDR_BURST_COUNT, 0);
+        env.write_ok(ADDR_NOSYNC_COUNT, 0);
+        env.write_ok(ADDR_CTRL, 32'h0000_000D);
+        pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_GUARD, 384, 0.0, 1.0);
+        burst = env.add_burst(0.25, 1.0, 200, BURST_FULL, 0.0);
+        pcr_burst_channel_cut(env.burst_channel, burst, cut);
+        pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_GUARD, 192, 0.0, 1.0);
+        env.send_until(pcr_burst_channel_start(env.burst_channel, burst));
+        pcr_burst_channel_set_guard(env.burst_channel, 0.0);
+        env.send_queued();
+        env.wait_burst_quiet();
+
+        // the out-of-range flag compares w with the seed once it has come, with INIT_OFFSET before
+        env.require_delivered(burst, 0);
+        env.expect_nosync_flags(seeded ? 'h0B : 'h03, 0.0, what);
+        env.expect_empty();
+        env.expect_w_est(seeded ? 0.25 : 0.0, what);
+        env.expect_count(ADDR_BURST_COUNT, 1, "BURST_COUNT");
+        env.expect_count(ADDR_NOSYNC_COUNT, 1, "NOSYNC_COUNT");
+        env.write_ok(ADDR_CTRL, 32'h0000_000C);
+        env.clocks(env.burst_scoreboard.drain_clocks + 2);
+      end
+    endtask
+  endclass
+
+  // the close falls in beat 1, after the detection and a beat ahead of the seed
+  class test_burst_close_tracker extends test_burst_close_seed_edge;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      holds = '{60, 90};
+      // silent from symbol 64 on, because the gate is armed again on symbol 96
+      cut   = 64;
+    endfunction
+  endclass
+
+  // A disable after beat 1, which holds the detection, and before beat 2, which holds e. The
+  // stream waits through the drain, and the rest of the burst goes to the next run.
+  class test_burst_disable_search extends pcr_burst_test;
+    function new(pcr_burst_env env, int seed);
+      super.new(env, seed);
+      min_nibbles = 200 * 2;
+      min_reads   = 12;
+    endfunction
+
+    virtual task body();
+      int pauses[3] = '{3, 5, 8};
+      int burst;
+      longint start;
+      env.new_burst_channel(seed, 0);
+      env.write_burst_settings(600, 400, 47, 200, 100, 110, 400);
+      env.write_ok(ADDR_CTRL, 32'h0000_000D);
+      pcr_burst_channel_add_segment(env.burst_channel, SEGMENT_GUARD, 384, 0.0, 1.0);
+      burst = env.add_burst(0.25, 1.0, 200, BURST_FULL, 0.0);
+      env.guard_to_lane(30, 600);
+      void'(env.add_burst(-0.1, 1.0, 200));
+      env.guard_to_lane(0);
+      start = pcr_burst_channel_start(env.burst_channel, burst);
+
+      env.send_until(start + longint'(2 * TB_LANES));
+      env.stream.idle();
+      env.write_ok(ADDR_CTRL, 32'h0000_000C);
+      env.clocks(env.burst_scoreboard.drain_clocks + 2);
+      env.write_ok(ADDR_CTRL, 32'h0000_000D);
+
+      // Beats 2 to 8 hold burst symbols only, whose error the tracker measures as zero. The
+      // stream pauses after beats 3, 5 and 8 so that W_EST shows exactly that beat.
+      foreach (pauses[index]) begin
+        env.send_until(start + longint'((pauses[index] + 1) * TB_LANES));
+        env.stream.idle();
+        env.clocks(W_EST_LAG + 2);
+        env.expect_w_est(0.0, $sformatf("burst beat %0d in the next run", pauses[index]));
+      end
+
+      env.send_queued();
+      env.wait_burst_quiet();
+      env.require_delivered(burst, 0);
+      env.expect_nosync_flags('h03, 0.0, "cut before the seed");
+      env.require_delivered(burst + 1, 200);
+      env.expect_report(burst + 1);
+      env.expect_empty();
+      env.expect_count(ADDR_BURST_COUNT, 2, "BURST_COUNT");
+      env.expect_count(ADDR_NOSYNC_COUNT, 1, "NOSYNC_COUNT");
+    endtask
+  endclass
+
   function automatic pcr_burst_test make_burst_test(string name, pcr_burst_env env, int seed);
     test_burst_basic basic;
     test_burst_lane47 lane47;
@@ -1568,6 +1759,10 @@ package pcr_tb_burst_pkg;
     test_burst_clipped_pol clipped_pol;
     test_burst_ring_mix ring_mix;
     test_burst_qpsk_offsets qpsk_offsets;
+    test_burst_hold_back_to_back hold_back_to_back;
+    test_burst_close_seed_edge close_seed_edge;
+    test_burst_close_tracker close_tracker;
+    test_burst_disable_search disable_search;
     case (name)
       "burst_basic": begin
         basic = new(env, seed);
@@ -1644,6 +1839,22 @@ package pcr_tb_burst_pkg;
       "burst_qpsk_offsets": begin
         qpsk_offsets = new(env, seed);
         return qpsk_offsets;
+      end
+      "burst_hold_back_to_back": begin
+        hold_back_to_back = new(env, seed);
+        return hold_back_to_back;
+      end
+      "burst_close_seed_edge": begin
+        close_seed_edge = new(env, seed);
+        return close_seed_edge;
+      end
+      "burst_close_tracker": begin
+        close_tracker = new(env, seed);
+        return close_tracker;
+      end
+      "burst_disable_search": begin
+        disable_search = new(env, seed);
+        return disable_search;
       end
       default: return null;
     endcase
