@@ -307,7 +307,7 @@ Burst testbench
 
 The burst testbench drives ``pcr_top`` at 48 lanes with ``BURST`` = 1. It is the module ``tb_burst`` in ``dv/tb/pcr_tb_burst.sv``, with its classes in the package ``pcr_tb_burst_pkg`` (``dv/tb/pcr_tb_burst_pkg.sv``). It reuses the port bundle, the random generator, the APB and stream drivers and the environment of the continuous testbench. Its scoreboard extends ``pcr_scoreboard`` with the burst build of the reference model (``pcr_model_new(48, 1)``) and takes over the APB monitor, the idle-bus check and the counter tally. A model latency that differs from ``LATENCY_BURST`` of the package is reported as an error, and every check is timed by the model's latency.
 
-At every rising edge the scoreboard compares ``irq_o`` with ``pcr_model_irq`` of the previous edge, compares the output ports with the next expected beat of the model, passes a valid input beat to the model and then the APB access that completes at that edge. Every delivered beat and every read is compared with the model, as in the continuous testbench. The background reader runs in every burst test, from the first queued beat until the last expected beat has left, over the whole register map of the burst build (27 addresses), and each test requires a read of every address during traffic, except ``burst_reset_mid``, whose short traffic requires 12 reads.
+At every rising edge the scoreboard compares ``irq_o`` with ``pcr_model_irq`` of the previous edge, compares the output ports with the next expected beat of the model, passes a valid input beat to the model and then the APB access that completes at that edge. Every delivered beat and every read is compared with the model, as in the continuous testbench. The background reader runs in every burst test, from the first queued beat until the last expected beat has left, over the whole register map of the burst build (27 addresses), and each test requires a read of every address during traffic, except the tests with short traffic, whose rows give the number of reads they require.
 
 Checks against the channel
 --------------------------
@@ -400,7 +400,7 @@ Tests
    * - ``burst_reset_mid``
      - 45
      - reset in the payload of a burst, an ID read whose setup phase is the first clock after reset, the rest of the burst, then a new burst
-     - ID read back, empty FIFO, nothing of the interrupted burst, exact decoding of the next, ``BURST_COUNT`` 1
+     - ID read back, empty FIFO, nothing of the interrupted burst, exact decoding of the next, ``BURST_COUNT`` 1, 12 reads during traffic
    * - ``burst_gate_close_preamble``
      - 46
      - bursts cut after 20, 100 and 200 symbols, then a normal burst
@@ -477,6 +477,22 @@ Tests
      - 62
      - two 16-QAM bursts at 0.05 Rs, L = 2 with the rate seed, ``PAYLOAD_LEN`` 4800. The first has a chirp of 3e16 Hz/s (30 GHz/us), which moves the carrier by about 0.18 Rs between the seed and the end of the payload.
      - 4800 symbols delivered per burst, ``REPORT_FLAGS`` 9 (valid and tracker out of range) with the lock of the first burst, a normal report for the second. Decoding is compared with the model only, for both bursts.
+   * - ``burst_hold_back_to_back``
+     - 66
+     - ``GATE_HOLD`` 100, ``PAYLOAD_LEN`` 300, 16-QAM at L = 8 and the other registers at reset, one beat per clock: 400 guard symbols, noise-free bursts at +0.2 Rs and -0.2 Rs separated by the minimum guard of 192 symbols, 600 guard symbols, then a disable. The first burst closes the gate about 130 symbols into the guard.
+     - both bursts decoded exactly and reported with their lock and offset, ``BURST_COUNT`` 2, ``NOSYNC_COUNT`` 0, 8 reads during traffic
+   * - ``burst_close_seed_edge``
+     - 67
+     - ``GATE_CLOSE`` 65535, so that the gate closes ``GATE_HOLD`` + 1 symbols after it opens, ``PAYLOAD_LEN`` 200, L = 8, no rate seed, ``INIT_OFFSET`` 0. One run each for ``GATE_HOLD`` 100, 126 and 127: 384 guard symbols, then a burst at +0.25 Rs and carrier phase 0 with preamble symbol 0 on lane 0, silent with zero guard from burst symbol 112 on, so that the gate stays shut when it is armed again on symbol 144 and the tracker measures nothing after the burst. Part A is detected on symbol 51 and e = 128, so the close falls before e, one symbol before it and on it.
+     - one no-sync report with lock 0 and ``REPORT_OFFSET`` within 2^14 of 0, ``REPORT_FLAGS`` 0x03 before e and 0x0B on e, ``W_EST`` afterwards within 2^14 of 0 before e and of 0.25 Rs on e, ``BURST_COUNT`` 1, ``NOSYNC_COUNT`` 1, 6 reads during traffic
+   * - ``burst_close_tracker``
+     - 68
+     - as ``burst_close_seed_edge`` with ``GATE_HOLD`` 60 and 90, which put the close into beat 1 after the detection and a beat ahead of the seed, and the burst silent from symbol 64 on, because the gate is armed again on symbol 96
+     - as ``burst_close_seed_edge`` before e: ``REPORT_FLAGS`` 0x03 and ``W_EST`` within 2^14 of 0
+   * - ``burst_disable_search``
+     - 69
+     - the burst of ``burst_close_seed_edge`` with ``GATE_CLOSE`` 400 and ``GATE_HOLD`` 47, a disable after burst beat 1, which holds the detection, while the stream waits, the enable set again after the drain, then burst beats 2 to 8 with a pause after beats 3, 5 and 8, the rest of the burst, and a normal burst at -0.1 Rs after 600 guard symbols
+     - ``W_EST`` within 2^14 of 0 at each pause, nothing delivered and a no-sync report (0x03, lock 0, ``REPORT_OFFSET`` within 2^14 of 0) for the cut burst, the next burst exact with its report, ``BURST_COUNT`` 2, ``NOSYNC_COUNT`` 1
 
 A test fails when a check fails, when fewer output beats or nibbles were compared than it requires, or when expected beats are still owed after ``LATENCY_BURST`` + 64 clocks.
 
