@@ -223,6 +223,7 @@ static int run_burst(const options_t* opt) {
   long long run_length[NUM_POL] = {0, 0}, longest_run = 0, longest_run_index = -1;
   long long edge, first_beat_edge, beat, beats, out_edge, latency;
   long long* payload_start;
+  long long* burst_longest_run;
   int* delivered;
   signed char* sent;
   int bits_per_symbol = opt->qpsk ? 2 : 4, mask = opt->qpsk ? 3 : 15;
@@ -238,7 +239,9 @@ static int run_burst(const options_t* opt) {
   sent = (signed char*)malloc((size_t)opt->bursts * (size_t)opt->payload * NUM_POL);
   delivered = (int*)calloc((size_t)opt->bursts, sizeof *delivered);
   payload_start = (long long*)malloc((size_t)opt->bursts * sizeof *payload_start);
-  if (model == NULL || channel == NULL || sent == NULL || delivered == NULL || payload_start == NULL)
+  burst_longest_run = (long long*)calloc((size_t)opt->bursts, sizeof *burst_longest_run);
+  if (model == NULL || channel == NULL || sent == NULL || delivered == NULL || payload_start == NULL ||
+      burst_longest_run == NULL)
     fail("cannot create the model, the channel or the tallies");
   memset(sent, -1, (size_t)opt->bursts * (size_t)opt->payload * NUM_POL);
   pcr_model_reset(model);
@@ -341,6 +344,7 @@ static int run_burst(const options_t* opt) {
             head.bit_errors += popcount4(difference);
           }
           run_length[pol] = wrong ? run_length[pol] + 1 : 0;
+          if (run_length[pol] > burst_longest_run[current]) burst_longest_run[current] = run_length[pol];
           if (run_length[pol] > longest_run) {
             longest_run = run_length[pol];
             longest_run_burst = current;
@@ -362,17 +366,21 @@ static int run_burst(const options_t* opt) {
          "linewidth_hz=%.6g bypass=%d rate_seed=%d seed=%d bursts=%d payload=%d guard=%d bits=%lld "
          "bit_errors=%lld ring_bit_errors=%lld ber=%.6e symbols=%lld symbol_errors=%lld "
          "head_bits=%lld head_bit_errors=%lld head_ber=%.6e longest_run=%lld longest_run_burst=%d "
-         "longest_run_index=%lld missed=%d stray=%d\n",
+         "longest_run_index=%lld missed=%d stray=%d burst_runs=",
          opt->qpsk ? "qpsk" : "qam16", opt->lsel, opt->esn0_db, opt->offset_rs, opt->step_rs,
          opt->chirp_hz_per_s, opt->linewidth_hz, opt->bypass, opt->rate_seed, opt->seed, opt->bursts, opt->payload,
          opt->guard, counted.bits, counted.bit_errors, counted.ring_bit_errors,
          (double)counted.bit_errors / (double)counted.bits, counted.symbols, counted.symbol_errors,
          head.bits, head.bit_errors, head.bits ? (double)head.bit_errors / (double)head.bits : 0.0,
          longest_run, longest_run_burst, longest_run_index, missed, stray);
+  for (burst = 0; burst < opt->bursts; burst++)
+    printf("%s%lld", burst ? "," : "", burst_longest_run[burst]);
+  printf("\n");
 
   free(sent);
   free(delivered);
   free(payload_start);
+  free(burst_longest_run);
   pcr_model_free(model);
   pcr_burst_channel_free(channel);
   return 0;

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Measure the performance figures of the continuous build and check them against the targets."""
+"""Measure the performance figures on the bit-exact model and check them against the targets."""
 
 import argparse
 import math
@@ -40,7 +40,8 @@ CHIRP_HZ_PER_S = 80e9 / 1e-6
 CHIRP_SYMBOLS = 1 << 20
 CHIRP_LINEWIDTH_HZ = 100e3
 CHIRP_RUN_LIMIT = 16
-CHIRP_SEEDS = tuple(range(7, 15))
+# 64 seeds in both directions, 128 sweeps per modulation
+CHIRP_SEEDS = tuple(range(7, 71))
 REVIEW_BER = 2e-3
 SEED = 7
 
@@ -53,8 +54,15 @@ ACQUISITION_BURSTS = 128
 ACQUISITION_SEEDS = (7, 8)
 BURST_CAPTURE_OFFSETS = [round(0.05 * step, 2) for step in range(-5, 6)]
 BURST_CAPTURE_BURSTS = 32
-BURST_CHIRP_PAYLOAD = (1 << 20) - 1
-BURST_CHIRP_SEEDS = (7, 8, 9, 10)
+# swept bursts: 64 per seed and direction, 768 per modulation and rate
+BURST_CHIRP_RATES = (20e9 / 1e-6, 40e9 / 1e-6, CHIRP_HZ_PER_S)
+BURST_CHIRP_SEEDS = tuple(range(7, 13))
+BURST_CHIRP_BURSTS = 64
+LONG_BURST_PAYLOAD = (1 << 20) - 1
+LONG_BURST_SEEDS = (7, 8, 9, 10)
+
+# CTRL.RATE_SEED of every burst run, clear as it resets unless --rate-seed is given
+RATE_SEED = False
 
 
 # model runs of one target that may go side by side, set by --jobs
@@ -110,11 +118,11 @@ def run_driver(driver, modulation, esn0_db, beats, seed=SEED, lsel=3, bypass=Fal
 
 
 def run_burst(driver, modulation, esn0_db, bursts, seed=SEED, offset=0.0, step=0.0, payload=BURST_PAYLOAD,
-              chirp=0.0, linewidth=0.0, rate_seed=False):
+              chirp=0.0, linewidth=0.0):
     command = [driver, "-B", "-m", modulation, "-e", f"{esn0_db:.4f}", "-f", repr(offset), "-d", repr(step),
                "-N", str(bursts), "-P", str(payload), "-G", str(BURST_GUARD), "-c", repr(chirp), "-w",
                repr(linewidth), "-S", str(seed)]
-    if rate_seed:
+    if RATE_SEED:
         command.append("-R")
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
@@ -133,9 +141,16 @@ def run_burst(driver, modulation, esn0_db, bursts, seed=SEED, offset=0.0, step=0
         fields[key] = int(fields[key])
     for key in ("ber", "head_ber"):
         fields[key] = float(fields[key])
+    fields["burst_runs"] = [int(run) for run in fields["burst_runs"].split(",")]
+    if len(fields["burst_runs"]) != bursts:
+        raise RuntimeError(f"driver gave {len(fields['burst_runs'])} burst runs for {bursts} bursts")
     if fields["bits"] <= 0:
         raise RuntimeError("driver counted no bits")
     return fields
+
+
+def rate_seed_label():
+    return "CTRL.RATE_SEED set" if RATE_SEED else "CTRL.RATE_SEED clear (reset value)"
 
 
 def burst_faults(fields):
@@ -316,31 +331,34 @@ def target_capture(driver):
 def target_chirp(driver):
     misses = []
     beats = -(-CHIRP_SYMBOLS // LANES) + 1
+    directions = (CHIRP_HZ_PER_S, -CHIRP_HZ_PER_S)
     print(f"linear sweep of {CHIRP_HZ_PER_S / 1e15:.0f} GHz/us from symbol 0, {CHIRP_LINEWIDTH_HZ / 1e3:.0f} kHz "
           f"linewidth, L = 8, {beats - 1} beats ({(beats - 1) * LANES} symbols per polarization) from beat 1, "
-          f"one run per seed and direction, and one without the sweep for comparison")
-    print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'sweep':>6} {'longest run':>12} {'ends in beat':>13} "
-          f"{'after skip':>11} {'BER':>10} {'BER after skip':>15} {'w error':>8} {'bits':>8}")
+          f"seeds {CHIRP_SEEDS[0]} to {CHIRP_SEEDS[-1]} upwards and downwards")
     calls = [((driver, modulation, snr_ref(modulation) + 1.0, beats),
               {"seed": seed, "chirp": chirp, "linewidth": CHIRP_LINEWIDTH_HZ})
-             for modulation in MODULATIONS for seed in CHIRP_SEEDS
-             for chirp in (0.0, CHIRP_HZ_PER_S, -CHIRP_HZ_PER_S)]
+             for modulation in MODULATIONS for seed in CHIRP_SEEDS for chirp in directions]
     results = iter(run_all(run_driver, calls))
+    print(f"{'modulation':<10} {'Es/N0':>6} {'sweeps':>6} {'above limit':>11} {'longest run':>12} "
+          f"{'after skip':>11} {'BER after skip':>20} {'w error':>8} {'bits':>8}")
     for modulation in MODULATIONS:
         esn0 = snr_ref(modulation) + 1.0
-        for seed in CHIRP_SEEDS:
-            for chirp in (0.0, CHIRP_HZ_PER_S, -CHIRP_HZ_PER_S):
-                fields = next(results)
-                error = wrapped(fields["w_final_rs"] - fields["channel_frequency_rs"])
-                print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {'up' if chirp > 0 else 'down' if chirp < 0 else 'off':>6} "
-                      f"{fields['longest_run']:12d} {fields['longest_run_end'] // LANES:13d} "
-                      f"{fields['longest_run_counted']:11d} {fields['start_ber']:10.3e} {fields['ber']:15.3e} "
-                      f"{error:8.5f} {fields['start_bits']:8d}")
-                if chirp and fields["longest_run"] > CHIRP_RUN_LIMIT:
-                    misses.append(f"{LABEL[modulation]} seed {seed}, sweep {'up' if chirp > 0 else 'down'}: "
-                                  f"longest run of symbol errors "
-                                  f"{fields['longest_run']} exceeds {CHIRP_RUN_LIMIT} by "
-                                  f"{fields['longest_run'] - CHIRP_RUN_LIMIT}")
+        sweeps = [(seed, "up" if chirp > 0 else "down", next(results))
+                  for seed in CHIRP_SEEDS for chirp in directions]
+        over = [sweep for sweep in sweeps if sweep[2]["longest_run"] > CHIRP_RUN_LIMIT]
+        longest = max(fields["longest_run"] for _, _, fields in sweeps)
+        after_skip = max(fields["longest_run_counted"] for _, _, fields in sweeps)
+        bers = [fields["ber"] for _, _, fields in sweeps]
+        error = max(abs(wrapped(fields["w_final_rs"] - fields["channel_frequency_rs"])) for _, _, fields in sweeps)
+        print(f"{LABEL[modulation]:<10} {esn0:6.2f} {len(sweeps):6d} {len(over):11d} {longest:12d} {after_skip:11d} "
+              f"{min(bers):9.3e}..{max(bers):9.3e} {error:8.5f} {sweeps[0][2]['start_bits']:8d}")
+        for seed, direction, fields in over:
+            print(f"  seed {seed} {direction}: longest run {fields['longest_run']} ending in beat "
+                  f"{fields['longest_run_end'] // LANES}, longest after beat {SKIP_BEATS} "
+                  f"{fields['longest_run_counted']}")
+        if over:
+            misses.append(f"{LABEL[modulation]}: {len(over)} of {len(sweeps)} sweeps made a run of symbol errors "
+                          f"above {CHIRP_RUN_LIMIT}, longest {longest}")
     return misses
 
 
@@ -420,21 +438,17 @@ def target_review(driver):
     return []
 
 
-def acquisition_runs(driver, rate_seed):
+def target_acquisition(driver):
+    misses = []
     print(f"burst payload BER from payload symbol 0 at SNR_ref, {ACQUISITION_BURSTS} bursts of {BURST_PAYLOAD} "
           f"symbols per seed, guard {BURST_GUARD}, offsets 0, +{ACQUISITION_STEP_RS}, 0, -{ACQUISITION_STEP_RS} Rs "
-          f"in turn, L = 8, gains at their reset values, rate seed {'on' if rate_seed else 'off'}")
+          f"in turn, L = 8, gains at their reset values, {rate_seed_label()}")
     print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'BER':>10} {'first 1024':>11} {'limit':>8} {'missed':>6} "
           f"{'bits':>9}")
     calls = [((driver, modulation, snr_ref(modulation), ACQUISITION_BURSTS),
-              {"seed": seed, "step": ACQUISITION_STEP_RS, "rate_seed": rate_seed})
+              {"seed": seed, "step": ACQUISITION_STEP_RS})
              for modulation in MODULATIONS for seed in ACQUISITION_SEEDS]
-    return iter(run_all(run_burst, calls))
-
-
-def target_acquisition(driver):
-    misses = []
-    results = acquisition_runs(driver, False)
+    results = iter(run_all(run_burst, calls))
     for modulation in MODULATIONS:
         esn0 = snr_ref(modulation)
         for seed in ACQUISITION_SEEDS:
@@ -446,22 +460,6 @@ def target_acquisition(driver):
                 faults.append(f"BER {fields['ber']:.3e} exceeds {ACQUISITION_BER:.0e}")
             misses += [f"{LABEL[modulation]} seed {seed}: {fault}" for fault in faults]
     return misses
-
-
-def target_acquisition_rate_seed(driver):
-    # the bursts of acquisition with CTRL.RATE_SEED set, which is why the bit resets clear
-    results = acquisition_runs(driver, True)
-    faults = []
-    for modulation in MODULATIONS:
-        esn0 = snr_ref(modulation)
-        for seed in ACQUISITION_SEEDS:
-            fields = next(results)
-            print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {fields['ber']:10.3e} {fields['head_ber']:11.3e} "
-                  f"{ACQUISITION_BER:8.1e} {fields['missed']:6d} {fields['bits']:9d}")
-            faults += [f"{LABEL[modulation]} seed {seed}: {fault}" for fault in burst_faults(fields)]
-    if faults:
-        raise RuntimeError("; ".join(faults))
-    return None
 
 
 def target_burst_capture(driver):
@@ -479,7 +477,7 @@ def target_burst_capture(driver):
         limit = CAPTURE_RATIO * reference["ber"]
         print(f"burst static offset capture, {LABEL[modulation]}, {esn0:.2f} dB, {BURST_CAPTURE_BURSTS} bursts of "
               f"{BURST_PAYLOAD} symbols per offset, zero-offset BER {reference['ber']:.3e}, limit {limit:.3e}, "
-              f"{reference['bits']} bits per offset")
+              f"{reference['bits']} bits per offset, {rate_seed_label()}")
         print(f"{'offset':>8} {'BER':>10} {'ratio':>6} {'missed':>6} {'result':>6}")
         for offset in BURST_CAPTURE_OFFSETS:
             fields = next(results)
@@ -494,31 +492,56 @@ def target_burst_capture(driver):
 
 def target_burst_chirp(driver):
     misses = []
-    print(f"burst payload of {BURST_CHIRP_PAYLOAD} symbols under a sweep of {CHIRP_HZ_PER_S / 1e15:.0f} GHz/us from "
-          f"the burst start, {CHIRP_LINEWIDTH_HZ / 1e3:.0f} kHz linewidth, rate seed on, L = 8, one burst per seed "
-          f"and direction, gains at their reset values")
-    print(f"{'modulation':<10} {'Es/N0':>6} {'seed':>4} {'sweep':>6} {'longest run':>12} {'at symbol':>10} "
-          f"{'BER':>10} {'first 1024':>11} {'missed':>6} {'bits':>8}")
-    calls = [((driver, modulation, snr_ref(modulation) + 1.0, 1),
-              {"seed": seed, "payload": BURST_CHIRP_PAYLOAD, "chirp": chirp, "linewidth": CHIRP_LINEWIDTH_HZ,
-               "rate_seed": True})
-             for modulation in MODULATIONS for seed in BURST_CHIRP_SEEDS
-             for chirp in (CHIRP_HZ_PER_S, -CHIRP_HZ_PER_S)]
-    results = iter(run_all(run_burst, calls))
+    directions = (1.0, -1.0)
+    print(f"swept bursts from the first preamble symbol, {CHIRP_LINEWIDTH_HZ / 1e3:.0f} kHz linewidth, "
+          f"SNR_ref + 1 dB, L = 8, gains at their reset values, {rate_seed_label()}")
+    print(f"{BURST_CHIRP_BURSTS} bursts of {BURST_PAYLOAD} payload symbols per seed and direction, seeds "
+          f"{BURST_CHIRP_SEEDS[0]} to {BURST_CHIRP_SEEDS[-1]}, guard {BURST_GUARD}")
+    short_calls = [((driver, modulation, snr_ref(modulation) + 1.0, BURST_CHIRP_BURSTS),
+                    {"seed": seed, "chirp": sign * rate, "linewidth": CHIRP_LINEWIDTH_HZ})
+                   for modulation in MODULATIONS for rate in BURST_CHIRP_RATES for seed in BURST_CHIRP_SEEDS
+                   for sign in directions]
+    long_calls = [((driver, modulation, snr_ref(modulation) + 1.0, 1),
+                   {"seed": seed, "payload": LONG_BURST_PAYLOAD, "chirp": sign * CHIRP_HZ_PER_S,
+                    "linewidth": CHIRP_LINEWIDTH_HZ})
+                  for modulation in MODULATIONS for seed in LONG_BURST_SEEDS for sign in directions]
+    results = iter(run_all(run_burst, short_calls + long_calls))
+    print(f"{'modulation':<10} {'GHz/us':>6} {'bursts':>6} {'above limit':>11} {'share':>7} {'longest run':>12} "
+          f"{'BER':>10} {'first 1024':>11} {'missed':>6}")
     for modulation in MODULATIONS:
-        esn0 = snr_ref(modulation) + 1.0
-        for seed in BURST_CHIRP_SEEDS:
-            for chirp in (CHIRP_HZ_PER_S, -CHIRP_HZ_PER_S):
+        for rate in BURST_CHIRP_RATES:
+            runs = [next(results) for _ in BURST_CHIRP_SEEDS for _ in directions]
+            burst_runs = [run for fields in runs for run in fields["burst_runs"]]
+            over = sum(run > CHIRP_RUN_LIMIT for run in burst_runs)
+            bits = sum(fields["bits"] for fields in runs)
+            ber = sum(fields["bit_errors"] for fields in runs) / bits
+            head_ber = (sum(fields["head_bit_errors"] for fields in runs) /
+                        sum(fields["head_bits"] for fields in runs))
+            missed = sum(fields["missed"] for fields in runs)
+            print(f"{LABEL[modulation]:<10} {rate / 1e15:6.0f} {len(burst_runs):6d} {over:11d} "
+                  f"{over / len(burst_runs):7.2%} {max(burst_runs):12d} {ber:10.3e} {head_ber:11.3e} {missed:6d}")
+            faults = [fault for fields in runs for fault in burst_faults(fields)]
+            if over:
+                faults.append(f"{over} of {len(burst_runs)} bursts made a run of symbol errors above "
+                              f"{CHIRP_RUN_LIMIT}, longest {max(burst_runs)}")
+            misses += [f"{LABEL[modulation]} {rate / 1e15:.0f} GHz/us: {fault}" for fault in faults]
+    print(f"one burst of {LONG_BURST_PAYLOAD} payload symbols per seed and direction at "
+          f"{CHIRP_HZ_PER_S / 1e15:.0f} GHz/us")
+    print(f"{'modulation':<10} {'seed':>4} {'sweep':>6} {'longest run':>12} {'at symbol':>10} {'BER':>10} "
+          f"{'first 1024':>11} {'missed':>6} {'bits':>8}")
+    for modulation in MODULATIONS:
+        for seed in LONG_BURST_SEEDS:
+            for sign in directions:
                 fields = next(results)
-                direction = "up" if chirp > 0 else "down"
-                print(f"{LABEL[modulation]:<10} {esn0:6.2f} {seed:4d} {direction:>6} {fields['longest_run']:12d} "
+                direction = "up" if sign > 0 else "down"
+                print(f"{LABEL[modulation]:<10} {seed:4d} {direction:>6} {fields['longest_run']:12d} "
                       f"{fields['longest_run_index']:10d} {fields['ber']:10.3e} {fields['head_ber']:11.3e} "
                       f"{fields['missed']:6d} {fields['bits']:8d}")
                 faults = burst_faults(fields)
                 if fields["longest_run"] > CHIRP_RUN_LIMIT:
-                    faults.append(f"longest run of symbol errors {fields['longest_run']} exceeds {CHIRP_RUN_LIMIT} "
-                                  f"by {fields['longest_run'] - CHIRP_RUN_LIMIT}")
-                misses += [f"{LABEL[modulation]} seed {seed}, sweep {direction}: {fault}" for fault in faults]
+                    faults.append(f"longest run of symbol errors {fields['longest_run']} exceeds {CHIRP_RUN_LIMIT}")
+                misses += [f"{LABEL[modulation]} payload of {LONG_BURST_PAYLOAD} symbols, seed {seed}, sweep "
+                           f"{direction}: {fault}" for fault in faults]
     return misses
 
 
@@ -531,7 +554,6 @@ TARGETS = {
     "genie": target_genie,
     "review": target_review,
     "acquisition": target_acquisition,
-    "acquisition_rate_seed": target_acquisition_rate_seed,
     "burst_capture": target_burst_capture,
     "burst_chirp": target_burst_chirp,
 }
@@ -542,9 +564,12 @@ def main():
     parser.add_argument("target", choices=sorted(TARGETS))
     parser.add_argument("--driver", required=True, help="bit-exact model driver")
     parser.add_argument("--jobs", type=int, default=1, help="model runs side by side")
+    parser.add_argument("--rate-seed", action="store_true",
+                        help="run the burst targets with CTRL.RATE_SEED set instead of its reset value")
     args = parser.parse_args()
-    global JOBS
+    global JOBS, RATE_SEED
     JOBS = max(1, args.jobs)
+    RATE_SEED = args.rate_seed
     started = time.time()
     try:
         misses = TARGETS[args.target](os.path.abspath(args.driver))
