@@ -16,7 +16,7 @@ The Es/N0 at BER 1e-3 is found by steps of 1 dB from a starting point until BER 
 
 ``SNR_ref`` is the Es/N0 at which the known-carrier chain gives BER 1e-3. The theory gives 16.97 dB for 16-QAM and 10.345 dB for QPSK. ``make theory`` checks the theory against a Monte Carlo run of the floating-point chain and against the known-carrier decisions of the C channel model, which include the 10 bit quantization.
 
-``make perf`` runs all eleven targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``acquisition_rate_seed``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead``, ``genie`` and ``acquisition_rate_seed``. In the runs behind this chapter, with up to three targets side by side on three job slots of the loaded build machine, ``chirp`` took about seven minutes, ``lookahead`` about five, ``penalty`` and ``capture`` about four, ``burst_chirp`` about three, and every other target less than one minute.
+``make perf`` runs all ten targets: ``theory``, ``penalty``, ``capture``, ``chirp``, ``lookahead``, ``genie``, ``review``, ``acquisition``, ``burst_capture`` and ``burst_chirp``. ``make test`` runs the eight that have a stated limit, which are all but ``lookahead`` and ``genie``. The burst targets measure the block as it resets, with ``CTRL.RATE_SEED`` clear. In the runs behind this chapter ``chirp`` took about seven minutes on two job slots (about 640 s of processor time), ``lookahead`` about five minutes and ``penalty`` and ``capture`` about four on three slots, ``burst_chirp`` about one and a half minutes on two slots, and every other target less than one minute.
 
 Results
 -------
@@ -70,15 +70,15 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - met
    * - 80 GHz/µs sweep, 16-QAM
      - no run above 16 symbols
-     - longest run 17 symbols, 2 of 16 sweeps above 16
+     - 26 of 128 sweeps above 16, longest run 28 symbols
      - ``chirp``
-     - 8.4 M per run
-     - missed by 1 symbol
+     - 8.4 M per sweep
+     - missed
    * - 80 GHz/µs sweep, QPSK
      - no run above 16 symbols
-     - longest run 4 symbols
+     - no sweep above 16 in 128, longest run 4 symbols
      - ``chirp``
-     - 4.2 M per run
+     - 4.2 M per sweep
      - met
    * - 16-QAM, L = 8, tracking, zero offset, at ``SNR_ref``
      - 2e-3
@@ -98,12 +98,6 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - ``acquisition``
      - 2.1 M per seed
      - met
-   * - burst payload as above with ``CTRL.RATE_SEED`` set, 16-QAM and QPSK
-     - none stated
-     - 6.73e-3 and 6.88e-3 for 16-QAM, 2.36e-3 and 2.35e-3 for QPSK (seeds 7 and 8)
-     - ``acquisition_rate_seed``
-     - 4.2 M and 2.1 M per seed
-     - measured
    * - burst static offsets across ±0.25 Rs, 16-QAM
      - 2 times the zero-offset BER
      - worst 1.13 times
@@ -116,18 +110,30 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - ``burst_capture``
      - 0.5 M per offset
      - met
-   * - 80 GHz/µs sweep over a burst payload, 16-QAM
+   * - 80 GHz/µs sweep over burst payloads, 16-QAM
      - no run above 16 symbols
-     - longest run 15 symbols
+     - carrier lost, 768 of 768 bursts above 16 (longest run 958), and every payload of 2^20 - 1 symbols (longest run 26,567)
      - ``burst_chirp``
-     - 8.4 M per burst
-     - met
-   * - 80 GHz/µs sweep over a burst payload, QPSK
+     - 25.2 M, and 8.4 M per long payload
+     - missed
+   * - 80 GHz/µs sweep over burst payloads, QPSK
      - no run above 16 symbols
-     - longest run 4 symbols
+     - carrier lost, 768 of 768 bursts above 16 (longest run 1,580), and every payload of 2^20 - 1 symbols (longest run 34,712)
      - ``burst_chirp``
-     - 4.2 M per burst
-     - met
+     - 12.6 M, and 4.2 M per long payload
+     - missed
+   * - 20 and 40 GHz/µs sweeps over burst payloads, 16-QAM
+     - no run above 16 symbols
+     - 347 and 768 of 768 bursts above 16 (longest runs 40 and 46)
+     - ``burst_chirp``
+     - 25.2 M per sweep rate
+     - missed
+   * - 20 and 40 GHz/µs sweeps over burst payloads, QPSK
+     - no run above 16 symbols
+     - 0 and 230 of 768 bursts above 16 (longest runs 7 and 33)
+     - ``burst_chirp``
+     - 12.6 M per sweep rate
+     - missed
    * - block look-ahead against the serial detector, L = 8
      - none stated
      - 0.10 dB for 16-QAM, -0.06 dB for QPSK
@@ -141,7 +147,7 @@ The limits are those of the specification. ``review`` applies the limit of the b
      - 1.0 M per point
      - measured
 
-One target is missed. ``chirp`` makes 16-QAM runs of 17 symbols against the limit of 16 in 2 of 16 sweeps, one in beat 4 after the clear and one in beat 10463. Every other target with a limit is met. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
+Two targets are missed. ``chirp`` makes 16-QAM runs above 16 symbols in 26 of 128 sweeps, most of them in the first 43 beats after the clear. ``burst_chirp`` loses the carrier in swept bursts, because the burst build resets with ``CTRL.RATE_SEED`` clear and then seeds no rate (see Rate seed). Every other target with a limit is met. The continuous capture target covers ±0.12 Rs about ``INIT_OFFSET`` only, because no blind detector can resolve more than ±Rs/8 (see the capture analysis), and the ±0.25 Rs of the specification is met by the burst build alone.
 
 Threshold Es/N0 at zero offset
 ------------------------------
@@ -387,87 +393,42 @@ The continuous build captures blindly within ±Rs/8 of ``INIT_OFFSET`` (see the 
 Chirp
 -----
 
-The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero offset and ``INIT_OFFSET`` = 0, so the tracker learns the rate from the first beat. It runs upwards and downwards on seeds 7 to 14. The laser linewidth is 100 kHz and Es/N0 is ``SNR_ref`` + 1 dB. Every seed runs 2^20 symbols per polarization from beat 1 in each direction, and once more without the sweep to show the error runs that the acquisition and the noise cause alone. The table gives the 16-QAM figures of ``chirp``, with the longest run of symbol errors from beat 1 and, in parentheses, the longest run from beat 128.
+The sweep of 80 GHz/µs (9.65e-5 Rs per symbol) starts at symbol 0 with zero offset and ``INIT_OFFSET`` = 0, so the tracker learns the rate from the first beat. ``chirp`` runs it upwards and downwards on seeds 7 to 70, which gives 128 sweeps per modulation, each of 2^20 symbols per polarization counted from beat 1. The laser linewidth is 100 kHz and Es/N0 is ``SNR_ref`` + 1 dB.
 
 .. list-table::
    :header-rows: 1
 
    * - modulation
-     - seed
-     - longest run, no sweep
-     - longest run, up
-     - longest run, down
-     - BER from beat 128, up
-     - BER from beat 128, down
+     - sweeps
+     - sweeps with a run above 16
+     - longest run from beat 1
+     - longest run from beat 128
+     - BER from beat 128
    * - 16-QAM
-     - 7
-     - 4 (4)
-     - 14 (9)
-     - 15 (15)
-     - 5.264e-04
-     - 5.282e-04
-   * - 16-QAM
-     - 8
-     - 16 (7)
-     - 17 (6)
-     - 16 (6)
-     - 5.212e-04
-     - 5.320e-04
-   * - 16-QAM
-     - 9
-     - 17 (5)
-     - 14 (3)
-     - 13 (11)
-     - 5.207e-04
-     - 5.119e-04
-   * - 16-QAM
-     - 10
-     - 8 (8)
-     - 11 (7)
-     - 12 (9)
-     - 4.772e-04
-     - 5.167e-04
-   * - 16-QAM
-     - 11
-     - 11 (8)
-     - 11 (11)
-     - 9 (4)
-     - 5.271e-04
-     - 5.158e-04
-   * - 16-QAM
-     - 12
-     - 12 (9)
-     - 12 (10)
-     - 12 (11)
-     - 5.213e-04
-     - 5.016e-04
-   * - 16-QAM
-     - 13
-     - 11 (11)
-     - 13 (6)
-     - 17 (17)
-     - 5.234e-04
-     - 5.458e-04
-   * - 16-QAM
-     - 14
-     - 12 (9)
-     - 12 (4)
-     - 12 (11)
-     - 5.161e-04
-     - 4.986e-04
+     - 128
+     - 26
+     - 28
+     - 19
+     - 4.77e-4 to 5.47e-4
+   * - QPSK
+     - 128
+     - 0
+     - 4
+     - 4
+     - 3.26e-4 to 3.82e-4
 
-Every QPSK run stays at or below 4 symbols, and no run of either modulation loses the carrier. The final ``W_EST`` differs from the channel frequency at the last symbol by 0.0017 to 0.0027 Rs, which is the sweep between that symbol and the centre of the last beat, where ``w`` applies. The 16-QAM BER from beat 128 lies between 4.8e-4 and 5.5e-4 with the sweep and between 5.0e-4 and 5.3e-4 without it.
+No sweep loses the carrier. The final ``W_EST`` differs from the channel frequency at the last symbol by at most 0.0028 Rs, which is the sweep between that symbol and the centre of the last beat, where ``w`` applies.
 
-The 16-QAM target is missed in 2 of the 16 swept runs, each by one symbol: 17 symbols on seed 8 upwards, ending in beat 4 after the clear, and 17 on seed 13 downwards, ending in beat 10463. With the earlier reset value of ``APPLY_GAIN`` (0x0201_3941, (1, 4) with ``GEAR_LEN`` 32), ``chirp`` made runs of 21 (seed 8 up, beat 8), 24 (seed 9 up, beat 34) and 17 (seed 13 down, beat 10463), and the run of seed 11 without the sweep made 32 symbols by beat 32.
+The 16-QAM target is missed in 26 of the 128 sweeps. In 23 of them the longest run, of 17 to 28 symbols, ends within the first 43 beats after the clear. The other three end under the tracking pair: 19 symbols in beat 957 (seed 29 downwards), 17 in beat 10463 (seed 13 downwards) and 17 in beat 12369 (seed 24 downwards).
 
-In 50 runs of the perf driver with the tracker bypassed, no offset and no sweep (seeds 7 to 56, 300 beats), no run from beat 1 exceeds 4 symbols, so the detector's start-up makes no long run. The runs of the first beats come from the applied frequency, which in traces of the model errs by 0.006 to 0.017 Rs on the beats that end them, while the loop learns the sweep's rate from measurements with a noise of about 0.005 Rs per beat (see the capture analysis, Gear change). Whether a sweep exceeds 16 symbols there depends on its noise, and the eight seeds of ``chirp`` are a small sample of it. A study with the perf driver, which no make target repeats, ran seeds 7 to 806 for 160 beats in both directions. A run above 16 symbols came up in 24.1 % of the 1,600 sweeps with the earlier reset value and in 16.3 % with the present one. A scratch copy of the model with a floating-point least-squares line fit over all measurements since the clear in place of the applied loop came up with one in 12.3 % of 800 sweeps (seeds 7 to 406). The fit is the best estimate of a line of unknown frequency and rate from these measurements, so no choice of gains meets the limit from the first symbol. That needs a less noisy measurement in the first beats or a detector that tolerates a larger residual.
+In 50 runs of the perf driver with the tracker bypassed, no offset and no sweep (seeds 7 to 56, 300 beats), no run from beat 1 exceeds 4 symbols, so the detector's start-up makes no long run. The runs of the first beats come from the applied frequency, which in traces of the model errs by 0.006 to 0.017 Rs on the beats that end them, while the loop learns the sweep's rate from measurements with a noise of about 0.005 Rs per beat (see the capture analysis, Gear change). A study with the perf driver, which no make target repeats, ran seeds 7 to 806 for 160 beats in both directions and found a run above 16 symbols in 254 of the 1,600 sweeps (15.9 %) with the present reset gains. A scratch copy of the model with a floating-point least-squares line fit over all measurements since the clear in place of the applied loop found one in 12.3 % of 800 sweeps (seeds 7 to 406). The fit is the best estimate of a line of unknown frequency and rate from these measurements, so no choice of gains meets the limit from the first symbol. That needs a less noisy measurement in the first beats or a detector that tolerates a larger residual. Slower sweeps do not avoid these runs. In perf driver runs that no make target repeats (16-QAM, seeds 7 to 22 in both directions), 7 of 32 sweeps at 20 GHz/µs and 5 of 32 at 40 GHz/µs made a run above 16 symbols, with longest runs of 23 and 32.
 
-The run of 17 symbols on seed 13 downwards lies on lanes 30 to 46 of polarization 1, where 15 of the 17 symbols are on the middle ring, and the applied frequency is 4.5e-4 Rs from the channel's there. The run without the sweep on the same seed, with the same noise and about the same residual, decodes that beat without error, and the sweep upwards makes 3 errors there. The run comes from the detector's sub-point decisions on a long stretch of middle-ring symbols, which the carrier phase at that point tips one way or the other, and not from the tracker.
+The run of 17 symbols on seed 13 downwards lies on lanes 30 to 46 of polarization 1, where 15 of the 17 symbols are on the middle ring, and the applied frequency is 4.5e-4 Rs from the channel's there. The same seed without the sweep, with the same noise and about the same residual, decodes that beat without error. The run comes from the detector's sub-point decisions on a long stretch of middle-ring symbols, which the carrier phase at that point tips one way or the other, and not from the tracker.
 
 Burst build
 -----------
 
-The burst figures are measured on the model of the burst build, fed by the burst channel model (``dv/model/pcr_channel_burst.c``) with one beat on every clock. Each burst is the 256-symbol preamble and a payload, with its own carrier phase, and the laser phase restarts with every burst. Bursts are separated by guards of 192 symbols, the minimum, which carry noise of 3 LSB rms per component, and the run starts with 480 symbols of guard. The driver writes ``GATE_OPEN`` = 600, ``GATE_CLOSE`` = 400, ``GATE_HOLD`` = 47, ``PREAMBLE_TH`` = 100, ``SYNC_TH`` = 110, ``SYNC_TIMEOUT`` = 400, and ``PAYLOAD_LEN``, and leaves ``GAIN`` and ``APPLY_GAIN`` at the burst build's reset values. The reference loop then runs its gears from (2, 6) from the seed on. ``CTRL.RATE_SEED`` is set for ``burst_chirp`` only. Without it the applied loop runs its tracking pair (8, 17) from the seed, and with it the gears from (3, 7), which absorb the noise of the rate seed. L is 8.
+The burst figures are measured on the model of the burst build, fed by the burst channel model (``dv/model/pcr_channel_burst.c``) with one beat on every clock. Each burst is the 256-symbol preamble and a payload, with its own carrier phase, and the laser phase restarts with every burst. Bursts are separated by guards of 192 symbols, the minimum, which carry noise of 3 LSB rms per component, and the run starts with 480 symbols of guard. The driver writes ``GATE_OPEN`` = 600, ``GATE_CLOSE`` = 400, ``GATE_HOLD`` = 47, ``PREAMBLE_TH`` = 100, ``SYNC_TH`` = 110, ``SYNC_TIMEOUT`` = 400, and ``PAYLOAD_LEN``, and leaves ``GAIN`` and ``APPLY_GAIN`` at the burst build's reset values. The reference loop then runs its gears from (2, 6) from the seed on. ``CTRL.RATE_SEED`` stays at its reset value, clear, so the seed carries no rate and the applied loop runs its tracking pair (8, 17) from the seed. ``pcr_targets.py`` runs a burst target with the bit set when given ``--rate-seed``, and the figures with the bit set below were printed that way. The applied loop then runs its gears from (3, 7), which absorb the noise of the rate seed. L is 8.
 
 Every payload symbol of both polarizations is compared from payload symbol 0 on, whatever its lane. A burst is found by the lane of its start marker. A burst that does not deliver its whole payload, or a payload symbol that belongs to no burst, fails the target whatever the BER. Runs of symbol errors are counted per polarization within each payload. Every burst of every burst target delivered its whole payload, and no payload symbol fell outside a burst.
 
@@ -502,136 +463,134 @@ Every payload symbol of both polarizations is compared from payload symbol 0 on,
      - 1.530e-3
      - 2,097,152
 
-The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. Both modulations meet the limit. The 16-QAM BER of the worse seed lies 11.6 % below it, and the two seeds differ by 0.9 %. Taking errors in events of three bits, one count of 4.2 M bits at 1.77e-3 has a relative standard deviation of about 2.0 %, so the margin is about six times the scatter expected of one count. With ``CTRL.RATE_SEED`` set the same bursts miss the limit (``acquisition_rate_seed``), which is why the bit resets clear.
+The frequency seed of these bursts is the 64-symbol mean, and the applied loop holds the tracking pair from the seed, so the payload sees almost no acquisition loss. Both modulations meet the limit. The 16-QAM BER of the worse seed lies 11.6 % below it, and the two seeds differ by 0.9 %. Taking errors in events of three bits, one count of 4.2 M bits at 1.77e-3 has a relative standard deviation of about 2.0 %, so the margin is about six times the scatter expected of one count. With ``CTRL.RATE_SEED`` set the same bursts miss the limit, with 6.729e-3 and 6.884e-3 for 16-QAM and 2.356e-3 and 2.348e-3 for QPSK.
 
 ``burst_capture`` sends 32 bursts of 4096 payload symbols at each static offset from -0.25 to +0.25 Rs in steps of 0.05 Rs, on seed 7 at ``SNR_ref`` + 1 dB. An offset passes when its BER is at most twice the BER at zero offset (5.331e-4 for 16-QAM and 3.643e-4 for QPSK) and every burst delivers its payload. Every offset passes. The worst ratios are 1.13 for 16-QAM (-0.20 Rs) and 1.11 for QPSK (+0.05 Rs).
 
-``burst_chirp`` sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction, with the sweep of 80 GHz/µs from the first preamble symbol, 100 kHz linewidth and ``SNR_ref`` + 1 dB. The table gives the longest run of symbol errors, the payload symbol that ``burst_chirp`` prints for it, and the BER of the whole payload and of its first 1024 symbols.
+``burst_chirp`` sends bursts swept from the first preamble symbol, with 100 kHz linewidth at ``SNR_ref`` + 1 dB. At each of 20, 40 and 80 GHz/µs it sends 64 bursts of 4096 payload symbols per seed (7 to 12) and direction, 768 bursts per modulation and rate. At 80 GHz/µs it also sends one burst of 1,048,575 payload symbols, the largest ``PAYLOAD_LEN``, per seed (7 to 10) and direction. A burst counts against the limit when either polarization makes a run above 16 symbols in its payload. The table gives the 4096-symbol bursts with the bit clear, as the target runs, and with it set.
 
 .. list-table::
    :header-rows: 1
 
    * - modulation
-     - seed
      - sweep
-     - longest run
-     - at payload symbol
-     - BER
-     - BER of payload symbols 0 to 1023
+     - bursts above 16, bit clear
+     - longest run, bit clear
+     - BER, bit clear
+     - bursts above 16, bit set
+     - longest run, bit set
+     - BER, bit set
    * - 16-QAM
+     - 20 GHz/µs
+     - 347 of 768
+     - 40
+     - 2.45e-1
+     - 5 of 768
+     - 25
+     - 1.88e-3
+   * - 16-QAM
+     - 40 GHz/µs
+     - 768 of 768
+     - 46
+     - 2.82e-1
+     - 10 of 768
+     - 23
+     - 2.03e-3
+   * - 16-QAM
+     - 80 GHz/µs
+     - 768 of 768
+     - 958
+     - 3.61e-1
+     - 3 of 768
+     - 27
+     - 2.09e-3
+   * - QPSK
+     - 20 GHz/µs
+     - 0 of 768
      - 7
-     - up
-     - 10
-     - 252,719
-     - 5.13e-04
-     - 4.15e-03
-   * - 16-QAM
-     - 7
-     - down
-     - 10
-     - 67,620
-     - 5.49e-04
-     - 4.88e-04
-   * - 16-QAM
-     - 8
-     - up
-     - 10
-     - 870,321
-     - 5.12e-04
-     - 1.71e-03
-   * - 16-QAM
-     - 8
-     - down
-     - 8
-     - 285,101
-     - 5.39e-04
-     - 1.22e-03
-   * - 16-QAM
-     - 9
-     - up
-     - 10
-     - 3,012
-     - 5.66e-04
-     - 4.88e-04
-   * - 16-QAM
-     - 9
-     - down
-     - 15
-     - 3,011
-     - 5.49e-04
-     - 2.44e-04
-   * - 16-QAM
-     - 10
-     - up
+     - 6.12e-2
+     - 0 of 768
      - 5
-     - 231,024
-     - 5.26e-04
-     - 1.22e-03
-   * - 16-QAM
-     - 10
-     - down
-     - 10
-     - 719,742
-     - 5.11e-04
-     - 7.32e-04
+     - 4.86e-4
    * - QPSK
-     - 7
-     - up
-     - 2
-     - 86
-     - 3.49e-04
-     - 1.95e-03
-   * - QPSK
-     - 7
-     - down
-     - 2
-     - 2,197
-     - 3.66e-04
-     - 0
-   * - QPSK
-     - 8
-     - up
+     - 40 GHz/µs
+     - 230 of 768
+     - 33
+     - 1.78e-1
+     - 0 of 768
      - 4
-     - 617,934
-     - 3.47e-04
-     - 0
+     - 4.95e-4
    * - QPSK
-     - 8
-     - down
-     - 2
-     - 447
-     - 3.50e-04
-     - 1.95e-03
-   * - QPSK
-     - 9
-     - up
-     - 2
-     - 1,229
-     - 3.63e-04
-     - 0
-   * - QPSK
-     - 9
-     - down
-     - 3
-     - 286,334
-     - 3.63e-04
-     - 2.44e-04
-   * - QPSK
-     - 10
-     - up
-     - 3
-     - 842,118
-     - 3.51e-04
-     - 4.88e-04
-   * - QPSK
-     - 10
-     - down
-     - 3
-     - 345,990
-     - 3.69e-04
-     - 3.42e-03
+     - 80 GHz/µs
+     - 768 of 768
+     - 1,580
+     - 3.71e-1
+     - 0 of 768
+     - 4
+     - 5.25e-4
 
-No burst loses the carrier. The longest runs are 15 symbols for 16-QAM (seed 9 downwards, at payload symbol 3,011) and 4 for QPSK, and the payload BER lies between 5.1e-4 and 5.7e-4 for 16-QAM and between 3.5e-4 and 3.7e-4 for QPSK. The rate seed is the quadratic fit over the 96 part-A symbols after the gate opening, and the reference loop runs its gears from the seed (capture analysis). Both are needed: on the same model with the reference loop in its tracking pair (7, 15) from the seed, a run that no make target repeats lost the carrier in 2 of 8 QPSK bursts whose rate seeds erred by 2 to 3 standard deviations. With the two half-window means that the fit replaces and the same ungeared reference loop, the previous run of this target lost it in 3 of 8 16-QAM and 7 of 8 QPSK bursts.
+With the bit clear the carrier is lost in every long payload as well. The longest runs are 20,251 to 26,567 symbols for 16-QAM and 30,155 to 34,712 for QPSK, ending between payload symbols 144,127 and 153,977, and the BER of the whole payload is 8.85e-2 to 8.90e-2 and 9.55e-2 to 9.62e-2. With the bit set no long payload loses the carrier. Its longest runs are 15 symbols for 16-QAM (seed 9 downwards, at payload symbol 3,011) and 4 for QPSK, and the payload BER lies between 5.1e-4 and 5.7e-4 for 16-QAM and between 3.5e-4 and 3.7e-4 for QPSK.
+
+The rate seed is the quadratic fit over the 96 part-A symbols after the gate opening, and the reference loop runs its gears from the seed (capture analysis). Both are needed: on the same model with the reference loop in its tracking pair (7, 15) from the seed, a run that no make target repeats lost the carrier in 2 of 8 QPSK bursts whose rate seeds erred by 2 to 3 standard deviations.
+
+Rate seed
+~~~~~~~~~
+
+Neither value of ``CTRL.RATE_SEED`` meets both burst targets. The bit resets clear, with which the block meets ``acquisition`` and loses the carrier on swept bursts. Without a rate the applied loop's tracking pair cannot follow a sweep of even a few GHz/µs. In perf driver runs with the bit clear (256 bursts of 4096 payload symbols per point, seeds 200 and 201, 16-QAM), 2 of the bursts swept at 1 GHz/µs and 230 of those swept at 2 GHz/µs made a run above 16 symbols, with a BER of 3.7e-3 and 6.7e-2.
+
+With the bit set, the cost to a static burst comes from the applied loop's gears, not from the values of the seed. ``APPLY_GAIN`` of the burst build holds the acquisition pair (3, 7) for 64 beats, most of a 4096-symbol payload of 85 beats. An instrumented copy of the model, which is not kept, gave the following 16-QAM BERs on the bursts of ``acquisition`` at 16.97 dB (seeds 7 and 8):
+
+.. list-table::
+   :header-rows: 1
+
+   * - frequency seed
+     - rate seed
+     - applied loop from the seed
+     - BER
+   * - ``w_sync``
+     - 0
+     - tracking pair (bit clear)
+     - 1.755e-3, 1.771e-3
+   * - fit
+     - fit
+     - gears (bit set)
+     - 6.797e-3, 6.973e-3
+   * - ``w_sync``
+     - 0
+     - gears
+     - 5.980e-3, 6.411e-3
+   * - fit
+     - 0
+     - tracking pair
+     - 1.717e-3, 1.749e-3
+   * - fit
+     - fit
+     - tracking pair
+     - 1.117e-1, 1.215e-1
+
+The same copy measured a rule that takes the fit's seeds only when ``|r_seed|`` reaches a fixed threshold T and otherwise seeds as with the bit clear. ``r_seed`` is in ``R`` units per beat, in which 80 GHz/µs is 1.243e6. On 2048 static bursts per modulation at ``SNR_ref`` with steps of ±0.2 Rs (seeds 100 to 115), ``r_seed`` had a standard deviation of 8.4e4 for 16-QAM and 2.8e5 for QPSK, with heavy tails up to 6.4e5 and 1.9e6. On 768 bursts per modulation swept at 80 GHz/µs at ``SNR_ref`` + 1 dB (seeds 200 to 205), ``|r_seed|`` had a standard deviation of 8.5e4 for 16-QAM and 1.8e5 for QPSK, with a smallest value of 4.0e5 and 3.8e5. The acquisition column gives the worst BER over seeds 7 to 16 at 16.97 dB and 10.345 dB, and a swept burst that falls below T loses the carrier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - T
+     - static bursts at or above T, 16-QAM / QPSK
+     - 80 GHz/µs bursts below T, 16-QAM / QPSK
+     - worst acquisition BER, 16-QAM / QPSK
+   * - 4e5
+     - 0.49 % / 14.8 %
+     - 1 / 1 of 768
+     - 2.283e-3 / 2.206e-3
+   * - 6e5
+     - 0.10 % / 4.35 %
+     - 1 / 3 of 768
+     - 2.283e-3 / 1.982e-3
+   * - 7e5
+     - 0 / 2.54 %
+     - 1 / 9 of 768
+     - 1.861e-3 / 1.930e-3
+
+A static burst at or above T gets the rate seed's whole error, and a single 16-QAM one moves the BER of 128 bursts by about 0.4e-3. No threshold meets ``acquisition`` without losing 80 GHz/µs bursts that the set bit keeps, and every threshold leaves the sweeps below it without a rate. With T = 6e5 and 256 bursts per point, the 16-QAM BER was 0.22, 0.25, 0.26 and 0.11 at 10, 20, 30 and 40 GHz/µs, and the QPSK BER 0.10, 0.083 and 0.030 at 30, 40 and 50 GHz/µs. One setting that meets both burst targets needs a rate estimate with less noise than the 96-symbol fit, or an applied loop whose acquisition gears do not cost a static burst what they cost now.
 
 Design review case
 ------------------
