@@ -358,9 +358,11 @@ synth-one: tools $(RTL_F) $(SYN_SDC)
 
 PERF_DIR := $(BUILD)/perf
 PERF_DRIVER := $(PERF_DIR)/pcr_perf
-PERF_TARGETS := theory penalty capture chirp lookahead review genie acquisition acquisition_rate_seed burst_capture \
+PERF_TARGETS := theory penalty capture chirp lookahead review genie acquisition burst_capture \
   burst_chirp
 # targets with a stated limit also run in make test
+# PERF_OPTIONS=--rate-seed runs the burst targets with CTRL.RATE_SEED set
+PERF_OPTIONS ?=
 PERF_TESTS := theory penalty capture chirp review acquisition burst_capture burst_chirp
 
 .PHONY: perf $(PERF_TARGETS)
@@ -372,7 +374,7 @@ $(PERF_DRIVER): dv/perf/pcr_perf.c $(wildcard dv/model/*.[ch])
 	  dv/perf/pcr_perf.c $(MODEL_C) -lm
 
 $(PERF_TARGETS): $(PERF_DRIVER)
-	python3 -B dv/perf/pcr_targets.py $@ --driver $(PERF_DRIVER) --jobs $(JOBS)
+	python3 -B dv/perf/pcr_targets.py $@ --driver $(PERF_DRIVER) --jobs $(JOBS) $(PERF_OPTIONS)
 
 perf: $(PERF_TARGETS)
 

@@ -199,9 +199,9 @@ Applied frequency on a sweep
 
 The applied frequency takes the measurement of its own beat, so on a sweep it errs only by the transient of the applied loop and by noise, never by the reference latency. With an exact measurement, the continuous gains and a sweep from symbol 0 from ``W0 = R0 = 0``, ``|F(n) - y(n)|`` peaks at 0.0036 Rs in beat 3 and never exceeds 0.008 Rs. The previous tracker, which applied ``W(n-8) + 7 R(n-8)``, lagged by 0.042 Rs in beat 11 and stayed above 0.008 Rs until beat 33.
 
-In the burst build the rate seed is a quadratic fit to the accumulated part-A phase over 96 symbols. Its error had a standard deviation of 7.0e-4 Rs per beat over 256 QPSK bursts at SNR_ref + 1 dB under an 80 GHz/µs sweep with 100 kHz linewidth, measured with an instrumented copy of the model that is not kept. The difference of two 32-symbol half-window means, which it replaces, had about 2.8e-3 Rs per beat at SNR_ref, more than half of the sweep rate of 4.6e-3 Rs per beat. The applied loop's gear (3, 7) removes a rate error within about 20 beats, where the tracking pair (8, 17) would let it build up to several hundredths of Rs over a 4,096 symbol payload. The reference loop runs the gears (2, 6) to (7, 15) from every clear and every seed, in both builds. With (7, 15) alone its time constant is 256 beats, and by the calculation with exact measurements in the design review a rate error of 1e-3 Rs per beat makes the reference lag by 0.091 Rs near beat 200, where the gears keep the lag at 0.014 Rs. A seed without a rate has no rate error, and the applied loop then runs its tracking pair from the seed on.
+In the burst build the rate seed is a quadratic fit to the accumulated part-A phase over 96 symbols. Its error had a standard deviation of 7.0e-4 Rs per beat over 256 QPSK bursts at SNR_ref + 1 dB under an 80 GHz/µs sweep with 100 kHz linewidth, measured with an instrumented copy of the model that is not kept. The difference of two 32-symbol half-window means, which it replaces, had about 2.8e-3 Rs per beat at SNR_ref, more than half of the sweep rate of 4.6e-3 Rs per beat. The applied loop's gear (3, 7) removes a rate error within about 20 beats, where the tracking pair (8, 17) would let it build up to several hundredths of Rs over a 4,096 symbol payload. The reference loop runs the gears (2, 6) to (7, 15) from every clear and every seed, in both builds. With (7, 15) alone its time constant is 256 beats, and by the calculation with exact measurements in the design review a rate error of 1e-3 Rs per beat makes the reference lag by 0.091 Rs near beat 200, where the gears keep the lag at 0.014 Rs. A seed without a rate leaves the whole rate of a swept burst as its error, and the applied loop then runs its tracking pair from the seed on, which follows no sweep above about 1.5 GHz/µs (performance chapter, Rate seed).
 
-The rate seed is not the reset choice of the burst build, because its noise costs a static burst more than it saves. ``make acquisition_rate_seed`` sends the bursts of ``acquisition`` with the bit set and gives a 16-QAM BER of 6.7e-3 and 6.9e-3 and a QPSK BER of 2.4e-3 and 2.3e-3 (seeds 7 and 8) against the limit of 2e-3. A payload of 85 beats then runs almost entirely in the applied loop's acquisition gears, and narrower acquisition pairs, (4, 9) and (5, 11), left the rate error in place longer and did worse. A swept burst needs the bit set.
+The rate seed is not the reset choice of the burst build, because its noise costs a static burst more than it saves. With the bit set the bursts of ``acquisition`` give a 16-QAM BER of 6.7e-3 and 6.9e-3 and a QPSK BER of 2.4e-3 and 2.3e-3 (seeds 7 and 8) against the limit of 2e-3 (``make acquisition PERF_OPTIONS=--rate-seed``). A payload of 85 beats then runs almost entirely in the applied loop's acquisition gears, and narrower acquisition pairs, (4, 9) and (5, 11), left the rate error in place longer and did worse. A swept burst needs the bit set, so neither setting meets both burst targets (performance chapter, Rate seed).
 
 Detector tolerance
 ------------------

@@ -484,7 +484,7 @@ The tracker's specification (algorithm chapter, sections Frequency tracker, Ramp
    * - reset value of ``CTRL.RATE_SEED`` in the burst build
      - minor
      - ``CTRL`` resets to 0x0000_000C, so the burst build runs without the rate seed. Under an 80 GHz/µs sweep the seed carries no rate, the reference loop runs (7, 15) and the applied loop (8, 17). With exact measurements the reference lags by 0.062 Rs at the 14th beat after the seed and 0.123 Rs at the 28th, and the applied frequency is more than 0.008 Rs off from the 3rd beat on. The plan asks that the burst targets need no ``GAIN`` write, and the chirp target then still needs a ``CTRL`` write.
-     - ``RATE_SEED`` stays reset clear, and the interface chapter says why: with the bit set in every burst the acquisition measurement gave BER 6.7e-3 (16-QAM) and 2.4e-3 (QPSK) against 2e-3, because the seed's rate noise must be taken out by the applied loop's acquisition gears over a payload of 85 beats. ``burst_chirp`` sets the bit, and no burst target writes ``GAIN``.
+     - ``RATE_SEED`` stays reset clear, and the interface chapter says why: with the bit set in every burst the acquisition measurement gave BER 6.7e-3 (16-QAM) and 2.4e-3 (QPSK) against 2e-3, because the seed's rate noise must be taken out by the applied loop's acquisition gears over a payload of 85 beats. No burst target writes ``GAIN`` or sets the bit, so ``burst_chirp`` loses the carrier on every swept burst and is listed as missed. Neither value of the bit meets both burst targets (performance chapter, Rate seed).
      - ``acquisition``, ``burst_chirp``
    * - forward taps past the end of a burst
      - minor

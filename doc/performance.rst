@@ -428,7 +428,7 @@ The run of 17 symbols on seed 13 downwards lies on lanes 30 to 46 of polarizatio
 Burst build
 -----------
 
-The burst figures are measured on the model of the burst build, fed by the burst channel model (``dv/model/pcr_channel_burst.c``) with one beat on every clock. Each burst is the 256-symbol preamble and a payload, with its own carrier phase, and the laser phase restarts with every burst. Bursts are separated by guards of 192 symbols, the minimum, which carry noise of 3 LSB rms per component, and the run starts with 480 symbols of guard. The driver writes ``GATE_OPEN`` = 600, ``GATE_CLOSE`` = 400, ``GATE_HOLD`` = 47, ``PREAMBLE_TH`` = 100, ``SYNC_TH`` = 110, ``SYNC_TIMEOUT`` = 400, and ``PAYLOAD_LEN``, and leaves ``GAIN`` and ``APPLY_GAIN`` at the burst build's reset values. The reference loop then runs its gears from (2, 6) from the seed on. ``CTRL.RATE_SEED`` stays at its reset value, clear, so the seed carries no rate and the applied loop runs its tracking pair (8, 17) from the seed. ``pcr_targets.py`` runs a burst target with the bit set when given ``--rate-seed``, and the figures with the bit set below were printed that way. The applied loop then runs its gears from (3, 7), which absorb the noise of the rate seed. L is 8.
+The burst figures are measured on the model of the burst build, fed by the burst channel model (``dv/model/pcr_channel_burst.c``) with one beat on every clock. Each burst is the 256-symbol preamble and a payload, with its own carrier phase, and the laser phase restarts with every burst. Bursts are separated by guards of 192 symbols, the minimum, which carry noise of 3 LSB rms per component, and the run starts with 480 symbols of guard. The driver writes ``GATE_OPEN`` = 600, ``GATE_CLOSE`` = 400, ``GATE_HOLD`` = 47, ``PREAMBLE_TH`` = 100, ``SYNC_TH`` = 110, ``SYNC_TIMEOUT`` = 400, and ``PAYLOAD_LEN``, and leaves ``GAIN`` and ``APPLY_GAIN`` at the burst build's reset values. The reference loop then runs its gears from (2, 6) from the seed on. ``CTRL.RATE_SEED`` stays at its reset value, clear, so the seed carries no rate and the applied loop runs its tracking pair (8, 17) from the seed. ``make TARGET PERF_OPTIONS=--rate-seed`` runs a burst target with the bit set, and the figures with the bit set below were printed that way. The applied loop then runs its gears from (3, 7), which absorb the noise of the rate seed. L is 8.
 
 Every payload symbol of both polarizations is compared from payload symbol 0 on, whatever its lane. A burst is found by the lane of its start marker. A burst that does not deliver its whole payload, or a payload symbol that belongs to no burst, fails the target whatever the BER. Runs of symbol errors are counted per polarization within each payload. Every burst of every burst target delivered its whole payload, and no payload symbol fell outside a burst.
 
