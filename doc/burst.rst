@@ -41,14 +41,14 @@ The symbols of the burst-start beat that precede the gate-opening symbol count i
 
 Because the burst-start beat can hold mostly guard, the envelope is loaded on the burst-start beat and loaded again on the beat after it (``E = b << 4`` on both, with the beat sample ``b`` of the algorithm chapter), runs with the fast gain (shift 2) on beats 2 and 3 and with the slow gain (shift 5) from beat 4 on, with the samples that the algorithm chapter gives for the slow beats. Beats 1 to 3 hold the burst symbols 48 to 191, which lie inside the preamble whenever the gate opens within the first 64 preamble symbols. Without noise the gate opens within the first 32 preamble symbols or hardly ever, because from then on the energy window holds part A alone, whose ring pattern repeats every 16 symbols. The preamble therefore sets the amplitude with the plain mean ``u``, which the ring pattern of part A makes right, and no load or fast sample of a burst contains payload or guard. A beat with a saturated symbol on a polarization takes the refined sample instead, so the inner symbols of part A set the amplitude when its outer points clip. Zero-magnitude guard symbols in the burst-start beat are replaced by usable symbols of the same beat, as every zero-magnitude symbol is.
 
-``GATE_HOLD`` must lie between LANES - 1 and 160. A smaller hold can put an opening and a close into one beat, and the gate then defers the second event to the next beat. The energy of the 32 symbols after a burst still holds burst symbols, so the close falls at most 32 + ``GATE_HOLD`` symbols after the last burst symbol, and a hold above 160 can leave the gate open into a burst that follows after the minimum guard of 192 symbols, which is then lost.
+``GATE_HOLD`` must lie between LANES - 1 and 160, so software must write it before the first enable, since it resets to 0. A smaller hold can put an opening and a close into one beat, and the gate then defers the second event to the next beat. The energy of the 32 symbols after a burst still holds burst symbols, so the close falls at most 32 + ``GATE_HOLD`` symbols after the last burst symbol, and a hold above 160 can leave the gate open into a burst that follows after the minimum guard of 192 symbols, which is then lost.
 
 A new run (enable after a drain) restarts the lane alignment, the gate and the envelope, and every other state runs on. Until the next burst-start beat the envelope runs the beats of a continuous run, counted from the first beat of the run: a load on that beat, the fast gain to beat 5, the refined sample as the beat sample of 16-QAM, and decided samples from beat ``ENV_LAG`` on.
 
 Burst settings
 --------------
 
-Every setting that a burst depends on is copied into the active copy on the burst-start beat and travels with the beats of that burst: modulation, L, bypass, lane alignment, gains and gear length, ``INIT_OFFSET``, ``PAYLOAD_LEN``, ``PREAMBLE_TH``, ``SYNC_TH``, ``SYNC_TIMEOUT`` and ``CTRL.RATE_SEED``. A write to any of them that completes at edge *E* applies to the bursts whose burst-start beat is accepted at edge *E* + 1 or later, so a burst in flight keeps the settings and the length it started with. ``ALIGN`` is the exception that cannot wait for a burst, because the gate works on aligned symbols, so it is copied on enable as in the continuous build. A write of ``GATE_OPEN``, ``GATE_CLOSE`` or ``GATE_HOLD`` acts on the gate itself, and when it completes at edge *E* it applies to the beats accepted at edge *E* + 1 or later.
+Every setting that a burst depends on is copied into the active copy on the burst-start beat and travels with the beats of that burst: modulation, L, bypass, gains and gear length, ``INIT_OFFSET``, ``PAYLOAD_LEN``, ``PREAMBLE_TH``, ``SYNC_TH``, ``SYNC_TIMEOUT`` and ``CTRL.RATE_SEED``. A write to any of them that completes at edge *E* applies to the bursts whose burst-start beat is accepted at edge *E* + 1 or later, so a burst in flight keeps the settings and the length it started with. ``ALIGN`` is the exception that cannot wait for a burst, because the gate works on aligned symbols, so it is copied on enable as in the continuous build. A write of ``GATE_OPEN``, ``GATE_CLOSE`` or ``GATE_HOLD`` acts on the gate itself, and when it completes at edge *E* it applies to the beats accepted at edge *E* + 1 or later.
 
 Preamble unit
 -------------
