@@ -90,10 +90,10 @@ Every figure below was produced by the make target named beside it. The performa
 | estimator penalty at BER 1e-3 against the bypassed block, worst L, 16-QAM / QPSK | at most 0.5 dB | 0.02 dB / 0.01 dB | `penalty` |
 | capture within ±0.12 Rs of `INIT_OFFSET` at `SNR_ref` + 1 dB, continuous build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.11 / 1.08 times | `capture` |
 | capture across ±0.25 Rs at `SNR_ref` + 1 dB, burst build, 16-QAM / QPSK | BER at most 2 times zero offset | worst 1.13 / 1.11 times | `burst_capture` |
-| 80 GHz/µs sweep over 2^20 symbols, continuous build, longest error run, 16-QAM / QPSK | at most 16 | 17 (2 of 16 sweeps above 16) / 4 | `chirp` |
-| 80 GHz/µs sweep over a 2^20-symbol burst payload, 16-QAM / QPSK | at most 16 | 15 / 4, carrier held in every burst | `burst_chirp` |
-| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, 16-QAM / QPSK | BER at most 2e-3 | 1.75e-3 and 1.77e-3 / 1.53e-3 and 1.49e-3 | `acquisition` |
-| the same bursts with `CTRL.RATE_SEED` set, 16-QAM / QPSK | stated, no limit | 6.73e-3 and 6.88e-3 / 2.36e-3 and 2.35e-3 | `acquisition_rate_seed` |
+| 80 GHz/µs sweep over 2^20 symbols from the clear, continuous build, 128 sweeps per modulation, sweeps with a run of symbol errors above 16 and longest run, 16-QAM / QPSK | no run above 16 | 26 of 128, longest 28 / none, longest 4 | `chirp` |
+| bursts swept at 80 GHz/µs from the first preamble symbol, `CTRL.RATE_SEED` at its reset value (clear), 768 bursts of 4096 payload symbols per modulation, bursts with a run above 16 and longest run, 16-QAM / QPSK | no run above 16 | every burst, carrier lost, longest 958 / every burst, longest 1,580 | `burst_chirp` |
+| burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, `CTRL.RATE_SEED` clear (reset value), 16-QAM / QPSK | BER at most 2e-3 | 1.75e-3 and 1.77e-3 / 1.53e-3 and 1.49e-3 | `acquisition` |
+| the same two targets with `CTRL.RATE_SEED` set: bursts swept at 80 GHz/µs with a run above 16, and acquisition BER, 16-QAM / QPSK | as above | 3 of 768, longest 27, BER 6.73e-3 and 6.88e-3 / none, longest 4, BER 2.36e-3 and 2.35e-3 | `burst_chirp` and `acquisition` with `PERF_OPTIONS=--rate-seed` |
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.040 times the bypassed block | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +55.7 ps / +34.9 ps in the netlist report, met with 137 ps / 135 ps to spare by the layout estimate, no failing endpoint, on commit `ff4452d`; earlier runs and the fixes behind them in `syn/README.rst` | `synth` |
 | size at 48 lanes, continuous / burst build | | 2,081,559 cells, 335,238 flip-flops, 285,925 um2 / 2,380,622 cells, 394,761 flip-flops, 328,571 um2 | `synth` |
@@ -113,8 +113,9 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 
 | issue | reason |
 | --- | --- |
-| 16-QAM chirp target missed (`chirp`) | longest run 17, 2 of 16 sweeps above 16. The run on seed 8 upwards ends in beat 4, while the applied loop learns the sweep's rate from measurements with a noise of about 0.005 Rs per beat. In a model study of 1,600 sweeps of 160 beats, 16 % made a run above 16 with the reset gains and 12 % with a least-squares line fit in place of the applied loop, so no choice of gains meets the limit from the first symbol (`doc/performance.rst`, Chirp). The run on seed 13 downwards ends in beat 10463 under the tracking pair, on a stretch of 15 middle-ring symbols in 17, and comes from the detector's sub-point decisions, not from the tracker |
-| rate seed when the gate opens far from the preamble start | with `CTRL.RATE_SEED` set both seeds come from the fit over the symbols 33 to 128 after the gate-opening symbol, which lie in part A only when the gate opens between 32 symbols before and 63 symbols after the first preamble symbol. Loud noise right ahead of a burst or a weak burst start can break that, and no test drives it. In the model runs of the burst targets the gate opened on preamble symbol 0 in every burst |
+| 16-QAM chirp target missed in the continuous build (`chirp`) | 26 of 128 sweeps made a run above 16 symbols, the longest 28. In 23 of them the run ends within the first 43 beats after the clear, while the applied loop learns the sweep's rate from measurements with a noise of about 0.005 Rs per beat. In a model study of 1,600 sweeps of 160 beats, 16 % made a run above 16 with the reset gains and 12 % with a least-squares line fit in place of the applied loop, so no choice of gains meets the limit from the first symbol (`doc/performance.rst`, Chirp). The other three end under the tracking pair, in beats 957, 10463 and 12369 |
+| chirp target missed in the burst build (`burst_chirp`) | at the reset value of `CTRL.RATE_SEED` (clear) the seed carries no rate and the applied loop's tracking pair follows no sweep above about 1.5 GHz/µs, so every burst swept at 80 GHz/µs loses the carrier (768 of 768 per modulation). With the bit set 3 of 768 16-QAM bursts still make a run above 16 (longest 27), and the acquisition target is missed (16-QAM BER 6.7e-3 and 6.9e-3), because the applied loop's acquisition gears that take out the rate seed's noise cost a static burst more than the 2e-3 limit allows. A rule that takes the rate seed only when it is large was measured and rejected: it leaves sweeps below its threshold without a rate (`doc/performance.rst`, Rate seed). Meeting both targets with one setting needs a rate estimate with less noise than the 96-symbol fit or an applied-loop schedule that does not tax static bursts |
+| rate seed when the gate opens far from the preamble start | with `CTRL.RATE_SEED` set both seeds come from the fit over the symbols 33 to 128 after the gate-opening symbol, which lie in part A only when the gate opens between 32 symbols before and 63 symbols after the first preamble symbol. Loud noise right ahead of a burst or a weak burst start can break that, and no test drives it. No performance target runs with the bit set at its reset value |
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
 | layout not rerun on the landing RTL (`pnr`) | the layout, equivalence and gate-level figures come from commit `9272c8e`. The preamble fit and the retiming of the detector and the tracker landed after it, and `make pnr` was not run on them, because the machine had no memory for the layout beside the CI run |
