@@ -305,19 +305,16 @@ module pcr_ingress_gate
     end
   end
 
-  // stage 8: per lane, whether a loud lane lies above it and the count after an event there,
+  // stage 8: per lane, whether a loud lane lies above it and the count after an opening there,
   // the first lane that the count cannot reach, and the upper bits of the hold less one
   logic [LANES-1:0] window_lane_d;
   logic [LANES-1:0] opens_after_d;
   logic [LANES-1:0][POSITION_W-1:0] wait_count_d;
-  logic [LANES-1:0][POSITION_W-1:0] close_count_d;
   logic [POSITION_W-1:0] armed_count_d;
   logic [LANES-1:0] window_lane_q;
   logic [LANES-1:0] opens_after_q;
   logic [LANES-1:0][POSITION_W-1:0] wait_count_q;
-  logic [LANES-1:0][POSITION_W-1:0] close_count_q;
   logic [POSITION_W-1:0] armed_count_q;
-  logic [POSITION_W-1:0] window_close_count_q;
   logic [POSITION_W-1:0] limit_q;
   logic [POSITION_W-1:0] leading_8_q;
   logic [POSITION_W-1:0] window_8_q;
@@ -334,8 +331,7 @@ module pcr_ingress_gate
     for (int lane = 0; lane < LANES; lane++) begin
       window_lane_d[lane] = POSITION_W'(lane) == window_q;
       opens_after_d[lane] = next_loud_q[lane] != NONE;
-      wait_count_d[lane] = opens_after_d[lane] ? quiet_after(next_loud_q[lane], trailing_q) : '0;
-      close_count_d[lane] = quiet_after(POSITION_W'(lane), trailing_q);
+      wait_count_d[lane]  = opens_after_d[lane] ? quiet_after(next_loud_q[lane], trailing_q) : '0;
     end
   end
 
@@ -353,10 +349,8 @@ module pcr_ingress_gate
       window_lane_q <= window_lane_d;
       opens_after_q <= opens_after_d;
       wait_count_q <= wait_count_d;
-      close_count_q <= close_count_d;
       armed_count_q <= armed_count_d;
       armed_opens_q <= first_loud_q != NONE;
-      window_close_count_q <= quiet_after(window_q, trailing_q);
       limit_q <= leading_q < window_q ? leading_q : window_q;
       leading_8_q <= leading_q;
       next_loud_8_q <= next_loud_q;
@@ -471,13 +465,13 @@ module pcr_ingress_gate
   assign high_after = HIGH_W'(reach_after_q[COUNT_W-1:LANE_W]);
 
   // the gap after a restart at each lane, and whether the gate opens there; a count that
-  // restarts is at most LANES, so the borrow picks one of two upper parts
+  // restarts is at most LANES, so the borrow picks one of two upper parts. A close leaves the
+  // count empty, because the armed gate does not use it.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_opens[lane] = mode == GATE_WAIT && opens_after_q[lane];
-      lane_gap[lane] = low_gap(reach_after_q[LANE_W-1:0],
-                               mode == GATE_OPEN ? close_count_q[lane] :
-                               lane_opens[lane] ? wait_count_q[lane] : '0);
+      lane_gap[lane] =
+          low_gap(reach_after_q[LANE_W-1:0], lane_opens[lane] ? wait_count_q[lane] : '0);
     end
   end
 
@@ -499,17 +493,15 @@ module pcr_ingress_gate
     end
   end
 
-  assign window_opens = |(window_lane_q & opens_after_q);
+  assign window_opens = mode == GATE_WAIT && |(window_lane_q & opens_after_q);
   assign carried = leading_8_q == NONE;
-  assign quiet_count = window_lane_q == '0 ? trailing_8_q :
-      mode == GATE_OPEN ? window_close_count_q : window_opens ? window_wait_count : '0;
+  assign quiet_count = window_lane_q == '0 ? trailing_8_q : window_opens ? window_wait_count : '0;
   assign quiet_gap = low_gap(reach_after_q[LANE_W-1:0], quiet_count);
   assign armed_gap = low_gap(reach_after_q[LANE_W-1:0], '0);
   assign armed_open_gap = low_gap(reach_after_q[LANE_W-1:0], armed_count_q);
 
   assign reached_any = count_any || window_lane_q != '0;
-  assign opening = mode == GATE_ARMED ? armed_opens_q : count_any ? hit_opens :
-      mode == GATE_WAIT && window_opens;
+  assign opening = mode == GATE_ARMED ? armed_opens_q : count_any ? hit_opens : window_opens;
   assign reached = count_any ? POSITION_W'(gap_lane & {LANE_W{!at_start}}) : window_8_q;
 
   // the opening lane, the first loud lane when armed and the first loud lane after the
@@ -533,12 +525,12 @@ module pcr_ingress_gate
   // stage 9 is empty
   assign gap_sum = add_fast(gap_q, gap_step_q, 1'b0);
 
-  // a second transition in the same beat waits for the next beat, which only a
-  // GATE_HOLD below LANES - 1 can need
+  // an opening that follows a close in the same beat waits for the next beat, and so does a
+  // close that follows an opening, which only a GATE_HOLD below LANES - 1 can give
   always_comb begin
     mode_d = mode;
     unique case (mode)
-      GATE_OPEN: if (reached_any) mode_d = GATE_WAIT;
+      GATE_OPEN:  if (reached_any) mode_d = GATE_ARMED;
       GATE_ARMED: if (opening) mode_d = GATE_OPEN;
       default: begin
         if (opening) mode_d = GATE_OPEN;
@@ -675,7 +667,7 @@ module pcr_ingress_gate
           if (serial_count >= need_6_q) serial_mode = GATE_ARMED;
         end
         GATE_ARMED: begin
-          if (loud_6_q[lane]) begin
+          if (loud_6_q[lane] && !serial_close) begin
             serial_mode  = GATE_OPEN;
             serial_count = '0;
             serial_open  = 1'b1;
@@ -685,7 +677,7 @@ module pcr_ingress_gate
           serial_count = !quiet_6_q[lane] ? '0 : serial_count == COUNT_MAX ? COUNT_MAX :
               serial_count + 1'b1;
           if (serial_count >= need_6_q) begin
-            serial_mode  = GATE_WAIT;
+            serial_mode  = GATE_ARMED;
             serial_count = '0;
             serial_close = 1'b1;
             serial_lane  = LANE_W'(lane);

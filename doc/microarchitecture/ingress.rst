@@ -221,17 +221,17 @@ Energy
   Stage 4 adds the estimates of the two polarizations of every symbol (11 bit) into registers of the gate's own, so the energy trees do not load the estimate registers, which also feed the envelope. A history register holds these sums for the last 31 aligned symbols and is loaded on every valid beat in stage 5. It is cleared at activation, so the window holds zeros at a run start. For every lane a tree of 32 sums reduces the energy to three rows in seven levels, which stage 5 registers. With the eighth level in stage 5 the tree missed the clock by 5.7 ps in ``make synth`` (burst build). In stage 6 two more levels of counters add the threshold on 17 bits inverted, and bit 17 of the final sum plus one, taken from a carry prefix, is set exactly when the energy is at least the threshold. Stage 6 registers a loud flag (energy at least ``GATE_OPEN``) and a quiet flag (energy below ``GATE_CLOSE``) per lane, and ``GATE_HOLD`` + 1 with a mask of the lanes below it.
 
 Lane positions
-  Stage 7 reduces everything that does not depend on the gate state to lane positions, with the value ``LANES`` for none: the number of leading quiet lanes, the number of trailing quiet lanes, the first lane that ends ``GATE_HOLD`` + 1 quiet lanes inside the beat, the first loud lane, the first loud lane above every lane, and ``GATE_HOLD``. Stage 8 turns them into tables with one entry per lane (whether a loud lane lies above it, and the counts that a closing at the lane or an opening at the next loud lane leaves) and into the first lane that the count cannot reach, which is the smaller of the leading quiet lanes and the first quiet window. The state therefore needs no priority encoder.
+  Stage 7 reduces everything that does not depend on the gate state to lane positions, with the value ``LANES`` for none: the number of leading quiet lanes, the number of trailing quiet lanes, the first lane that ends ``GATE_HOLD`` + 1 quiet lanes inside the beat, the first loud lane, the first loud lane above every lane, and ``GATE_HOLD``. Stage 8 turns them into tables with one entry per lane (whether a loud lane lies above it, and the count that an opening at the next loud lane leaves) and into the first lane that the count cannot reach, which is the smaller of the leading quiet lanes and the first quiet window. The state therefore needs no priority encoder.
 
 State
-  The state register holds the mode (waiting for quiet, armed, open) and the gap ``GATE_HOLD`` - *c* on 19 bits, where *c* is the count of consecutive quiet symbols and ``GATE_HOLD`` is that of the beat in stage 8. The count reaches the hold at the lane given by the gap, or at lane 0 once the gap is zero or negative, so stage 9 only decodes the six low bits of the gap and tests the upper bits for zero. The reached lane counts when it lies below the first lane that the count cannot reach. Otherwise the first lane that ends a quiet window is reached, if there is one. A waiting gate becomes armed at the reached lane, and opens at the first loud lane above it. An armed gate opens at its first loud lane. An open gate closes at the reached lane. After an opening or a closing the count restarts from the next lane, as the smaller of the trailing quiet lanes and the lanes above the event, and a beat with a lane that is not quiet restarts it at its trailing quiet lanes.
+  The state register holds the mode (waiting for quiet, armed, open) and the gap ``GATE_HOLD`` - *c* on 19 bits, where *c* is the count of consecutive quiet symbols and ``GATE_HOLD`` is that of the beat in stage 8. The count reaches the hold at the lane given by the gap, or at lane 0 once the gap is zero or negative, so stage 9 only decodes the six low bits of the gap and tests the upper bits for zero. The reached lane counts when it lies below the first lane that the count cannot reach. Otherwise the first lane that ends a quiet window is reached, if there is one. A waiting gate becomes armed at the reached lane, and opens at the first loud lane above it. An armed gate opens at its first loud lane. An open gate closes at the reached lane and is armed from the next beat, so a loud lane above the closing lane does not open it. After an opening the count restarts from the next lane, as the smaller of the trailing quiet lanes and the lanes above the opening, and a beat with a lane that is not quiet restarts it at its trailing quiet lanes. A closing and the change from waiting to armed leave the count at zero, which the armed gate does not use.
 
   Every value that the next gap can take is formed beside the loop from registers, and the loop only selects one. A count that restarts is at most ``LANES`` - 1, so its gap differs from the next ``GATE_HOLD`` only in the low six bits and a borrow, which picks ``GATE_HOLD`` or its upper bits less one. A beat that is quiet throughout carries the count over, and its gap is the old gap plus the step ``GATE_HOLD`` (next beat) - ``GATE_HOLD`` (this beat) - ``LANES``. The step is kept in a register that follows stages 7 and 8, and a written ``GATE_HOLD`` reaches the gap through it. When the beat of stage 7 moves to stage 8 while stage 9 holds no beat, the gap takes the step without the ``LANES`` term. The hold of stage 8 after the clock, its upper bits less one and the step are registered a clock ahead of their use, so neither the valid bits, which load every register of the stage, nor any adder lies in the loop. With a compare of the count register against a table entry per lane the loop missed the clock by 46.5 ps in ``make synth`` (burst build).
 
   Reset and beat 0 of a run start the wait with a count of zero (the gap is ``GATE_HOLD``), written into the state while that beat is in stage 8, which keeps the restart out of the loop. The drain before every run leaves no other beat in stage 9 then. The gap cannot overflow, because a beat that carries the count over without reaching the hold leaves the count below ``GATE_HOLD`` + ``LANES``.
 
 Events per beat
-  Stage 9 resolves one opening or one closing per beat. With ``GATE_HOLD`` of at least ``LANES`` - 1 the rules never give more than that, because two events are at least ``GATE_HOLD`` + 1 symbols apart. With a smaller ``GATE_HOLD`` a second change of mode in the same beat is left to the next beat, where it happens at lane 0 when that lane is still quiet. The wait that follows a closing and the armed state that follows the wait are changes of mode of this kind.
+  Stage 9 resolves one opening or one closing per beat. The rules never put an opening after a closing in the same beat, because the gate is armed only from the beat after the closing. A closing needs ``GATE_HOLD`` + 1 quiet symbols after the opening, so with ``GATE_HOLD`` of at least ``LANES`` - 1 it falls in a later beat. With a smaller ``GATE_HOLD`` it is left to the next beat, where it happens at lane 0 when that lane is still quiet.
 
 Burst start
   The beat that holds the opening lane is the burst-start beat. The gate registers the opening for ``burst_start_o`` in stage 10, and the opening travels with the beat to stage 15, where it sets ``sb_o.first``, loads the envelope, restarts the beat index of the envelope, and copies the settings of the beat into the burst settings. The settings and gate controls of every beat are sampled at the edge that accepts it and travel with it. ``sb_o.settings`` carries the burst settings with ``delay0`` and ``delay1`` from the active copy of the run.
