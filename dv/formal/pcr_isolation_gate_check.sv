@@ -6,11 +6,14 @@ module pcr_isolation_gate_check #(
     input logic               rst_ni,
     input logic               valid6_i,
     input logic               valid7_i,
+    input logic               valid8_i,
     input logic [COUNT_W-1:0] need_i,
     input logic [  LANES-1:0] loud_i,
     input logic [  LANES-1:0] quiet_i,
     input logic               open_i,
+    input logic               close_i,
     input logic [        1:0] mode_i,
+    input logic [        1:0] mode_d_i,
     input logic [COUNT_W-1:0] count_q_i,
     input logic [COUNT_W-1:0] count_d_i,
     input logic [COUNT_W-1:0] reach_i,
@@ -85,9 +88,22 @@ module pcr_isolation_gate_check #(
     end
   end
 
+  // whether the last beat that left stage 9 closed the gate
+  logic closed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_q <= 1'b0;
+    end else if (valid8_i) begin
+      closed_q <= close_i;
+    end
+  end
+
   // formal form, one expression per clock
   count_restarts :
   assert property (@(posedge clk_i) !rst_ni || !open_i || count_d_i == expected);
+  close_arms :
+  assert property (@(posedge clk_i) !rst_ni || !close_i || mode_d_i == ARMED && count_d_i == '0);
 
   // induction lemmas: the gate state is legal and the count that the gap stands for lies
   // between zero and the count's range
@@ -99,12 +115,17 @@ module pcr_isolation_gate_check #(
 
   opening_reached :
   cover property (@(posedge clk_i) rst_ni && open_i && mode_i == WAIT && expected != '0);
+  reopening_reached :
+  cover property (@(posedge clk_i) rst_ni && open_i && closed_q && mode_i == ARMED);
 
 `ifndef FORMAL
   // concurrent form
   CountRestarts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       open_i |-> count_d_i == expected);
+  CloseArms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      close_i |-> mode_d_i == ARMED && count_d_i == '0);
   ModeLegal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mode_i inside {WAIT, ARMED, OPEN});
   CountInRange :
