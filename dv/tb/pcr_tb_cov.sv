@@ -284,6 +284,7 @@ module pcr_tb_cov_gate
 
   function automatic void beat();
     int unsigned needed = int'(gate_i.hold) + 1;
+    bit closed = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       int unsigned amount = int'(estimate_i[0][lane]) + int'(estimate_i[1][lane]);
       energy = energy + amount - amounts[slot];
@@ -295,7 +296,7 @@ module pcr_tb_cov_gate
           if (quiet >= needed) mode = GATE_ARMED;
         end
         GATE_ARMED: begin
-          if (energy >= gate_i.open_th) begin
+          if (energy >= gate_i.open_th && !closed) begin
             mode  = GATE_OPEN;
             quiet = 0;
             lanes_found.push_back(lane);
@@ -304,8 +305,9 @@ module pcr_tb_cov_gate
         default: begin
           quiet = energy < gate_i.close_th ? quiet + 1 : 0;
           if (quiet >= needed) begin
-            mode  = GATE_WAIT;
-            quiet = 0;
+            mode   = GATE_ARMED;
+            quiet  = 0;
+            closed = 1'b1;
           end
         end
       endcase
