@@ -302,7 +302,7 @@ The unit alone was synthesized at 48 lanes in the burst build for the ASAP7 slow
      - more than +110 ps
      - -11.8 ps
 
-The unit has 177,288 cells, 23,503 flip-flops and 25,358 um2, against 21,767 um2 before, and the layout estimate of synthesis meets the clock with 7 ps to spare. The burst build does not meet the clock by the netlist figure: 7 endpoints fail, all on the count loop of the gate state and the sum of the slow envelope gain. The count loop gave -11.5 ps, -55 ps and -154 ps in three runs of synthesis on nearly the same logic, so its margin is small either way. The continuous build, which has no gate, was not synthesized alone after the change.
+The unit has 177,288 cells, 23,503 flip-flops and 25,358 um2, against 21,767 um2 before, and the layout estimate of synthesis meets the clock with 7 ps to spare. The burst build does not meet the clock by the netlist figure: 7 endpoints fail, all on the count loop of the gate state and the sum of the slow envelope gain. The count loop gave -11.5 ps, -55 ps and -154 ps in three runs of synthesis on nearly the same logic, so its margin is small either way. In a synthesis of the whole burst build at 48 lanes (``make synth-one`` with ``RTL_F=rtl/pcr_burst.f`` and ``SYN_PARAMS='LANES=48 BURST=1'``) the count loop meets the clock with 215 ps to spare by the netlist figure, and the mode register with 428 ps. The continuous build, which has no gate, was not synthesized alone after the change.
 
 Assertions
 ----------
