@@ -11,6 +11,7 @@ module pcr_pream
     input  polar_t    [NUM_POL-1:0][LANES-1:0]              polar_i,
     input  logic      [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
     input  sideband_t                                       sb_i,
+    input  logic                                            cut_i,
     output burst_sb_t                                       event_o
 );
 
@@ -20,6 +21,7 @@ module pcr_pream
   localparam int unsigned PART_W = PARTS > 1 ? $clog2(PARTS) : 1;
   localparam int unsigned ROTATE_W = $clog2(LANES + 1);
   localparam int unsigned FIT_LAT = 9;
+  localparam int unsigned CUT_DELAY = LAT_CORDIC;
 
   logic [NUM_POL-1:0][LANES-1:0] zero;
   logic [NUM_POL-1:0][LANES-1:0] sat;
@@ -33,11 +35,23 @@ module pcr_pream
     end
   end
 
+  // The cut leaves the ingress in the slot after the last beat of a run, and the converters
+  // delay that slot by their own latency.
+  logic [CUT_DELAY:1] cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cut_q <= '0;
+    else cut_q <= {cut_q[CUT_DELAY-1:1], cut_i};
+  end
+
   // part A detection, stages 1 to 3
   logic                                       detect_valid;
   logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] detect_dphi;
   logic [NUM_POL-1:0][LANES-1:0]              detect_usable;
   logic                                       detect_first;
+  logic                                       detect_cut;
+  logic                                       detect_close;
+  logic [        5:0]                         detect_close_lane;
   logic [        5:0]                         detect_open_lane;
   logic                                       detect_found;
   logic [  LANES-1:0]                         detect_earliest;
@@ -48,28 +62,34 @@ module pcr_pream
   pcr_pream_detect #(
       .LANES(LANES)
   ) u_detect (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (valid_i),
-      .zero_i     (zero),
-      .sat_i      (sat),
-      .open_lane_i(sb_i.burst.open_lane),
-      .dphi_i     (dphi_i),
-      .first_i    (sb_i.first),
-      .threshold_i(sb_i.settings.preamble_th),
-      .rate_seed_i(sb_i.settings.rate_seed),
-      .sync_th_i  (sb_i.settings.sync_th),
-      .timeout_i  (sb_i.settings.sync_timeout),
-      .valid_o    (detect_valid),
-      .dphi_o     (detect_dphi),
-      .usable_o   (detect_usable),
-      .first_o    (detect_first),
-      .open_lane_o(detect_open_lane),
-      .found_o    (detect_found),
-      .earliest_o (detect_earliest),
-      .rate_seed_o(detect_rate_seed),
-      .sync_th_o  (detect_sync_th),
-      .timeout_o  (detect_timeout)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (valid_i),
+      .zero_i      (zero),
+      .sat_i       (sat),
+      .open_lane_i (sb_i.burst.open_lane),
+      .dphi_i      (dphi_i),
+      .first_i     (sb_i.first),
+      .cut_i       (cut_q[CUT_DELAY]),
+      .close_i     (sb_i.burst.gate_close),
+      .close_lane_i(sb_i.burst.gate_close_lane),
+      .threshold_i (sb_i.settings.preamble_th),
+      .rate_seed_i (sb_i.settings.rate_seed),
+      .sync_th_i   (sb_i.settings.sync_th),
+      .timeout_i   (sb_i.settings.sync_timeout),
+      .valid_o     (detect_valid),
+      .dphi_o      (detect_dphi),
+      .usable_o    (detect_usable),
+      .first_o     (detect_first),
+      .cut_o       (detect_cut),
+      .close_o     (detect_close),
+      .close_lane_o(detect_close_lane),
+      .open_lane_o (detect_open_lane),
+      .found_o     (detect_found),
+      .earliest_o  (detect_earliest),
+      .rate_seed_o (detect_rate_seed),
+      .sync_th_o   (detect_sync_th),
+      .timeout_o   (detect_timeout)
   );
 
   // steps, the 64-symbol mean and the sync offset, stages 4 to 7
@@ -77,6 +97,8 @@ module pcr_pream
   logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] seed_dphi;
   logic        [NUM_POL-1:0][LANES-1:0]              seed_usable;
   logic                                              seed_first;
+  logic                                              seed_close;
+  logic        [        5:0]                         seed_close_lane;
   logic                                              seed_detected;
   logic signed [  POS_W-1:0]                         seed_pos;
   logic        [PHASE_W-1:0]                         seed_offset;
@@ -91,8 +113,8 @@ module pcr_pream
   logic        [ROTATE_W-1:0]                        fit_rotate;
   logic        [PHASE_W-1:0]                         fit_zf;
   logic                                              fit_due;
-  logic                                              fit_late;
   logic                                              fit_rate_seed;
+  logic        [        5:0]                         seed_lane;
 
   pcr_pream_seed #(
       .LANES   (LANES),
@@ -108,6 +130,9 @@ module pcr_pream
       .dphi_i         (detect_dphi),
       .usable_i       (detect_usable),
       .first_i        (detect_first),
+      .cut_i          (detect_cut),
+      .close_i        (detect_close),
+      .close_lane_i   (detect_close_lane),
       .open_lane_i    (detect_open_lane),
       .found_i        (detect_found),
       .earliest_i     (detect_earliest),
@@ -118,6 +143,8 @@ module pcr_pream
       .dphi_o         (seed_dphi),
       .usable_o       (seed_usable),
       .first_o        (seed_first),
+      .close_o        (seed_close),
+      .close_lane_o   (seed_close_lane),
       .detected_o     (seed_detected),
       .pos_o          (seed_pos),
       .offset_o       (seed_offset),
@@ -132,29 +159,35 @@ module pcr_pream
       .fit_rotate_o   (fit_rotate),
       .fit_zf_o       (fit_zf),
       .fit_seed_o     (fit_due),
-      .fit_late_o     (fit_late),
-      .fit_rate_seed_o(fit_rate_seed)
+      .fit_rate_seed_o(fit_rate_seed),
+      .seed_lane_o    (seed_lane)
   );
 
   // sync search and timeout, stages 7 and 8
-  burst_sb_t sync_event;
+  burst_sb_t       sync_event;
+  logic            sync_stop;
+  logic      [5:0] sync_stop_lane;
 
   pcr_pream_sync #(
       .LANES(LANES),
       .POS_W(POS_W)
   ) u_sync (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (seed_valid),
-      .dphi_i    (seed_dphi),
-      .usable_i  (seed_usable),
-      .first_i   (seed_first),
-      .detected_i(seed_detected),
-      .pos_i     (seed_pos),
-      .offset_i  (seed_offset),
-      .sync_th_i (seed_sync_th),
-      .timeout_i (seed_timeout),
-      .event_o   (sync_event)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (seed_valid),
+      .dphi_i      (seed_dphi),
+      .usable_i    (seed_usable),
+      .first_i     (seed_first),
+      .close_i     (seed_close),
+      .close_lane_i(seed_close_lane),
+      .detected_i  (seed_detected),
+      .pos_i       (seed_pos),
+      .offset_i    (seed_offset),
+      .sync_th_i   (seed_sync_th),
+      .timeout_i   (seed_timeout),
+      .event_o     (sync_event),
+      .stop_o      (sync_stop),
+      .stop_lane_o (sync_stop_lane)
   );
 
   // quadratic fit over g+33 .. g+128, stages 5 to 9
@@ -188,40 +221,48 @@ module pcr_pream
   logic [FIT_LAT:5]                valid_line_q;
   logic [FIT_LAT:5]                first_line_q;
   logic [FIT_LAT:5]                rate_seed_line_q;
-  logic [FIT_LAT:5]                late_line_q;
+  logic [FIT_LAT-1:5][5:0]         seed_lane_line_q;
   logic [FIT_LAT:8][W_W-1:0]       w_sync_line_q;
   burst_sb_t                       sync_event9_q;
+  logic                            stop9_q;
+  logic                            early_stop9_q;
 
+  // stage 9: an end of the search on a lane before e in the seed beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_line_q  <= '0;
       sync_event9_q <= '0;
+      stop9_q       <= 1'b0;
+      early_stop9_q <= 1'b0;
     end else begin
       valid_line_q  <= {valid_line_q[FIT_LAT-1:5], fit_valid};
       sync_event9_q <= sync_event;
+      stop9_q       <= sync_stop;
+      early_stop9_q <= sync_stop && sync_stop_lane < seed_lane_line_q[FIT_LAT-1];
     end
   end
 
   always_ff @(posedge clk_i) begin
     first_line_q     <= {first_line_q[FIT_LAT-1:5], fit_first};
     rate_seed_line_q <= {rate_seed_line_q[FIT_LAT-1:5], fit_rate_seed};
-    late_line_q      <= {late_line_q[FIT_LAT-1:5], fit_late};
+    seed_lane_line_q <= {seed_lane_line_q[FIT_LAT-2:5], seed_lane};
     w_sync_line_q    <= {w_sync_line_q[FIT_LAT-1:8], w_sync};
   end
 
-  // a late seed is dropped after a no-sync in its burst up to its own beat
-  logic nosync_seen_q;
-  logic nosync_before;
+  // A seed is dropped when the search of its burst ended without sync in an earlier beat, or on a
+  // lane before e in its own beat.
+  logic stopped_q;
+  logic stopped_before;
   logic seed_kept;
 
-  assign nosync_before = (nosync_seen_q && !first_line_q[FIT_LAT]) || sync_event9_q.nosync;
-  assign seed_kept = fit_seed && !(late_line_q[FIT_LAT] && nosync_before);
+  assign stopped_before = stopped_q && !first_line_q[FIT_LAT];
+  assign seed_kept = fit_seed && !stopped_before && !early_stop9_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nosync_seen_q <= 1'b0;
+      stopped_q <= 1'b0;
     end else if (valid_line_q[FIT_LAT]) begin
-      nosync_seen_q <= (nosync_seen_q && !first_line_q[FIT_LAT]) || sync_event9_q.nosync;
+      stopped_q <= stopped_before || stop9_q;
     end
   end
 
@@ -253,6 +294,8 @@ module pcr_pream
   `PCR_ASSERT_KNOWN(valid_known_a, valid_i)
   `PCR_ASSERT(event_on_beat_a, event_o != '0 |-> valid_q[PREAM_LAT])
   `PCR_ASSERT(seed_on_beat_a, fit_seed |-> valid_line_q[FIT_LAT])
+  `PCR_ASSERT(stop_on_beat_a, stop9_q |-> valid_line_q[FIT_LAT])
+  `PCR_ASSERT_KNOWN(cut_known_a, cut_i)
   burst_sb_t other_fields;
 
   always_comb begin

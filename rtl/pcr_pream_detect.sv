@@ -13,6 +13,9 @@ module pcr_pream_detect
     input  logic [        5:0]                         open_lane_i,
     input  logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
     input  logic                                       first_i,
+    input  logic                                       cut_i,
+    input  logic                                       close_i,
+    input  logic [        5:0]                         close_lane_i,
     input  logic [        7:0]                         threshold_i,
     input  logic                                       rate_seed_i,
     input  logic [        7:0]                         sync_th_i,
@@ -21,6 +24,9 @@ module pcr_pream_detect
     output logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_o,
     output logic [NUM_POL-1:0][LANES-1:0]              usable_o,
     output logic                                       first_o,
+    output logic                                       cut_o,
+    output logic                                       close_o,
+    output logic [        5:0]                         close_lane_o,
     output logic [        5:0]                         open_lane_o,
     output logic                                       found_o,
     output logic [  LANES-1:0]                         earliest_o,
@@ -34,6 +40,7 @@ module pcr_pream_detect
   localparam int unsigned COUNT_W = $clog2(NUM_POL * WINDOW + 1) - 1;
   localparam int unsigned COUNT_WORDS = 2;
   localparam int unsigned MARGIN_W = 10;
+  localparam logic [MARGIN_W-1:0] UNREACHABLE = MARGIN_W'((1 << (MARGIN_W - 1)) - 1);
   localparam int unsigned STEP_LIMIT_BIT = 7;
 
   // stage 1: agreement of neighbouring steps
@@ -149,7 +156,10 @@ module pcr_pream_detect
   end
 
   logic                                       valid1_q;
+  logic                                       cut1_q;
   logic                                       first1_q;
+  logic                                       close1_q;
+  logic [        5:0]                         close_lane1_q;
   logic [        5:0]                         open_lane1_q;
   logic [  LANES-1:0][      1:0]              pair1_q;
   logic [GROUP_TOP:0][      2:0]              group1_q;
@@ -162,16 +172,18 @@ module pcr_pream_detect
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      rate_seed1_q <= rate_seed_i;
-      sync_th1_q   <= sync_th_i;
-      timeout1_q   <= timeout_i;
-      first1_q     <= first_i;
-      open_lane1_q <= open_lane_i;
-      pair1_q      <= pair;
-      group1_q     <= group;
-      dphi1_q      <= dphi_i;
-      usable1_q    <= usable;
-      threshold1_q <= threshold_i;
+      rate_seed1_q  <= rate_seed_i;
+      sync_th1_q    <= sync_th_i;
+      timeout1_q    <= timeout_i;
+      first1_q      <= first_i;
+      close1_q      <= close_i;
+      close_lane1_q <= close_lane_i;
+      open_lane1_q  <= open_lane_i;
+      pair1_q       <= pair;
+      group1_q      <= group;
+      dphi1_q       <= dphi_i;
+      usable1_q     <= usable;
+      threshold1_q  <= threshold_i;
     end
   end
 
@@ -202,7 +214,10 @@ module pcr_pream_detect
   end
 
   logic                                             valid2_q;
+  logic                                             cut2_q;
   logic                                             first2_q;
+  logic                                             close2_q;
+  logic [        5:0]                               close_lane2_q;
   logic [        5:0]                               open_lane2_q;
   logic [  LANES-1:0][COUNT_WORDS-1:0][COUNT_W-1:0] partial2_q;
   logic [NUM_POL-1:0][      LANES-1:0][PHASE_W-1:0] dphi2_q;
@@ -213,14 +228,16 @@ module pcr_pream_detect
 
   always_ff @(posedge clk_i) begin
     if (valid1_q) begin
-      rate_seed2_q <= rate_seed1_q;
-      sync_th2_q   <= sync_th1_q;
-      timeout2_q   <= timeout1_q;
-      first2_q     <= first1_q;
-      open_lane2_q <= open_lane1_q;
-      partial2_q   <= partial;
-      dphi2_q      <= dphi1_q;
-      usable2_q    <= usable1_q;
+      rate_seed2_q  <= rate_seed1_q;
+      sync_th2_q    <= sync_th1_q;
+      timeout2_q    <= timeout1_q;
+      first2_q      <= first1_q;
+      close2_q      <= close1_q;
+      close_lane2_q <= close_lane1_q;
+      open_lane2_q  <= open_lane1_q;
+      partial2_q    <= partial;
+      dphi2_q       <= dphi1_q;
+      usable2_q     <= usable1_q;
     end
   end
 
@@ -271,19 +288,28 @@ module pcr_pream_detect
   // Each lane's tail less PREAMBLE_TH is formed while its beat is in stage 2, from the tails
   // that stage 3 forms in the same clock or holds, so that the threshold test of stage 3 adds
   // only three registered rows.
+  // Lanes after the gate-closing symbol take a threshold that no count reaches. The mask then
+  // costs nothing in stage 3, and the threshold is ready long before the tails.
   logic [TAIL:1][COUNT_W-1:0] next_tail;
+  logic [LANES-1:0][MARGIN_W-1:0] limit;
   logic [LANES-1:0][MARGIN_W-1:0] base_d;
   logic [LANES-1:0][MARGIN_W-1:0] base2_q;
 
   assign next_tail = valid2_q ? tail : tail_q;
 
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      limit[lane] = close1_q && 6'(lane) > close_lane1_q ? UNREACHABLE : MARGIN_W'(threshold1_q);
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_base
     localparam int BACK = int'(TAIL) - lane;
 
     if (BACK <= 0) begin : g_inside
-      assign base_d[lane] = -MARGIN_W'(threshold1_q);
+      assign base_d[lane] = -limit[lane];
     end else begin : g_before
-      assign base_d[lane] = (first1_q ? '0 : MARGIN_W'(next_tail[BACK])) - MARGIN_W'(threshold1_q);
+      assign base_d[lane] = (first1_q ? '0 : MARGIN_W'(next_tail[BACK])) - limit[lane];
     end
   end
 
@@ -336,25 +362,30 @@ module pcr_pream_detect
   assign search_now = first2_q || search_q;
   assign found = search_now && (|hit);
 
+  // the search ends with the detection, a gate close or the cut after the last beat of a run
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       search_q <= 1'b0;
+    end else if (cut2_q) begin
+      search_q <= 1'b0;
     end else if (valid2_q) begin
-      search_q <= search_now && !(|hit);
+      search_q <= search_now && !(|hit) && !close2_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid2_q) begin
-      first_o <= first2_q;
-      open_lane_o <= open_lane2_q;
-      found_o <= found;
-      earliest_o <= earliest;
-      dphi_o <= dphi2_q;
-      usable_o <= usable2_q;
-      rate_seed_o <= rate_seed2_q;
-      sync_th_o <= sync_th2_q;
-      timeout_o <= timeout2_q;
+      first_o      <= first2_q;
+      close_o      <= close2_q;
+      close_lane_o <= close_lane2_q;
+      open_lane_o  <= open_lane2_q;
+      found_o      <= found;
+      earliest_o   <= earliest;
+      dphi_o       <= dphi2_q;
+      usable_o     <= usable2_q;
+      rate_seed_o  <= rate_seed2_q;
+      sync_th_o    <= sync_th2_q;
+      timeout_o    <= timeout2_q;
     end
   end
 
@@ -363,23 +394,33 @@ module pcr_pream_detect
       valid1_q <= 1'b0;
       valid2_q <= 1'b0;
       valid_o  <= 1'b0;
+      cut1_q   <= 1'b0;
+      cut2_q   <= 1'b0;
+      cut_o    <= 1'b0;
     end else begin
       valid1_q <= valid_i;
       valid2_q <= valid1_q;
       valid_o  <= valid2_q;
+      cut1_q   <= cut_i;
+      cut2_q   <= cut1_q;
+      cut_o    <= cut2_q;
     end
   end
 
   // checks
-  `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid1_q, valid2_q, valid_o})
+  `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid1_q, valid2_q, valid_o, cut_i, cut1_q, cut2_q,
+                                    cut_o})
   `PCR_ASSERT_KNOWN(state_known_a, {search_q, last_kept_q, last_clean_q, last_pair_kept_q,
                                     last_pair_clean_q})
   `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({zero_i, sat_i, open_lane_i, dphi_i, first_i,
-                                                      threshold_i, rate_seed_i, sync_th_i,
-                                                      timeout_i}))
+                                                      close_i, close_lane_i, threshold_i,
+                                                      rate_seed_i, sync_th_i, timeout_i}))
+  `PCR_ASSERT(cut_between_beats_a, cut_i |-> !valid_i)
   `PCR_ASSERT(window_range_a, valid2_q |-> count[LANES-1] <= COUNT_W'(NUM_POL * LANES))
   `PCR_ASSERT(found_once_a, valid2_q && found |=> !search_q)
-  `PCR_ASSERT(search_hold_a, !valid2_q |=> $stable(search_q))
+  `PCR_ASSERT(search_hold_a, !valid2_q && !cut2_q |=> $stable(search_q))
+  `PCR_ASSERT(close_ends_a, valid2_q && close2_q |=> !search_q)
+  `PCR_ASSERT(close_lane_a, valid2_q && close2_q && found |-> (earliest >> close_lane2_q) <= 1)
   `PCR_ASSERT(window_hold_a, !valid2_q |=> $stable(tail_q))
   `PCR_ASSERT(earliest_one_a, valid2_q |-> $onehot0(earliest))
 

@@ -16,6 +16,9 @@ module pcr_pream_seed
     input  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
     input  logic        [NUM_POL-1:0][LANES-1:0]              usable_i,
     input  logic                                              first_i,
+    input  logic                                              cut_i,
+    input  logic                                              close_i,
+    input  logic        [        5:0]                         close_lane_i,
     input  logic        [        5:0]                         open_lane_i,
     input  logic                                              found_i,
     input  logic        [  LANES-1:0]                         earliest_i,
@@ -26,6 +29,8 @@ module pcr_pream_seed
     output logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_o,
     output logic        [NUM_POL-1:0][LANES-1:0]              usable_o,
     output logic                                              first_o,
+    output logic                                              close_o,
+    output logic        [        5:0]                         close_lane_o,
     output logic                                              detected_o,
     output logic signed [  POS_W-1:0]                         pos_o,
     output logic        [PHASE_W-1:0]                         offset_o,
@@ -40,8 +45,8 @@ module pcr_pream_seed
     output logic        [ROTATE_W-1:0]                        fit_rotate_o,
     output logic        [PHASE_W-1:0]                         fit_zf_o,
     output logic                                              fit_seed_o,
-    output logic                                              fit_late_o,
-    output logic                                              fit_rate_seed_o
+    output logic                                              fit_rate_seed_o,
+    output logic        [        5:0]                         seed_lane_o
 );
 
   localparam int unsigned WINDOW = 64;
@@ -110,13 +115,18 @@ module pcr_pream_seed
 
   logic [LANES-1:0] in_mean;
   logic             window_end;
+  logic [      5:0] mean_lane;
 
   always_comb begin
     window_end = 1'b0;
+    mean_lane  = '0;
     for (int lane = 0; lane < LANES; lane++) begin
+      logic window_last;
       in_mean[lane] = detected && pos >= $signed(POS_W'(1 - lane)) &&
           pos <= $signed(POS_W'(WINDOW - lane));
-      if (detected && pos == $signed(POS_W'(WINDOW - lane))) window_end = 1'b1;
+      window_last = detected && pos == $signed(POS_W'(WINDOW - lane));
+      window_end = window_end || window_last;
+      mean_lane = mean_lane | ({6{window_last}} & 6'(lane));
     end
   end
 
@@ -180,17 +190,13 @@ module pcr_pream_seed
   assign fit_done = fit_end || (!first_i && fit_done_q);
   assign seed = seed_pending && mean_done && fit_done;
 
-  // A no-sync can only fall on kd + 64 + SYNC_TIMEOUT, which lies before e only when e = g + 128
-  // and the sum is below it. Such a seed is marked late here, and a no-sync up to its beat cancels
-  // it in stage 10.
-  logic signed [POS_W:0] late_limit;
-  logic signed [POS_W:0] fit_end_position;
-  logic                  late;
+  // lane of e in the seed beat, for the cancel by an earlier end of the search in stage 9
+  logic [5:0] seed_lane;
 
-  assign late_limit = $signed({3'b0, timeout_i}) + (POS_W + 1)'(signed'(WINDOW));
-  assign fit_end_position = (POS_W + 1)'(pos) + $signed({1'b0, POS_W'(anchor_lane)});
-  assign late = fit_end && late_limit < fit_end_position;
+  assign seed_lane = window_end && !(fit_end && 6'(anchor_lane) > mean_lane) ? mean_lane :
+      6'(anchor_lane);
 
+  // the cut after the last beat of a run ends the mean, the search and the pending seed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       detected_q     <= 1'b0;
@@ -203,6 +209,9 @@ module pcr_pream_seed
       seed_pending_q <= 1'b0;
       mean_done_q    <= 1'b0;
       fit_done_q     <= 1'b0;
+    end else if (cut_i) begin
+      detected_q     <= 1'b0;
+      seed_pending_q <= 1'b0;
     end else if (valid_i) begin
       detected_q     <= detected;
       next_pos_q     <= pos >= POS_HOLD ? pos : pos + POS_W'(LANES);
@@ -219,6 +228,8 @@ module pcr_pream_seed
 
   logic                                              valid4_q;
   logic                                              first4_q;
+  logic                                              close4_q;
+  logic        [        5:0]                         close_lane4_q;
   logic                                              found4_q;
   logic                                              detected4_q;
   logic signed [  POS_W-1:0]                         pos4_q;
@@ -233,32 +244,34 @@ module pcr_pream_seed
   logic        [ROTATE_W-1:0]                        rotate4_q;
   logic        [PHASE_W-1:0]                         fit_base4_q;
   logic                                              seed4_q;
-  logic                                              late4_q;
+  logic        [        5:0]                         seed_lane4_q;
   logic                                              rate_seed4_q;
   logic        [        7:0]                         sync_th4_q;
   logic        [       15:0]                         timeout4_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      first4_q     <= first_i;
-      found4_q     <= found_i;
-      detected4_q  <= detected;
-      pos4_q       <= pos;
-      base4_q      <= base;
-      step4_q      <= step;
-      fit_step4_q  <= fit_step;
-      in_mean4_q   <= in_mean;
-      dphi4_q      <= dphi_i;
-      usable4_q    <= usable_i;
-      turn4_q      <= turn;
-      part4_q      <= part;
-      rotate4_q    <= ROTATE_W'(anchor_lane) + ROTATE_W'(1);
-      fit_base4_q  <= fit_base;
-      seed4_q      <= seed;
-      late4_q      <= late;
-      rate_seed4_q <= rate_seed_i;
-      sync_th4_q   <= sync_th_i;
-      timeout4_q   <= timeout_i;
+      first4_q      <= first_i;
+      close4_q      <= close_i;
+      close_lane4_q <= close_lane_i;
+      found4_q      <= found_i;
+      detected4_q   <= detected;
+      pos4_q        <= pos;
+      base4_q       <= base;
+      step4_q       <= step;
+      fit_step4_q   <= fit_step;
+      in_mean4_q    <= in_mean;
+      dphi4_q       <= dphi_i;
+      usable4_q     <= usable_i;
+      turn4_q       <= turn;
+      part4_q       <= part;
+      rotate4_q     <= ROTATE_W'(anchor_lane) + ROTATE_W'(1);
+      fit_base4_q   <= fit_base;
+      seed4_q       <= seed;
+      seed_lane4_q  <= seed_lane;
+      rate_seed4_q  <= rate_seed_i;
+      sync_th4_q    <= sync_th_i;
+      timeout4_q    <= timeout_i;
     end
   end
 
@@ -271,8 +284,8 @@ module pcr_pream_seed
   assign fit_rotate_o    = rotate4_q;
   assign fit_zf_o        = {~fit_base4_q[PHASE_W-1], fit_base4_q[PHASE_W-2:0]};
   assign fit_seed_o      = seed4_q;
-  assign fit_late_o      = late4_q;
   assign fit_rate_seed_o = rate_seed4_q;
+  assign seed_lane_o     = seed_lane4_q;
 
   // stage 5: steps of the 64-symbol window down to six words
   // Each step enters as t + 1024 on eleven bits, and one constant takes LANES * 1024 off again.
@@ -303,6 +316,8 @@ module pcr_pream_seed
 
   logic                                                valid5_q;
   logic                                                first5_q;
+  logic                                                close5_q;
+  logic        [          5:0]                         close_lane5_q;
   logic                                                found5_q;
   logic                                                detected5_q;
   logic signed [    POS_W-1:0]                         pos5_q;
@@ -316,6 +331,8 @@ module pcr_pream_seed
   always_ff @(posedge clk_i) begin
     if (valid4_q) begin
       first5_q      <= first4_q;
+      close5_q      <= close4_q;
+      close_lane5_q <= close_lane4_q;
       found5_q      <= found4_q;
       detected5_q   <= detected4_q;
       pos5_q        <= pos4_q;
@@ -384,14 +401,16 @@ module pcr_pream_seed
 
   always_ff @(posedge clk_i) begin
     if (valid5_q) begin
-      first_o    <= first5_q;
-      detected_o <= detected5_q;
-      pos_o      <= pos5_q;
-      offset_o   <= PHASE_W'((offset_sum + offset_carry) >> MEAN_SHIFT);
-      dphi_o     <= dphi5_q;
-      usable_o   <= usable5_q;
-      sync_th_o  <= sync_th5_q;
-      timeout_o  <= timeout5_q;
+      first_o      <= first5_q;
+      close_o      <= close5_q;
+      close_lane_o <= close_lane5_q;
+      detected_o   <= detected5_q;
+      pos_o        <= pos5_q;
+      offset_o     <= PHASE_W'((offset_sum + offset_carry) >> MEAN_SHIFT);
+      dphi_o       <= dphi5_q;
+      usable_o     <= usable5_q;
+      sync_th_o    <= sync_th5_q;
+      timeout_o    <= timeout5_q;
     end
   end
 
@@ -441,12 +460,18 @@ module pcr_pream_seed
   `PCR_ASSERT_KNOWN(state_known_a, {detected_q, next_pos_q, base_q, beat_q, anchor_beat_q,
                                     anchor_lane_q, fit_base_q, seed_pending_q, mean_done_q,
                                     fit_done_q})
-  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, usable_i, first_i, open_lane_i,
-                                                      found_i, earliest_i, timeout_i}))
+  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, usable_i, first_i, close_i,
+                                                      close_lane_i, open_lane_i, found_i,
+                                                      earliest_i, timeout_i}))
+  `PCR_ASSERT_KNOWN(cut_known_a, cut_i)
+  `PCR_ASSERT(cut_between_beats_a, cut_i |-> !valid_i)
+  `PCR_ASSERT(cut_clears_a, cut_i |=> !detected_q && !seed_pending_q)
+  `PCR_ASSERT(window_after_found_a, valid_i && found_i |-> !window_end)
   `PCR_ASSERT(found_lane_a, valid_i && found_i |-> $onehot(earliest_i))
-  `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({detected_q, next_pos_q, base_q, beat_q,
-                                                   anchor_beat_q, anchor_lane_q, fit_base_q,
-                                                   seed_pending_q, mean_done_q, fit_done_q}))
+  `PCR_ASSERT(state_hold_a, !valid_i && !cut_i |=> $stable({detected_q, next_pos_q, base_q,
+                                                             beat_q, anchor_beat_q, anchor_lane_q,
+                                                             fit_base_q, seed_pending_q,
+                                                             mean_done_q, fit_done_q}))
   `PCR_ASSERT(sums_hold_a, !valid5_q |=> $stable({mean_sum_q, mean_carry_q}))
   `PCR_ASSERT(part_range_a, valid_i && turn |-> int'(part) < PARTS)
   `PCR_ASSERT(anchor_range_a, valid_i |-> int'(anchor_lane) < LANES)

@@ -12,12 +12,16 @@ module pcr_pream_sync
     input  logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
     input  logic        [NUM_POL-1:0][LANES-1:0]              usable_i,
     input  logic                                              first_i,
+    input  logic                                              close_i,
+    input  logic        [        5:0]                         close_lane_i,
     input  logic                                              detected_i,
     input  logic signed [  POS_W-1:0]                         pos_i,
     input  logic        [PHASE_W-1:0]                         offset_i,
     input  logic        [        7:0]                         sync_th_i,
     input  logic        [       15:0]                         timeout_i,
-    output burst_sb_t                                         event_o
+    output burst_sb_t                                         event_o,
+    output logic                                              stop_o,
+    output logic        [        5:0]                         stop_lane_o
 );
 
   localparam int unsigned TAPS = 64;
@@ -126,34 +130,46 @@ module pcr_pream_sync
     );
   end
 
-  // searched lanes, kd + 65 .. kd + 64 + SYNC_TIMEOUT
+  // searched lanes, kd + 65 .. kd + 64 + SYNC_TIMEOUT, up to the gate-closing symbol
+  // A lane after the close is neither searched nor a timeout, so stage 8 needs no mask.
   logic signed [POS_W-1:0] remaining;
   logic        [LANES-1:0] searched;
   logic        [LANES-1:0] expired;
+  logic        [LANES-1:0] beyond;
+  logic        [      5:0] expired_lane;
 
   assign remaining = $signed(POS_W'(TAPS)) + $signed(POS_W'(timeout_i)) - pos_i;
 
   always_comb begin
+    expired_lane = '0;
     for (int lane = 0; lane < LANES; lane++) begin
+      beyond[lane] = close_i && 6'(lane) > close_lane_i;
       searched[lane] = detected_i && pos_i >= $signed(POS_W'(SEARCH_START - lane)) &&
-          remaining >= $signed(POS_W'(lane));
+          remaining >= $signed(POS_W'(lane)) && !beyond[lane];
       expired[lane] = detected_i && remaining == $signed(POS_W'(lane));
+      expired_lane = expired_lane | ({6{expired[lane]}} & 6'(lane));
     end
   end
 
   logic                                         valid7_q;
   logic                                         first7_q;
+  logic                                         close7_q;
+  logic [      5:0]                             close_lane7_q;
   logic [LANES-1:0][STAT_WORDS-1:0][STAT_W-1:0] stat_partial7_q;
   logic [LANES-1:0]                             searched7_q;
   logic                                         expired7_q;
+  logic [      5:0]                             expired_lane7_q;
   logic [      7:0]                             sync_th7_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       first7_q        <= first_i;
+      close7_q        <= close_i;
+      close_lane7_q   <= close_lane_i;
       stat_partial7_q <= stat_partial;
       searched7_q     <= searched;
-      expired7_q      <= |expired;
+      expired7_q      <= |(expired & ~beyond);
+      expired_lane7_q <= expired_lane;
       sync_th7_q      <= sync_th_i;
     end
   end
@@ -199,15 +215,19 @@ module pcr_pream_sync
     end
   end
 
+  // The search stops without sync at the timeout or at a gate close, unless a beat before the
+  // closing beat found the sync. A sync in the closing beat itself does not count.
   logic       done_q;
   logic       done_now;
   logic       sync;
   logic       nosync;
+  logic       stop;
   logic [5:0] sync_lane;
 
   assign done_now = !first7_q && done_q;
   assign sync = !done_now && (|hit);
   assign nosync = !done_now && !(|hit) && expired7_q;
+  assign stop = !done_now && (nosync || close7_q);
 
   always_comb begin
     sync_lane = '0;
@@ -218,15 +238,21 @@ module pcr_pream_sync
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q  <= 1'b0;
-      event_o <= '0;
+      done_q      <= 1'b0;
+      event_o     <= '0;
+      stop_o      <= 1'b0;
+      stop_lane_o <= '0;
     end else begin
-      if (valid7_q) done_q <= done_now || sync || nosync;
-      event_o <= '0;
+      if (valid7_q) done_q <= done_now || sync || stop;
+      event_o     <= '0;
+      stop_o      <= 1'b0;
+      stop_lane_o <= '0;
       if (valid7_q) begin
         event_o.sync      <= sync;
         event_o.sync_lane <= sync ? sync_lane : '0;
         event_o.nosync    <= nosync;
+        stop_o            <= stop;
+        stop_lane_o       <= !stop ? '0 : nosync ? expired_lane7_q : close_lane7_q;
       end
     end
   end
@@ -243,8 +269,13 @@ module pcr_pream_sync
   `PCR_ASSERT_KNOWN(valid_known_a, {valid_i, valid7_q})
   `PCR_ASSERT_KNOWN(state_known_a, {done_q, one_history_q, three_history_q})
   `PCR_ASSERT_KNOWN(event_known_a, event_o)
-  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, usable_i, first_i, detected_i, pos_i,
-                                                      offset_i, timeout_i}))
+  `PCR_ASSERT(input_known_a, valid_i |-> !$isunknown({dphi_i, usable_i, first_i, close_i,
+                                                      close_lane_i, detected_i, pos_i, offset_i,
+                                                      timeout_i}))
+  `PCR_ASSERT_KNOWN(stop_known_a, {stop_o, stop_lane_o})
+  `PCR_ASSERT(stop_on_beat_a, stop_o |-> $past(valid7_q))
+  `PCR_ASSERT(sync_before_close_a, valid7_q && sync && close7_q |-> sync_lane <= close_lane7_q)
+  `PCR_ASSERT(stop_once_a, valid7_q && stop |=> done_q)
   `PCR_ASSERT(expire_once_a, valid_i |-> $onehot0(expired))
   `PCR_ASSERT(event_single_a, !(event_o.sync && event_o.nosync))
   `PCR_ASSERT(state_hold_a, !valid_i |=> $stable({one_history_q, three_history_q}))

@@ -173,6 +173,7 @@ module pcr_top
         .polar_i(cordic_polar),
         .dphi_i (cordic_dphi),
         .sb_i   (cordic_sb),
+        .cut_i  (ingress_cut),
         .event_o(preamble_event)
     );
 

@@ -13,8 +13,10 @@ module pcr_isolation_seed_check
     input logic                                rst_ni,
     input logic                                valid_i,
     input logic                                first_i,
+    input logic                                cut_i,
     input logic [          5:0]                open_lane_i,
     input logic                                found_i,
+    input logic [        LANES-1:0]            earliest_i,
     input logic [       BEAT_W-1:0]            beat_i,
     input logic [       BEAT_W-1:0]            anchor_beat_i,
     input logic [       LANE_W-1:0]            anchor_lane_i,
@@ -26,6 +28,9 @@ module pcr_isolation_seed_check
     input logic                                mean_done_i,
     input logic                                fit_done_i,
     input logic                                seed_i,
+    input logic [          5:0]                seed_lane_i,
+    input logic                                detected_held_i,
+    input logic                                pending_held_i,
     input logic                                valid5_i,
     input logic                                found5_i,
     input logic [    SUM_WORDS-1:0][ACC_W-1:0] mean_words5_i,
@@ -36,6 +41,9 @@ module pcr_isolation_seed_check
   localparam int unsigned FIT_START = 32;
   localparam int unsigned COUNT_END = 128 / LANES + 4;
   localparam int unsigned COUNT_W = $clog2(COUNT_END + 1);
+  localparam int unsigned WINDOW = 64;
+  localparam int unsigned SINCE_END = WINDOW / LANES + 2;
+  localparam int unsigned SINCE_W = $clog2(SINCE_END + 1);
 
   // beats since the burst start and the anchor of the burst, kept apart from the design
   logic                 started_q;
@@ -69,6 +77,63 @@ module pcr_isolation_seed_check
       found_seen_q      <= found_i || found_seen;
     end
   end
+
+  // beats since the detection and the lane of kd, for the lane of e = max(kd + 64, g + 128)
+  logic [SINCE_W-1:0] since_q;
+  logic [        6:0] found_lane_q;
+  logic [SINCE_W-1:0] since;
+  logic [        6:0] found_lane;
+  logic [        6:0] mean_position;
+  logic [        6:0] mean_lane;
+  logic [        6:0] fit_lane;
+  logic               mean_end_here;
+  logic               fit_end_here;
+  logic [        6:0] expected_lane;
+
+  always_comb begin
+    found_lane = found_lane_q;
+    if (found_i) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (earliest_i[lane]) found_lane = 7'(lane);
+      end
+    end
+  end
+
+  assign since = found_i ? '0 : since_q;
+  assign mean_position = found_lane + 7'(WINDOW % LANES);
+  assign mean_lane = mean_position >= 7'(LANES) ? mean_position - 7'(LANES) : mean_position;
+  assign fit_lane = 7'(int'(anchor_position) % LANES);
+  assign mean_end_here = (found_i || found_seen) &&
+      since == SINCE_W'(WINDOW / LANES + int'(mean_position >= 7'(LANES)));
+  assign fit_end_here = (started_q || first_i) && count == anchor_count + COUNT_W'(PARTS);
+  assign expected_lane = mean_end_here && (!fit_end_here || mean_lane > fit_lane) ? mean_lane :
+      fit_lane;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q      <= '0;
+      found_lane_q <= '0;
+    end else if (valid_i) begin
+      since_q      <= since == SINCE_W'(SINCE_END) ? since : since + SINCE_W'(1);
+      found_lane_q <= found_lane;
+    end
+  end
+
+  // the first beat after the cut of a run finds the detection and the pending seed cleared
+  logic cut_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cut_seen_q <= 1'b0;
+    else if (cut_i) cut_seen_q <= 1'b1;
+    else if (valid_i) cut_seen_q <= 1'b0;
+  end
+
+  logic cut_clear;
+  logic lane_current;
+
+  assign cut_clear = !cut_seen_q || (!detected_held_i && !pending_held_i);
+  assign lane_current = !seed_i || ((mean_end_here || fit_end_here) &&
+      7'(seed_lane_i) == expected_lane);
 
   // a first beat starts from its own values only
   logic start_clear;
@@ -135,6 +200,10 @@ module pcr_isolation_seed_check
   assert property (@(posedge clk_i) !rst_ni || !valid_i || seed_current);
   seed_mean_restart :
   assert property (@(posedge clk_i) !rst_ni || !restart_check_q || mean_restart);
+  seed_cut_clear :
+  assert property (@(posedge clk_i) !rst_ni || !valid_i || cut_clear);
+  seed_lane_current :
+  assert property (@(posedge clk_i) !rst_ni || !valid_i || lane_current);
 
   seed_start_reached :
   cover property (@(posedge clk_i) rst_ni && valid_i && first_i && !found_i);
@@ -142,6 +211,8 @@ module pcr_isolation_seed_check
   cover property (@(posedge clk_i) rst_ni && valid_i && seed_i);
   seed_restart_reached :
   cover property (@(posedge clk_i) rst_ni && valid_i && first_i && found_seen_q);
+  seed_cut_reached :
+  cover property (@(posedge clk_i) rst_ni && valid_i && cut_seen_q && found_seen_q);
 
 `ifndef FORMAL
   // concurrent form
@@ -157,6 +228,10 @@ module pcr_isolation_seed_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> seed_current);
   SeedMeanRestart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) restart_check_q |-> mean_restart);
+  SeedCutClear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && cut_seen_q |-> cut_clear);
+  SeedLaneCurrent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && seed_i |-> lane_current);
 `endif
 
 endmodule

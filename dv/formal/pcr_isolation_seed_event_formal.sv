@@ -8,7 +8,8 @@ module pcr_isolation_seed_event_formal
     input logic                                            valid_i,
     input polar_t    [NUM_POL-1:0][LANES-1:0]              polar_i,
     input logic      [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
-    input sideband_t                                       sb_i
+    input sideband_t                                       sb_i,
+    input logic                                            cut_i
 );
 
   burst_sb_t event_sb;
@@ -17,6 +18,17 @@ module pcr_isolation_seed_event_formal
       .clk_i (clk_i),
       .rst_ni(rst_ni)
   );
+
+  // the cut reaches the unit's beats after the converters, in a slot without a beat
+  logic [LAT_CORDIC:1] cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cut_q <= '0;
+    else cut_q <= {cut_q[LAT_CORDIC-1:1], cut_i};
+  end
+
+  cut_between_beats :
+  assume property (@(posedge clk_i) !rst_ni || !(cut_q[LAT_CORDIC] && valid_i));
 
   pcr_pream #(
       .LANES(LANES)
@@ -27,6 +39,7 @@ module pcr_isolation_seed_event_formal
       .polar_i(polar_i),
       .dphi_i (dphi_i),
       .sb_i   (sb_i),
+      .cut_i  (cut_i),
       .event_o(event_sb)
   );
 

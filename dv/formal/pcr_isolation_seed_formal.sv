@@ -10,6 +10,9 @@ module pcr_isolation_seed_formal
     input logic [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi_i,
     input logic [NUM_POL-1:0][LANES-1:0]              usable_i,
     input logic                                       first_i,
+    input logic                                       cut_i,
+    input logic                                       close_i,
+    input logic [        5:0]                         close_lane_i,
     input logic [        5:0]                         open_lane_i,
     input logic                                       found_i,
     input logic [  LANES-1:0]                         earliest_i,
@@ -37,11 +40,29 @@ module pcr_isolation_seed_formal
   assume property (@(posedge clk_i) !valid_i || ((!found_i || one_earliest) &&
                                                  open_lane_i < 6'(LANES)));
 
+  // the cut of a run comes in a slot without a beat
+  cut_between_beats :
+  assume property (@(posedge clk_i) !rst_ni || !(cut_i && valid_i));
+
+  // as the detector gives it, a detection comes at most once in a burst and never after a cut
+  logic armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) armed_q <= 1'b0;
+    else if (cut_i) armed_q <= 1'b0;
+    else if (valid_i) armed_q <= (first_i || armed_q) && !found_i;
+  end
+
+  found_once :
+  assume property (@(posedge clk_i) !rst_ni || !(valid_i && found_i) || first_i || armed_q);
+
   // seed and fit wired as in the preamble unit, with the detector's outputs free
   logic                                              valid;
   logic        [NUM_POL-1:0][LANES-1:0][PHASE_W-1:0] dphi;
   logic        [NUM_POL-1:0][LANES-1:0]              usable;
   logic                                              first;
+  logic                                              close;
+  logic        [        5:0]                         close_lane;
   logic                                              detected;
   logic signed [  POS_W-1:0]                         pos;
   logic        [PHASE_W-1:0]                         offset;
@@ -56,8 +77,8 @@ module pcr_isolation_seed_formal
   logic        [ROTATE_W-1:0]                        fit_rotate;
   logic        [PHASE_W-1:0]                         fit_zf;
   logic                                              fit_due;
-  logic                                              fit_late;
   logic                                              fit_rate_seed;
+  logic        [        5:0]                         seed_lane;
   logic                                              seed;
   logic signed [    W_W-1:0]                         w_seed;
   logic signed [ FREQ_W-1:0]                         r_seed;
@@ -76,6 +97,9 @@ module pcr_isolation_seed_formal
       .dphi_i         (dphi_i),
       .usable_i       (usable_i),
       .first_i        (first_i),
+      .cut_i          (cut_i),
+      .close_i        (close_i),
+      .close_lane_i   (close_lane_i),
       .open_lane_i    (open_lane_i),
       .found_i        (found_i),
       .earliest_i     (earliest_i),
@@ -86,6 +110,8 @@ module pcr_isolation_seed_formal
       .dphi_o         (dphi),
       .usable_o       (usable),
       .first_o        (first),
+      .close_o        (close),
+      .close_lane_o   (close_lane),
       .detected_o     (detected),
       .pos_o          (pos),
       .offset_o       (offset),
@@ -100,8 +126,8 @@ module pcr_isolation_seed_formal
       .fit_rotate_o   (fit_rotate),
       .fit_zf_o       (fit_zf),
       .fit_seed_o     (fit_due),
-      .fit_late_o     (fit_late),
-      .fit_rate_seed_o(fit_rate_seed)
+      .fit_rate_seed_o(fit_rate_seed),
+      .seed_lane_o    (seed_lane)
   );
 
   pcr_pream_fit #(

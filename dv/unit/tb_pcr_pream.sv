@@ -41,12 +41,13 @@ module tb_pcr_pream_bench #(
     input int sync_timeout,
     input int rate_seed
   );
-  import "DPI-C" function void pcr_pream_model_beat(
+  import "DPI-C" function void pcr_pream_model_beat_close(
     input chandle handle,
     input int dphi[SYMBOLS],
     input int zero[SYMBOLS],
     input int sat[SYMBOLS],
     input int first_lane,
+    input int close_lane,
     output int seed,
     output int w_seed,
     output int r_seed,
@@ -54,6 +55,7 @@ module tb_pcr_pream_bench #(
     output int sync_lane,
     output int nosync
   );
+  import "DPI-C" function void pcr_pream_model_cut(input chandle handle);
 
   logic clk_i;
   logic rst_ni;
@@ -61,6 +63,7 @@ module tb_pcr_pream_bench #(
   polar_beat_t polar_i;
   phase_beat_t dphi_i;
   sideband_t sb_i;
+  logic cut_i;
   burst_sb_t event_o;
 
   pcr_pream #(
@@ -72,6 +75,7 @@ module tb_pcr_pream_bench #(
       .polar_i(polar_i),
       .dphi_i (dphi_i),
       .sb_i   (sb_i),
+      .cut_i  (cut_i),
       .event_o(event_o)
   );
 
@@ -117,6 +121,8 @@ module tb_pcr_pream_bench #(
   int burst_marks[$];
   int burst_open_lanes[$];
   settings_t burst_settings[$];
+  int close_marks[$];
+  int cut_marks[$];
   int beats_built;
 
   function automatic void start_carrier(real offset_rs, real sweep_rs_per_beat);
@@ -213,6 +219,20 @@ module tb_pcr_pream_bench #(
     burst_settings.push_back(settings);
   endfunction
 
+  // the next symbol closes the gate
+  function automatic void mark_close();
+    int position;
+    position = beats_built * LANES + symbol_dphi[0].size();
+    if (close_marks.size() > 0 && close_marks[$] / LANES >= position / LANES)
+      $fatal(1, "two gate closes in beat %0d", position / LANES);
+    close_marks.push_back(position);
+  endfunction
+
+  // the run ends with the beat that holds the next symbol
+  function automatic void mark_cut();
+    cut_marks.push_back(beats_built + symbol_dphi[0].size() / LANES);
+  endfunction
+
   // guard up to lane, so the next symbol falls on that lane
   function automatic void pad_to_lane(int lane, int kind);
     while (symbol_dphi[0].size() % LANES != lane) push_symbol(kind, 0);
@@ -222,6 +242,7 @@ module tb_pcr_pream_bench #(
   polar_beat_t stimulus_polar[$];
   phase_beat_t stimulus_dphi[$];
   sideband_t stimulus_sb[$];
+  bit stimulus_cut[$];
   settings_t settings_now;
 
   function automatic sideband_t random_sideband();
@@ -256,6 +277,7 @@ module tb_pcr_pream_bench #(
       sb.burst.nosync = 1'b0;
       sb.burst.w = '0;
       sb.burst.out_of_range = 1'b0;
+      sb.burst.gate_close = 1'b0;
       sb.first = 1'b0;
       if (burst_marks.size() > 0 && burst_marks[0] == beats_built) begin
         void'(burst_marks.pop_front());
@@ -263,10 +285,18 @@ module tb_pcr_pream_bench #(
         sb.first = 1'b1;
         sb.burst.open_lane = 6'(burst_open_lanes.pop_front());
       end
+      // the gate never opens and closes in one beat
+      if (close_marks.size() > 0 && close_marks[0] / LANES == beats_built) begin
+        if (sb.first) $fatal(1, "a gate close in the burst-start beat %0d", beats_built);
+        sb.burst.gate_close = 1'b1;
+        sb.burst.gate_close_lane = 6'(close_marks.pop_front() % LANES);
+      end
       sb.settings = settings_now;
       stimulus_polar.push_back(polar);
       stimulus_dphi.push_back(dphi);
       stimulus_sb.push_back(sb);
+      stimulus_cut.push_back(cut_marks.size() > 0 && cut_marks[0] == beats_built);
+      if (stimulus_cut[$]) void'(cut_marks.pop_front());
       beats_built++;
     end
   endfunction
@@ -275,7 +305,7 @@ module tb_pcr_pream_bench #(
   int bubble_percent;
   int long_gap_percent;
 
-  task automatic drive_idle();
+  task automatic drive_idle(bit cut = 1'b0);
     polar_beat_t polar;
     phase_beat_t dphi;
     logic [31:0] junk;
@@ -287,10 +317,18 @@ module tb_pcr_pream_bench #(
       end
     end
     valid_i <= 1'b0;
+    cut_i <= cut;
     polar_i <= polar;
     dphi_i <= dphi;
     sb_i <= random_sideband();
     @(posedge clk_i);
+  endtask
+
+  // The cut takes the slot after the last beat of a run. The unit delays it by the converters'
+  // latency, so the next run waits at least that long, as the drain does.
+  task automatic drive_cut();
+    drive_idle(1'b1);
+    repeat (LAT_CORDIC + random_range(0, PREAM_LAT)) drive_idle();
   endtask
 
   // valid_i stays high after the last beat, since Verilator commits two nonblocking
@@ -307,6 +345,7 @@ module tb_pcr_pream_bench #(
       dphi_i <= stimulus_dphi.pop_front();
       sb_i <= stimulus_sb.pop_front();
       @(posedge clk_i);
+      if (stimulus_cut.pop_front()) drive_cut();
     end
   endtask
 
@@ -368,8 +407,10 @@ module tb_pcr_pream_bench #(
           sat[pol*LANES+lane] = int'(polar_i[pol][lane].sat);
         end
       end
-      pcr_pream_model_beat(model, dphi, zero, sat, sb_i.first ? int'(sb_i.burst.open_lane) : 0,
-                           seed, w_seed, r_seed, sync, sync_lane, nosync);
+      pcr_pream_model_beat_close(model, dphi, zero, sat,
+                                 sb_i.first ? int'(sb_i.burst.open_lane) : 0,
+                                 sb_i.burst.gate_close ? int'(sb_i.burst.gate_close_lane) : -1,
+                                 seed, w_seed, r_seed, sync, sync_lane, nosync);
       entry.event_value.seed = seed[0];
       entry.event_value.w_seed = W_W'(w_seed);
       entry.event_value.r_seed = FREQ_W'(r_seed);
@@ -412,8 +453,9 @@ module tb_pcr_pream_bench #(
         $display("TEST %s FAILED (watchdog at cycle %0d)", test_name, cycle);
         $fatal(1, "watchdog");
       end
-      if ($isunknown(valid_i)) report_error("valid_i unknown");
+      if ($isunknown({valid_i, cut_i})) report_error("valid_i or cut_i unknown");
       if (valid_i === 1'b1) model_beat();
+      if (cut_i === 1'b1 && armed) pcr_pream_model_cut(model);
       if ($isunknown(event_o)) begin
         report_error("event_o has unknown bits");
       end else if (expected.size() > 0 && expected[0].due == cycle) begin
@@ -478,6 +520,8 @@ module tb_pcr_pream_bench #(
     burst_marks.delete();
     burst_open_lanes.delete();
     burst_settings.delete();
+    close_marks.delete();
+    cut_marks.delete();
     settings_now = burst_setup(0, 0, 0, 0);
     for (int pol = 0; pol < NUM_POL; pol++) begin
       symbol_dphi[pol].delete();
@@ -801,6 +845,99 @@ module tb_pcr_pream_bench #(
     end_test();
   endtask
 
+  // one burst from its opening symbol on lane start_lane, with the gate closing at burst symbol
+  // close_at and the run ending after the beat of burst symbol cut_after (-1 for neither)
+  task automatic add_ended_burst(int start_lane, bit with_sync, int payload, int close_at,
+                                 int cut_after, settings_t settings);
+    pad_to_lane(start_lane, KIND_NOISE);
+    mark_burst(settings);
+    for (int index = 0; index < 256 + payload + 192; index++) begin
+      if (index == close_at) mark_close();
+      if (index == cut_after) mark_cut();
+      if (index < 192) push_symbol(KIND_PART_A, index);
+      else if (index < 256) push_symbol(with_sync ? KIND_PART_B : KIND_DATA, index - 192);
+      else if (index < 256 + payload) push_symbol(KIND_DATA, 0);
+      else push_symbol(KIND_NOISE, 0);
+    end
+  endtask
+
+  // Without noise and with PREAMBLE_TH = 100, part A is detected on burst symbol 51, e is 128,
+  // and with SYNC_TH = 128 the sync falls on 255. The gate closes before the detection, before,
+  // on and after e, and before, on and after the sync, and the preamble continues after the
+  // close. The gate closes LANES symbols after it opens at the earliest. With SYNC_TH = 0 the
+  // sync falls on 116, and a close on 120 ends the search only when both lie in one beat.
+  task automatic run_gate_close();
+    int closes[10] = '{LANES + 2, 70, 101, 127, 128, 200, 254, 255, 300, 600};
+    if (!wanted("pream_gate_close")) return;
+    begin_test("pream_gate_close", 13);
+    push_run(KIND_NOISE, LANES);
+    foreach (closes[index]) begin
+      start_carrier(0.25 - 0.05 * index, 0.0);
+      add_ended_burst(random_range(0, LANES - 1), closes[index] != 600, 300, closes[index], -1,
+                      burst_setup(100, 128, 400, random_percent(50)));
+    end
+    start_carrier(0.2, 0.0);
+    add_ended_burst((2 * LANES - 117 % LANES) % LANES, 1, 100, 120, -1, burst_setup(100, 0, 400, 0));
+    start_carrier(-0.2, 0.0);
+    add_ended_burst((LANES - 116 % LANES) % LANES, 1, 100, 120, -1, burst_setup(100, 0, 400, 1));
+    start_carrier(0.1, 0.0);
+    add_ended_burst(random_range(0, LANES - 1), 1, 100, -1, -1, burst_setup(100, 128, 400, 1));
+    bubble_percent = 10;
+    drive_stimulus();
+    drain();
+    require(seeds_seen == 8 && syncs_seen == 5 && nosyncs_seen == 1, $sformatf(
+            "%0d seeds, %0d syncs and %0d no-syncs, expected 8, 5 and 1", seeds_seen, syncs_seen,
+            nosyncs_seen));
+    end_test();
+  endtask
+
+  // A disable ends the run after the beat that holds burst symbol 30, 80, 140, 200 or 270, and
+  // the rest of the burst arrives in the next run without a burst start. Only a seed or sync up to
+  // the last beat of the run is given, and a normal burst follows.
+  task automatic run_cut();
+    int cuts[5] = '{30, 80, 140, 200, 270};
+    if (!wanted("pream_cut")) return;
+    begin_test("pream_cut", 14);
+    push_run(KIND_NOISE, LANES);
+    foreach (cuts[index]) begin
+      start_carrier(-0.25 + 0.1 * index, 0.0);
+      add_ended_burst(random_range(0, LANES - 1), 1, 300, -1, cuts[index], burst_setup(
+                      100, 128, 400, random_percent(50)));
+    end
+    start_carrier(0.17, 0.0);
+    add_ended_burst(random_range(0, LANES - 1), 1, 100, -1, -1, burst_setup(100, 128, 400, 0));
+    bubble_percent = 10;
+    drive_stimulus();
+    drain();
+    require(seeds_seen == 4 && syncs_seen == 2 && nosyncs_seen == 0, $sformatf(
+            "%0d seeds, %0d syncs and %0d no-syncs, expected 4, 2 and 0", seeds_seen, syncs_seen,
+            nosyncs_seen));
+    end_test();
+  endtask
+
+  // random closes and cuts over random bursts, thresholds and timeouts
+  task automatic run_end_random();
+    if (!wanted("pream_end_random")) return;
+    begin_test("pream_end_random", 15);
+    for (int burst = 0; burst < 12; burst++) begin
+      int close_at;
+      int cut_after;
+      close_at  = random_percent(60) ? random_range(LANES, 700) : -1;
+      cut_after = random_percent(30) ? random_range(0, 700) : -1;
+      start_carrier(real'(random_range(-250, 250)) / 1000.0, real'(random_range(-5, 5)) / 10000.0);
+      phase_noise  = random_range(0, 40);
+      zero_percent = random_range(0, 3);
+      add_ended_burst(random_range(0, LANES - 1), random_percent(80), random_range(0, 400),
+                      close_at, cut_after, burst_setup(
+                      random_range(60, 128), random_range(0, 128), random_range(0, 500),
+                      random_percent(50)));
+    end
+    bubble_percent   = 20;
+    long_gap_percent = 3;
+    drive_stimulus();
+    end_test();
+  endtask
+
   // random thresholds, timeouts, offsets, noise and bubbles
   task automatic run_random();
     if (!wanted("pream_random")) return;
@@ -823,6 +960,7 @@ module tb_pcr_pream_bench #(
   initial begin
     rst_ni = 1'b0;
     valid_i = 1'b0;
+    cut_i = 1'b0;
     done_o = 1'b0;
     matched_o = 0;
     passed_o = 0;
@@ -849,6 +987,9 @@ module tb_pcr_pream_bench #(
     run_reset();
     run_clipped();
     run_seed_cancel();
+    run_gate_close();
+    run_cut();
+    run_end_random();
     run_random();
     matched_o = matched_tests;
     passed_o  = passed_tests;
