@@ -34,7 +34,11 @@ Ports
    * - ``sb_i``
      - in
      - ``sideband_t``
-     - uses ``first``, ``burst.open_lane`` of the burst-start beat and the settings ``preamble_th``, ``sync_th``, ``sync_timeout`` and ``rate_seed``
+     - uses ``first``, ``burst.open_lane`` of the burst-start beat, ``burst.gate_close`` and ``burst.gate_close_lane`` of the closing beat, and the settings ``preamble_th``, ``sync_th``, ``sync_timeout`` and ``rate_seed``
+   * - ``cut_i``
+     - in
+     - ``logic``
+     - the ingress's ``cut_o``, set in the slot after the last beat of a run that a disable ends, ``LAT_CORDIC`` clocks before that slot reaches this unit
    * - ``event_o``
      - out
      - ``burst_sb_t``
@@ -55,14 +59,14 @@ Pipeline
      - kept and clean symbols, pairs and pairs of pairs, the class of each, ``dphi(k) - dphi(k-1)`` per symbol (10 bits) and the test ``|change| < 128``, agreements of both polarizations per lane (a lone polarization counted twice) and per group of three lanes
      - lane and group counts, usable pairs
    * - 2
-     - agreements of lanes 0 .. j for every lane j from the group and lane counts, compressed to two words, tail count less ``PREAMBLE_TH`` for every lane (10 bit)
+     - agreements of lanes 0 .. j for every lane j from the group and lane counts, compressed to two words, tail count less ``PREAMBLE_TH`` for every lane (10 bit), or less 511 for a lane after a gate close
      - count words, tail count less threshold
    * - 3
      - sign of count plus tail count less ``PREAMBLE_TH`` for every lane (one carry-save level, one 10 bit adder), first lane at the threshold, tail counts of the next beat from the final counts
      - detection, one-hot lane of ``kd``, tail counts
    * - 4
-     - lanes of ``kd`` and of the fit anchor ``g + 32`` and the base phase of each (one-hot select), position of every lane from ``kd``, steps ``t`` about both bases (10 bit differences, one 11 bit adder), window of the mean, beat count of the fit, seed beat and its no-sync limit (one 19 bit compare)
-     - steps of the mean and of the fit, fit controls
+     - lanes of ``kd`` and of the fit anchor ``g + 32`` and the base phase of each (one-hot select), position of every lane from ``kd``, steps ``t`` about both bases (10 bit differences, one 11 bit adder), window of the mean, beat count of the fit, seed beat and the lane of ``e`` (one 6 bit compare)
+     - steps of the mean and of the fit, fit controls, lane of ``e``
    * - 5
      - tree of ``LANES + 1`` operands for the mean, compressed to six words, and the rotator of the fit steps into a virtual beat (six levels of 2:1 multiplexers)
      - mean words, virtual beat
@@ -70,16 +74,16 @@ Pipeline
      - accumulator of the mean (carry-save levels), step estimate less 128 (carry-save levels beside the accumulator, one 17 bit adder), first levels of the ``Nw`` and ``Nr`` trees
      - mean sum in carry-save form, step estimate, 18 words of each fit tree
    * - 7
-     - ``w_sync`` from the mean sum (one 17 bit adder), and the quadrant step of every symbol from an 8 bit compare and a 2 bit difference, correlation popcount of 128 bits at every end lane down to six words, searched lanes from the timeout, rest of the fit trees with the sums of the earlier virtual beats
+     - ``w_sync`` from the mean sum (one 17 bit adder), and the quadrant step of every symbol from an 8 bit compare and a 2 bit difference, correlation popcount of 128 bits at every end lane down to six words, searched lanes from the timeout and the gate close, rest of the fit trees with the sums of the earlier virtual beats
      - ``w_sync``, statistics as six words, searched lanes, fit sums in carry-save form
    * - 8
-     - sign of the statistic less ``SYNC_TH`` (carry-save levels, one 10 bit adder), first searched lane at the threshold, timeout, scale of both fit sums (carry-save levels), carries out of the bits below both seeds (one 27 bit and one 13 bit adder)
-     - sync and no-sync events, scaled sums in carry-save form
+     - sign of the statistic less ``SYNC_TH`` (carry-save levels, one 10 bit adder), first searched lane at the threshold, timeout, end of the search, scale of both fit sums (carry-save levels), carries out of the bits below both seeds (one 27 bit and one 13 bit adder)
+     - sync and no-sync events, end of the search and its lane, scaled sums in carry-save form
    * - 9
-     - final adders of ``w_seed`` (24 bits) and ``r_seed`` (28 bits), each with the carry from below
-     - fit seeds, events of stage 8
+     - final adders of ``w_seed`` (24 bits) and ``r_seed`` (28 bits), each with the carry from below, end lane against the lane of ``e`` (one 6 bit compare)
+     - fit seeds, events of stage 8, end before ``e``
    * - 10
-     - choice between the fit and ``w_sync`` by ``rate_seed``, cancel of the seed by a no-sync before it
+     - choice between the fit and ``w_sync`` by ``rate_seed``, cancel of the seed by an end of the search before ``e``
      - ``event_o``
 
 No stage holds a wide tree behind a carry chain longer than a byte, and every tree that cannot finish in one clock stops at a few words, which the next stage adds with the operands it has to add anyway. Stage 7 replaces the 10 bit subtraction ahead of the correlation tree by a compare of the low bytes, whose borrow enters a 2 bit difference of the top bits.
@@ -95,7 +99,7 @@ Detection
 
 Stage 1 forms the classes of the preamble rules from the zero and saturation flags and ``open_lane`` of the burst-start beat. Four flags per polarization carry them across the beat boundary (kept and clean for the last symbol and for the last pair), and a burst-start beat ignores them, so its lane 0 has no usable pair.
 
-A search flag in stage 3 is set by ``sb.first`` and cleared by the detection, so only the first symbol of a burst at the threshold counts, and nothing is detected after reset until the first burst-start beat.
+A search flag in stage 3 is set by ``sb.first`` and cleared by the detection, so only the first symbol of a burst at the threshold counts, and nothing is detected after reset until the first burst-start beat. A gate close and a cut also clear it (see End of the search).
 
 Mean step
 ---------
@@ -121,7 +125,7 @@ The fit sums are set to zero when a burst-start beat passes stage 7, and no turn
 Seed event
 ----------
 
-The seed falls on ``e = max(kd + 64, g + 128)``, so stage 4 marks the first beat of the burst in which the mean window and the fit window have both ended, after a detection. The scaled fit sums do not change after the last turn beat, so a seed beat after it reads the same result. When ``e = g + 128``, stage 4 also compares ``kd + 64 + SYNC_TIMEOUT`` with ``e`` and marks the seed as late when the timeout symbol lies before ``e``. Stage 10 drops a late seed when a no-sync event has come in the burst up to and including the seed beat. A no-sync can only fall on ``kd + 64 + SYNC_TIMEOUT``, so this is exactly the rule that a no-sync before ``e`` cancels the seed, and a no-sync on ``e`` gives both events. With ``rate_seed`` set the event carries the fit seeds, and otherwise ``w_sync`` and a zero ``r_seed``.
+The seed falls on ``e = max(kd + 64, g + 128)``, so stage 4 marks the first beat of the burst in which the mean window and the fit window have both ended, after a detection. The scaled fit sums do not change after the last turn beat, so a seed beat after it reads the same result. Stage 4 also gives the lane of ``e`` in the seed beat, the lane of ``kd + 64`` or of ``g + 128``, whichever window ends last, or the later lane when both end in that beat. With ``rate_seed`` set the event carries the fit seeds, and otherwise ``w_sync`` and a zero ``r_seed``. A seed is dropped in stage 10 when the search of its burst has ended before ``e`` (see End of the search).
 
 Sync search
 -----------
@@ -131,6 +135,39 @@ Stage 7 forms ``o(k)`` as the top two bits of ``dphi(k)`` less the step estimate
 A lane is searched when its position lies in ``kd + 65 .. kd + 64 + SYNC_TIMEOUT``. Stage 7 forms ``64 + SYNC_TIMEOUT`` less the position of lane 0 once per beat, and each lane compares it with its own index. Stage 8 sets ``sync`` at the first searched lane whose statistic reaches ``SYNC_TH`` and ``nosync`` on the beat whose lane holds ``kd + 64 + SYNC_TIMEOUT`` when no lane found the sync word. A done flag, cleared by ``sb.first``, blocks every event after a sync or no-sync until the next burst.
 
 With ``SYNC_TIMEOUT`` = 0 no symbol is searched and the no-sync event falls on ``kd + 64``.
+
+End of the search
+-----------------
+
+The search of a burst ends without sync on the no-sync symbol, on the gate-closing symbol of a closing beat when no earlier beat of the burst carried the sync, and on the last symbol of a run that a disable ends. The close and its lane travel with the beat through every stage. The cut enters as a slot without a beat, ``LAT_CORDIC`` clocks after ``cut_i``, which is the slot after the last beat of the run, and it is passed down with the stages of the detector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - gate close in the beat
+     - cut
+   * - 2, 3
+     - lanes after the close take a threshold of 511, which no count reaches, and the search flag is cleared after the beat
+     - the search flag is cleared
+   * - 4
+     - none
+     - the detection and the pending seed are cleared
+   * - 7
+     - lanes after the close are neither searched nor taken as the timeout symbol
+     - none
+   * - 8
+     - the end of the search is set on the close lane, or on the no-sync lane when the timeout comes first, unless a beat before found the sync
+     - none
+   * - 9, 10
+     - a seed is dropped after an end in an earlier beat of the burst, and after an end on a lane before ``e`` in its own beat
+     - none
+
+The threshold of 511 replaces a mask of the hits, which would lie on the path of the priority select in stage 3. It is chosen while the beat is in stage 2, beside the much later tails. The searched lanes of stage 7 take the close in the same way, so stage 8 needs no mask either. A sync on a lane up to the close of the closing beat is still given. The closing beat does not count it, so the close ends the search and cancels a seed whose ``e`` lies after the close.
+
+The done flag of stage 8 is set by the end, so nothing of the burst is searched for after it. A seed that is still pending reaches stage 10, where a flag that records the end drops it, because stage 4 cannot know whether an earlier beat found the sync. Stage 9 compares the end lane with the lane of ``e``, so an end on ``e`` itself keeps the seed. The flag and the done flag are cleared by the next burst-start beat, and only that beat arms the search again.
+
+A cut needs no cancel. The slot follows the last beat of the run through the pipeline and clears the search and the detection behind it, so the events of the last beat stand, a seed or sync due later is never formed, and no beat of the next run finds state of the cut burst. The drain of ``LATENCY_BURST`` + 2 clocks keeps the first beat of the next run behind the slot.
 
 Delay line
 ----------
@@ -152,12 +189,24 @@ Checks
    * - ``event_fields_a``
      - ``pcr_pream``
      - the fields that other units own are zero
-   * - ``found_once_a``
+   * - ``found_once_a``, ``close_ends_a``
      - ``pcr_pream_detect``
-     - the search ends with the detection
+     - the search ends with the detection and with a gate close
+   * - ``close_lane_a``, ``sync_before_close_a``
+     - ``pcr_pream_detect``, ``pcr_pream_sync``
+     - a detection or sync of the closing beat lies on a lane up to the close
+   * - ``cut_between_beats_a``, ``cut_clears_a``
+     - ``pcr_pream_detect``, ``pcr_pream_seed``
+     - the cut comes in a slot without a beat and clears the detection and the pending seed
+   * - ``stop_once_a``, ``stop_on_beat_a``
+     - ``pcr_pream_sync``, ``pcr_pream``
+     - the end of the search sets the done flag and is carried by a valid beat
+   * - ``window_after_found_a``
+     - ``pcr_pream_seed``
+     - the mean window never ends on the detection beat, so its end lane needs no detection lane
    * - ``search_hold_a``, ``window_hold_a``, ``state_hold_a``, ``sums_hold_a``
      - all submodules
-     - state changes only on valid beats of its stage
+     - state changes only on valid beats of its stage and on the cut
    * - ``part_range_a``, ``anchor_range_a``, ``rotate_range_a``
      - ``pcr_pream_seed``, ``pcr_pream_fit``
      - the virtual beat, the anchor lane and the rotation stay in range
