@@ -1721,7 +1721,7 @@ package pcr_tb_burst_pkg;
       // Beats 2 to 8 hold burst symbols only, whose error the tracker measures as zero. The
       // stream pauses after beats 3, 5 and 8 so that W_EST shows exactly that beat.
       foreach (pauses[index]) begin
-        env.send_until(start + longint'((pauses[index] + 1) * TB_LANES));
+        env.send_until(start + longint'(TB_LANES) * (longint'(pauses[index]) + 1));
         env.stream.idle();
         env.clocks(W_EST_LAG + 2);
         env.expect_w_est(0.0, $sformatf("burst beat %0d in the next run", pauses[index]));
