@@ -536,3 +536,38 @@ The tracker's specification (algorithm chapter, sections Frequency tracker, Ramp
      - A saturated symbol enters no tracker pair, envelope sample, tap, base or anchor, and serves only as the quadrant predecessor through its pass-3 decision. A clipped outer symbol decided middle there places ``a`` 76 LSB from the diagonal, which leaves 52 LSB (18°) before the branch of ``ref`` changes, about four standard deviations of an outer symbol's phase at SNR_ref.
      - none
      - ``saturation_exact``, ``overdriven_pol``, ``burst_clipped_pol``, ``msdd_saturated``
+
+Third review of the landed design
+---------------------------------
+
+A third read of the burst build, with directed runs of the model and the RTL, found the cases below. Each fix in the design came with a test that failed on the design before it. The minimum-guard row of the previous table had been worked with a ``GATE_HOLD`` of 47 only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T-1
+     - With ``GATE_HOLD`` 100, a burst that follows the previous one after the minimum guard of 192 symbols was neither delivered, reported nor counted. After its close the gate waited for another ``GATE_HOLD`` + 1 quiet symbols before it was armed, and the next burst's energy kept restarting that wait.
+     - serious
+     - A close arms the gate from the beat after the closing beat, and the wait for quiet is kept only after reset and enable. ``GATE_HOLD`` is bounded to LANES - 1 .. 160, so that the close after a burst falls inside the minimum guard (burst chapter, Burst gate).
+     - ``burst_hold_back_to_back``, model self-test (gate events, back-to-back bursts at 48 and 4 lanes), ``isolation_gate``
+   * - T-2
+     - The preamble unit learned of the end of a burst only from its own timeout. A gate close before ``e`` left the seed in place, so the no-sync report carried the out-of-range flag and ``W_EST`` showed the seed of a burst that had ended. After a disable the unit's detection, sync search and seed ran on into the next run, where the tracker took the seed and once opened a payload window on the rest of the cut burst.
+     - serious
+     - The search ends without sync at the timeout, at a gate close when no earlier beat found the sync, and at the cut of a run. From there the unit detects, syncs and seeds nothing for that burst, and a seed whose ``e`` lies after the end is cancelled (burst chapter, End of the search).
+     - ``burst_close_seed_edge``, ``burst_close_tracker``, ``burst_disable_search``, the preamble unit tests of the close and the cut, model self-test, ``isolation_pream``, ``isolation_seed``, ``isolation_seed_event``
+   * - T-3
+     - The layout pass check judged setup slack at the slow corner and hold slack at the fast corner only, so a layout with negative hold slack at the slow corner or negative setup slack at the fast corner passed.
+     - minor
+     - Both checks are judged at every corner (``syn/README.rst``, Layout).
+     - ``make pnr``, and a run of the check on edited copies of a report folder that is not kept
+   * - T-4
+     - The two burst targets were reported as met with opposite settings of ``CTRL.RATE_SEED``. At its reset value every burst swept at 80 GHz/µs loses the carrier, and with the bit set static bursts miss the acquisition limit. The chirp figures rested on 8 and 16 sweeps.
+     - serious
+     - Not fixed. The burst targets are measured at the reset value and the chirp targets on 128 sweeps and 768 bursts per modulation, and both chirp misses are listed in the README. A rule that takes the rate seed only above a threshold was measured and rejected (performance chapter, Rate seed).
+     - ``chirp``, ``burst_chirp``, ``acquisition``
