@@ -560,7 +560,7 @@ A third read of the burst build, with directed runs of the model and the RTL, fo
      - The preamble unit learned of the end of a burst only from its own timeout. A gate close before ``e`` left the seed in place, so the no-sync report carried the out-of-range flag and ``W_EST`` showed the seed of a burst that had ended. After a disable the unit's detection, sync search and seed ran on into the next run, where the tracker took the seed and once opened a payload window on the rest of the cut burst.
      - serious
      - The search ends without sync at the timeout, at a gate close when no earlier beat found the sync, and at the cut of a run. From there the unit detects, syncs and seeds nothing for that burst, and a seed whose ``e`` lies after the end is cancelled (burst chapter, End of the search).
-     - ``burst_close_seed_edge``, ``burst_close_tracker``, ``burst_disable_search``, the preamble unit tests of the close and the cut, model self-test, ``isolation_pream``, ``isolation_seed``, ``isolation_seed_event``
+     - ``burst_close_seed_edge``, ``burst_close_tracker``, ``burst_disable_search``, ``pream_gate_close``, ``pream_cut``, ``pream_end_random``, model self-test, ``isolation_pream``, ``isolation_seed``, ``isolation_seed_event``
    * - T-3
      - The layout pass check judged setup slack at the slow corner and hold slack at the fast corner only, so a layout with negative hold slack at the slow corner or negative setup slack at the fast corner passed.
      - minor
