@@ -8,7 +8,7 @@ set port_delay_max [expr {0.2 * $clock_period}]
 set port_delay_min 0
 
 # the reset release is timed as at the top level
-set inputs [get_ports {rst_ni valid_i polar_i* dphi_i* sb_i*}]
+set inputs [get_ports {rst_ni valid_i polar_i* dphi_i* sb_i* cut_i}]
 set_input_delay -clock clk -max $port_delay_max $inputs
 set_input_delay -clock clk -min $port_delay_min $inputs
 
