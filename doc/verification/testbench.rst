@@ -479,7 +479,7 @@ Tests
      - 4800 symbols delivered per burst, ``REPORT_FLAGS`` 9 (valid and tracker out of range) with the lock of the first burst, a normal report for the second. Decoding is compared with the model only, for both bursts.
    * - ``burst_hold_back_to_back``
      - 66
-     - ``GATE_HOLD`` 100, ``PAYLOAD_LEN`` 300, 16-QAM at L = 8 and the other registers at reset, one beat per clock: 400 guard symbols, noise-free bursts at +0.2 Rs and -0.2 Rs separated by the minimum guard of 192 symbols, 600 guard symbols, then a disable. The first burst closes the gate about 130 symbols into the guard.
+     - ``GATE_HOLD`` 100, ``PAYLOAD_LEN`` 300 and ``SYNC_TIMEOUT`` 400, 16-QAM at L = 8 without the rate seed, ``INIT_OFFSET``, ``IRQ_EN`` and the gains at reset, one beat per clock: 400 guard symbols, noise-free bursts at +0.2 Rs and -0.2 Rs separated by the minimum guard of 192 symbols, 600 guard symbols, then a disable. The first burst closes the gate about 130 symbols into the guard.
      - both bursts decoded exactly and reported with their lock and offset, ``BURST_COUNT`` 2, ``NOSYNC_COUNT`` 0, 8 reads during traffic
    * - ``burst_close_seed_edge``
      - 67
@@ -492,7 +492,7 @@ Tests
    * - ``burst_disable_search``
      - 69
      - the burst of ``burst_close_seed_edge`` with ``GATE_CLOSE`` 400 and ``GATE_HOLD`` 47, a disable after burst beat 1, which holds the detection, while the stream waits, the enable set again after the drain, then burst beats 2 to 8 with a pause after beats 3, 5 and 8, the rest of the burst, and a normal burst at -0.1 Rs after 600 guard symbols
-     - ``W_EST`` within 2^14 of 0 at each pause, nothing delivered and a no-sync report (0x03, lock 0, ``REPORT_OFFSET`` within 2^14 of 0) for the cut burst, the next burst exact with its report, ``BURST_COUNT`` 2, ``NOSYNC_COUNT`` 1
+     - ``W_EST`` within 2^14 of 0 at each pause, nothing delivered and a no-sync report (0x03, lock 0, ``REPORT_OFFSET`` within 2^14 of 0) for the cut burst, the next burst exact with its report, ``BURST_COUNT`` 2, ``NOSYNC_COUNT`` 1, 12 reads during traffic
 
 A test fails when a check fails, when fewer output beats or nibbles were compared than it requires, or when expected beats are still owed after ``LATENCY_BURST`` + 64 clocks.
 
