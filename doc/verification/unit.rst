@@ -178,9 +178,9 @@ Every test was run on both simulators at ``LANES`` = 48 and 4 with seed 1, and f
 Preamble unit
 -------------
 
-The preamble unit (``pcr_pream``) has the testbench ``tb_pcr_pream`` in ``dv/unit``, built like the two above. It drives converter beats of both polarizations and compares ``event_o`` at every rising edge. The event of a valid beat is due exactly ``PREAM_LAT`` edges after the beat enters, with the value of ``pcr_pream_model_beat``, and ``event_o`` must be zero at every other edge. The whole ``burst_sb_t`` is compared, so a field that the unit does not own must stay zero. The model is cleared with the beat's ``preamble_th``, ``sync_th``, ``sync_timeout`` and ``rate_seed`` when ``sb.first`` is set, and it takes the opening lane of that beat. After reset and before the first burst-start beat no event is expected.
+The preamble unit (``pcr_pream``) has the testbench ``tb_pcr_pream`` in ``dv/unit``, built like the two above. It drives converter beats of both polarizations and compares ``event_o`` at every rising edge. The event of a valid beat is due exactly ``PREAM_LAT`` edges after the beat enters, with the value of ``pcr_pream_model_beat_close``, and ``event_o`` must be zero at every other edge. The whole ``burst_sb_t`` is compared, so a field that the unit does not own must stay zero. The model is cleared with the beat's ``preamble_th``, ``sync_th``, ``sync_timeout`` and ``rate_seed`` when ``sb.first`` is set, and it takes the opening lane of that beat. It also takes the close lane of a beat with ``gate_close`` set, and a clock with ``cut_i`` set after a burst start calls ``pcr_pream_model_cut``. After reset and before the first burst-start beat no event is expected.
 
-The stimulus is a symbol stream built from the burst format: guard of random phases, part A, part B with the sync word, and 16-QAM data with sub-point offsets of 0 and ±76 LSB. A carrier of 32 bits per polarization with a shared offset and sweep, uniform phase noise, random zero-magnitude symbols and, per polarization, random saturated symbols with a phase error of their own are added, and ``dphi`` and the zero and saturation flags are formed as the converter forms them. The opening symbol can lie anywhere in the burst-start beat, with guard ahead of it, and ``open_lane`` of the burst-start beat gives its lane. Other beats carry a random ``open_lane``, which the unit must ignore. Valid beats carry random envelopes and random ingress fields (``gate_close``, ``gate_close_lane``, ``sat_count``), which the unit must ignore, and the settings of their burst. Bubbles carry random data and a random sideband.
+The stimulus is a symbol stream built from the burst format: guard of random phases, part A, part B with the sync word, and 16-QAM data with sub-point offsets of 0 and ±76 LSB. A carrier of 32 bits per polarization with a shared offset and sweep, uniform phase noise, random zero-magnitude symbols and, per polarization, random saturated symbols with a phase error of their own are added, and ``dphi`` and the zero and saturation flags are formed as the converter forms them. The opening symbol can lie anywhere in the burst-start beat, with guard ahead of it, and ``open_lane`` of the burst-start beat gives its lane. Other beats carry a random ``open_lane``, which the unit must ignore. Valid beats carry random envelopes and random ingress fields (``gate_close_lane`` and ``sat_count``), which the unit must ignore, and the settings of their burst. ``gate_close`` is set only on the beat that holds a gate close of the test, with the lane of the closing symbol, and never on a burst-start beat. A test ends a run by setting ``cut_i`` in the clock after the last beat of the run and then waits ``LAT_CORDIC`` to ``LAT_CORDIC`` + ``PREAM_LAT`` clocks, as the drain would, before the next beat. Bubbles carry random data and a random sideband.
 
 Besides the comparison with the model, some tests require the events that their stimulus must produce, for example a seed and a sync for every clean burst, or the sync on a given lane.
 
@@ -211,9 +211,19 @@ Besides the comparison with the model, some tests require the events that their 
      - four bursts with polarization 0 saturated on 40 % and on every symbol with a phase error of up to ±100 LSB, both polarizations saturated without phase error, and both saturated on 30 % with noise and chirp, each must seed and sync
    * - ``pream_seed_cancel``
      - no sync word, part A detected at ``g`` + 51 and ``SYNC_TIMEOUT`` of 0, 12, 13, 14 and 40, so the no-sync event falls before, on and after the seed symbol ``g`` + 128, with three seeds and five no-sync events in all
+   * - ``pream_gate_close``
+     - ten noise-free bursts with ``PREAMBLE_TH`` = 100 and ``SYNC_TH`` = 128, so part A is detected on burst symbol 51, ``e`` is 128 and the sync falls on 255. The gate closes on symbol ``LANES`` + 2, 70, 101, 127, 128, 200, 254, 255, 300 and 600, which is before the detection, before, on and after ``e``, before, on and after the sync, and after the no-sync of the last burst, which has no sync word. The preamble goes on after the close. Two bursts with ``SYNC_TH`` = 0 put the sync on 116 and the close on 120 into two beats and into one beat, so that only the second close ends the search. A burst without a close follows. The test requires 8 seeds, 5 syncs and 1 no-sync.
+   * - ``pream_cut``
+     - five bursts whose run ends after the beat that holds burst symbol 30, 80, 140, 200 or 270, with the rest of each burst in the next run without a burst start, then a normal burst, 10 % bubbles. Only the seeds and syncs up to the last beat of a run may come, and the test requires 4 seeds, 2 syncs and no no-sync.
+   * - ``pream_end_random``
+     - twelve bursts with random thresholds, timeouts, rate seed, offsets, chirp, noise and zero symbols, 80 % of them with the sync word, a gate close on a random symbol from ``LANES`` to 700 in 60 % of them and a cut after a random symbol up to 700 in 30 %, with 20 % bubbles and 3 % long gaps
    * - ``pream_random``
      - ten bursts with random thresholds, timeouts, offsets, chirp, noise, zero symbols and bubbles
 
 The testbench holds two benches, one at ``LANES`` = 48 and one at 12 lanes, because the 64-symbol detection window reaches more than two beats back only on a bus narrower than 32 lanes. The runs of the 12-lane bench carry the suffix ``_lanes12`` (``pream_detect_lanes12``).
 
-The tests are listed in ``dv/unit/tests_pream.txt`` and the sources in ``dv/unit/tb_pcr_pream.f``. Against the preamble unit of commits ec2b8e1, a26bab2 and 39bec72 (``PREAM_LAT`` = 8) every test passed on the simulator at ``LANES`` = 48 and 4 with seed 1, with seeds 2 (4 lanes) and 3 (48 lanes), and from a random start state (start-state seed 7), and on Verilator at 48 lanes with seed 1 and from a random start state with seed 5. These runs predate the 12-lane bench (commit fbe7f91) and the two later changes to the detection and seed stages (commits 75b3f64 and 537435a), and were not repeated for them.
+The tests are listed in ``dv/unit/tests_pream.txt`` and the sources in ``dv/unit/tb_pcr_pream.f``.
+
+With the preamble unit that ends its search at a gate close and at a cut, the pream suite passed 30 of 30 runs (the 15 tests on both benches) on the simulator and on Verilator, each from the normal and from a random start state. Against the unit before that change the six runs of ``pream_gate_close``, ``pream_cut`` and ``pream_end_random`` failed.
+
+Earlier, against the preamble unit of commits ec2b8e1, a26bab2 and 39bec72 (``PREAM_LAT`` = 8) every test passed on the simulator at ``LANES`` = 48 and 4 with seed 1, with seeds 2 (4 lanes) and 3 (48 lanes), and from a random start state (start-state seed 7), and on Verilator at 48 lanes with seed 1 and from a random start state with seed 5. These runs predate the 12-lane bench (commit fbe7f91) and the two later changes to the detection and seed stages (commits 75b3f64 and 537435a).
