@@ -25,6 +25,10 @@ The harnesses (``pcr_*_formal.sv``) exist only for the proofs. They drive every 
      - ``isolation_envelope``
    * - a valid beat with a detection marks exactly one earliest lane, and the opening lane lies inside the beat
      - ``isolation_seed``
+   * - a detection comes at most once in a burst, after its burst-start beat and never after a cut, as the detector gives it
+     - ``isolation_seed``
+   * - the cut of a run comes in a slot without a beat, in ``isolation_seed_event`` once it has passed the ``LAT_CORDIC`` clocks of the converters
+     - ``isolation_pream``, ``isolation_seed``, ``isolation_seed_event``
    * - no reset, the second copy takes the inputs of the first from a burst-start beat on, and the cuts still on their way at that beat are the same in both copies
      - ``isolation_egress``
    * - no reset, both copies start from any state and share every input, and the first clock carries a burst-start beat
@@ -100,12 +104,12 @@ Proofs
      - ``pcr_ingress_gate``
      - none
      - k-induction, depth 6, unbounded
-     - the gate's count at an opening
+     - the gate's count at an opening, the armed gate and empty count after a close
    * - ``isolation_pream.sby``
      - ``pcr_pream_detect`` and ``pcr_pream_sync``
      - ``pcr_pream_seed`` left out, the inputs of both units free
      - PDR, unbounded
-     - detection and sync search state on a burst's first beat
+     - detection and sync search state on a burst's first beat, no detection after a gate close or a cut and no sync event after a gate close, detection lane of a closing beat
    * - ``isolation_slice.sby``
      - two copies of ``pcr_slice``
      - none
@@ -135,12 +139,12 @@ Proofs
      - ``pcr_pream_seed`` and ``pcr_pream_fit``, connected as in ``pcr_pream``
      - ``pcr_pream_detect`` left out, the inputs of the seed free
      - PDR, unbounded
-     - seed and fit state on a burst's first beat, the window sum and the fit sums read only from the same burst
+     - seed and fit state on a burst's first beat, the window sum and the fit sums read only from the same burst, detection and pending seed cleared by a cut
    * - ``isolation_seed_event.sby``
      - ``pcr_pream``
-     - none
+     - the stage-7 statistic words of ``pcr_pream_sync`` free
      - PDR, unbounded
-     - the no-sync flag that cancels a late seed
+     - the end flag that drops a seed, no event after the end of the search or after a cut, sync lane of a closing beat
 
 The tracker proofs are split into one task per checked sum and per lane, because the solver proves each adder against its plain sum in seconds to a minute but takes several minutes for all of them at once. Cutting the detector out of the tracker proofs makes them stronger, because its measurements and gains then take any value in every clock. The latency proofs keep the whole top, and logic that drives no assertion is removed before the proof, so the data path does not enter it. In the continuous build the first-beat check adds the path of the ``first`` flag from the ingress to the detectors.
 
@@ -230,8 +234,8 @@ Burst isolation
        - cleared, and restarted again by the first part of the fit
        - ``fit_sums_clear``, ``fit_sums_restart``, ``fit_parts_in_order``, ``fit_seed_complete``
      * - ``pcr_pream``
-       - ``nosync_seen_q``
-       - masked, so only a no-sync of the burst cancels a late seed
+       - ``stopped_q``
+       - masked, so only an end of the search of the same burst drops a seed
        - ``seed_cancel_current``
      * - ``pcr_egress``
        - ``mode_q``, ``base_q``
@@ -395,16 +399,87 @@ Burst isolation
 
   The fit sums are cleared by the first beat and restarted again by the first part of the fit, which drops the old sums from its adder. The clear alone is therefore not needed for the outputs. ``fit_sums_clear`` checks the clear and ``fit_sums_restart`` the restart, and ``fit_parts_in_order`` and ``fit_seed_complete`` require the parts to come in order after a first beat and a seed to follow all of them. The reference for the restart is a second instance of the carry-save adder with zeros in place of the old sums, because the property is about which operands enter. A first form compared the two carry-save words with the plain sum of the tree words (18 words of 51 bits for ``Nw``), and the same form for the window sum. PDR timed out on both while it proved every other property, so both restart checks now use the adder as reference. The rotator history (``last_step_q``) is read only on turn beats, and ``fit_history_current`` requires every turn beat to follow a first beat, so the beat before it in the history is of the same burst.
 
-  The no-sync flag of ``pcr_pream`` (``nosync_seen_q``) reaches the seed event through the cancel of a late seed. ``seed_cancel_current`` requires the cancel to see exactly the no-sync events of the burst up to the beat, which the checker follows with its own flag. ``isolation_seed_event.sby`` proves it on the whole preamble unit at four lanes.
+  The end flag of ``pcr_pream`` (``stopped_q``) reaches the seed event through the drop of a seed after an end of the search. ``seed_cancel_current`` requires the flag to hold exactly the ends of the search in the earlier beats of the burst, which the checker follows with its own flag. ``isolation_seed_event.sby`` proves it on the whole preamble unit at four lanes.
 
   A copy of ``pcr_pream_fit`` whose first beat clears ``nw_carry_q``, ``nr_sum_q`` and ``nr_carry_q`` but not ``nw_sum_q`` fails ``fit_sums_clear`` (PDR, counterexample of 16 clocks). The same copy in the preamble unit testbench (``pream.sim``, 24 tests) fires ``FitSumsClear`` and its formal form, while every test still matches the model, because the first part of the fit restarts the sums. This is a deliberate test bug, applied to a throw-away copy of the RTL and never committed.
 
   A unit that gets its own isolation property follows the same pattern: a checker ``pcr_isolation_<unit>_check`` with both forms of each property, a bind in ``dv/formal/pcr_bind_isolation_<unit>.sv`` listed in ``pcr_checks_burst.f``, and a proof that drives the unit's inputs freely.
 
+End of a burst
+  An open gate that closes is armed again from the next beat. ``close_arms`` requires every close to leave the gate armed with an empty count, and ``reopening_reached`` covers an opening in the beat after a close. ``close_arms`` is proved in ``isolation_gate.sby`` with the lemmas of the count, at the same depth. The gate before commit ff02fc4, which went back to waiting at a close, fails ``close_arms`` and leaves the cover unreached.
+
+  The preamble search of a burst ends at its no-sync, at a gate close when no earlier beat of the burst carried the sync, and at the cut of a run. The properties below require that nothing of an ended search reaches the events. Each has a concurrent form of the same name in mixed case (``detect_end_quiet`` as ``DetectEndQuiet``), which runs in every burst test, and those of the seed and seed-event checkers also run in the preamble unit testbench.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - property
+       - checker
+       - requirement
+     * - ``detect_end_quiet``
+       - ``pcr_isolation_pream_check``
+       - no detection after a gate close or a cut, up to the next burst-start beat
+     * - ``detect_close_order``
+       - ``pcr_isolation_pream_check``
+       - a detection in a closing beat lies on a lane up to the close lane
+     * - ``sync_close_quiet``
+       - ``pcr_isolation_sync_check``
+       - no sync and no no-sync after a gate close, up to the next burst-start beat
+     * - ``seed_cut_clear``
+       - ``pcr_isolation_seed_check``
+       - the first beat after a cut finds the detection and the pending seed (``detected_q``, ``seed_pending_q``) cleared
+     * - ``seed_cancel_current``
+       - ``pcr_isolation_seed_event_check``
+       - the end flag of ``pcr_pream`` holds exactly the ends of the search in the earlier beats of the burst
+     * - ``end_quiet``
+       - ``pcr_isolation_seed_event_check``
+       - no seed, sync or no-sync in the event of a beat that follows the end of its burst's search
+     * - ``cut_quiet``
+       - ``pcr_isolation_seed_event_check``
+       - no seed, sync or no-sync in the event of a beat that enters after a cut and before the next burst-start beat
+     * - ``close_sync_order``
+       - ``pcr_isolation_seed_event_check``
+       - a sync in a closing beat, with no sync earlier in the burst, lies on a lane up to the close lane
+
+  The detector and the sync search see a close with its beat, so their checkers set an end flag on the closing beat and clear it on the next burst-start beat. The sync search has no cut input, and the cut reaches it only through the detection that the cut clears. ``detect_stage2_clear`` allows for a closing beat, whose lanes after the close take a threshold of 511 in stage 2. The seed-event checker carries the close, its lane and a mark for beats after a cut along its own line of ``PREAM_LAT`` clocks to the event of each beat. Its cover points reach a first beat after an end of the burst before, a beat after an end and a beat after a cut.
+
+  ``isolation_seed_event.sby`` cuts the registered statistic words of stage 7 (``stat_partial7_q`` of ``pcr_pream_sync``) with a ``cutpoint``, so the solver chooses them freely in every clock and the sync decisions follow any statistic. This can only add behaviour, so the properties hold for the unit as it is. The proof does not cover the arithmetic of the statistic, which only the comparison of the sync events with the model in the unit and burst tests checks. The cover task runs with the same cut, so a cover trace may use a statistic that no symbol stream gives. Without the cut, PDR had proved two of the four properties after 50 minutes, because the sync bits of the event bring the correlation trees and the mean sums into the cone.
+
+  ``SeedLaneCurrent`` requires a seed to carry the lane of ``e = max(kd + 64, g + 128)``, the later lane when both windows end in the seed beat. The checker finds it from its own count of beats since the detection, the lane of ``kd`` and the anchor lane of the fit. The property has no formal form and runs only in simulation, in the preamble unit testbench and the burst tests, because the seed proof had not finished after 11 minutes with it. The prover has to relate the checker's count to the 18-bit position of the design. A copy of the seed stage that always gives the anchor lane fires it in ``pream_detect``.
+
+  A copy of ``pcr_pream`` that keeps a seed after an end of the search in an earlier beat fails seven tests of the preamble unit testbench on the simulator, where ``end_quiet`` and ``EndQuiet`` fired 11 times over both benches. PDR had not found that counterexample, which needs a seed 32 beats after the gate opening at four lanes, after 15 minutes. Like the copies above, these are deliberate test bugs, applied to a throw-away copy of the RTL and never committed.
+
 Results
 -------
 
-The last run of ``make -j2 formal`` took the tree of commit 6d4c793 on a machine shared with other jobs, at a load average of about 30 on its 8 cores, so the times are several times those of a free machine (``isolation_ingress.sby`` took 69 s in an earlier run at a lower load). Every proof passed, every cover point was reached and no proof read an undriven wire. The run took 3,592 s of wall time and 1,322 s of CPU time. The times below are from that run. Before it, ``isolation_egress.sby`` with the cuts excluded at a burst start took 26 s. The row of ``isolation_gate.sby`` is from a later run of that proof alone (``make formal-isolation_gate``) on the retimed gate, with its induction lemmas, which took 60 s of wall time and 27 s of CPU time while other jobs loaded the machine.
+The six proofs that the gate close and the end of the preamble search touch were run one at a time with ``make formal-NAME`` (``make formal-isolation_gate`` and so on), on a shared machine loaded by other jobs. Each proof passed with every cover point reached. No run of the whole ``make formal`` is recorded for this design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - result
+     - seconds
+   * - ``isolation_gate.sby``
+     - pass, covers reached
+     - 13 to 28
+   * - ``isolation_pream.sby``
+     - pass, covers reached
+     - 11
+   * - ``isolation_seed.sby``
+     - pass, covers reached
+     - 106
+   * - ``isolation_seed_event.sby``
+     - pass, covers reached
+     - 42
+   * - ``latency_burst.sby``
+     - pass, covers reached
+     - 185
+   * - ``isolation_cut.sby``
+     - pass, cover reached
+     - 87
+
+The last full run of ``make -j2 formal`` took the tree of commit 6d4c793, which predates ``close_arms`` and the properties of the end of the search, on a machine shared with other jobs, at a load average of about 30 on its 8 cores, so the times are several times those of a free machine (``isolation_ingress.sby`` took 69 s in an earlier run at a lower load). Every proof passed, every cover point was reached and no proof read an undriven wire. The run took 3,592 s of wall time and 1,322 s of CPU time. The times below are from that run. Before it, ``isolation_egress.sby`` with the cuts excluded at a burst start took 26 s. The row of ``isolation_gate.sby`` is from a later run of that proof alone (``make formal-isolation_gate``) on the retimed gate, with its induction lemmas, which took 60 s of wall time and 27 s of CPU time while other jobs loaded the machine.
 
 .. list-table::
    :header-rows: 1
@@ -476,7 +551,7 @@ The four isolation proofs added after that run were run on their own, with ``mak
      - pass, covers reached
      - 170
 
-The two proofs of the preamble seed were run after that with ``make formal-isolation_seed_event`` and then ``make formal-isolation_seed``, at a load average of about 12 to 20. Both passed, every cover point was reached and neither read an undriven wire. The cover points of ``isolation_seed.sby`` reach a first beat after a detection of the burst before, a first beat that finds the fit sums non-zero, and a seed (34 clocks from reset). The cover point of ``isolation_seed_event.sby`` reaches a first beat after a no-sync of the burst before (28 clocks).
+The two proofs of the preamble seed were run after that, also before the properties of the end of the search, with ``make formal-isolation_seed_event`` and then ``make formal-isolation_seed``, at a load average of about 12 to 20. Both passed, every cover point was reached and neither read an undriven wire. The cover points of ``isolation_seed.sby`` reach a first beat after a detection of the burst before, a first beat that finds the fit sums non-zero, and a seed (34 clocks from reset). The cover point of ``isolation_seed_event.sby`` reaches a first beat after a no-sync of the burst before (28 clocks).
 
 .. list-table::
    :header-rows: 1
@@ -496,4 +571,4 @@ An earlier run, on commit 4e17106, failed in ``latency_cont.sby`` and ``latency_
 Limits
 ------
 
-The detector's own sums are not checked, because the tracker proofs leave it out. Burst isolation is proved for every unit that holds state across beats, and the gate's energy history has no miter. The seed proof cuts the detector away, so it covers any detection and opening lane, and the seed checkers bind to the names of internal registers and nets of ``pcr_pream_seed``, ``pcr_pream_fit`` and ``pcr_pream``. The proof of the envelope queue assumes the fixed return time of the decided-ring samples, which ``EnvelopeReturn`` checks in every burst test and no proof shows. The proof front end leaves the code of the gate's own checks undriven (``mask_opening``, ``loud_6_q`` and the other copies inside ```ifndef SYNTHESIS``), so a formal property may not read it. ``make formal`` fails a proof whose log reports a wire that is used but has no driver. A miter of ``pcr_cfo`` without lemmas was not decided (bounded checking stalled after six clocks and PDR had not finished after nine minutes), and the tracker has single-copy properties instead. Without stage lemmas, k-induction on the slicer miter did not finish its last step at depth 6 in several minutes, so lemmas are needed for any of these units. The whole burst build was not proved as one miter. The lemmas of the slicer miter name the slicer's stage registers, and the tracker checkers, the MSDD checkers and the envelope checker bind to the names of internal registers and nets, so a change of that structure needs the checkers to follow. The tracker's isolation checker also takes the history write to lie ``LAT_TRACK`` - 1 clocks behind the tracker input. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
+The detector's own sums are not checked, because the tracker proofs leave it out. Burst isolation is proved for every unit that holds state across beats, and the gate's energy history has no miter. The seed proof cuts the detector away, so it covers any detection and opening lane that the detection assumption allows, and the seed checkers bind to the names of internal registers and nets of ``pcr_pream_seed``, ``pcr_pream_fit`` and ``pcr_pream``. The preamble proofs assume that the cut comes in a slot without a beat, which the RTL assertions ``cut_between_beats_a`` of ``pcr_pream_detect`` and ``pcr_pream_seed`` check in simulation. The lane of ``e`` in a seed is checked in simulation only (``SeedLaneCurrent``), and no proof covers the arithmetic of the sync statistic, which the proof of the seed event takes as free. The proof of the envelope queue assumes the fixed return time of the decided-ring samples, which ``EnvelopeReturn`` checks in every burst test and no proof shows. The proof front end leaves the code of the gate's own checks undriven (``mask_opening``, ``loud_6_q`` and the other copies inside ```ifndef SYNTHESIS``), so a formal property may not read it. ``make formal`` fails a proof whose log reports a wire that is used but has no driver. A miter of ``pcr_cfo`` without lemmas was not decided (bounded checking stalled after six clocks and PDR had not finished after nine minutes), and the tracker has single-copy properties instead. Without stage lemmas, k-induction on the slicer miter did not finish its last step at depth 6 in several minutes, so lemmas are needed for any of these units. The whole burst build was not proved as one miter. The lemmas of the slicer miter name the slicer's stage registers, and the tracker checkers, the MSDD checkers and the envelope checker bind to the names of internal registers and nets, so a change of that structure needs the checkers to follow. The tracker's isolation checker also takes the history write to lie ``LAT_TRACK`` - 1 clocks behind the tracker input. The report FIFO checker follows one report at a time. In the proofs the solver may choose any report, while in simulation the checker takes the first report stored after the previous one has left, so it skips the reports stored in the meantime.
