@@ -174,7 +174,7 @@ The three-pass detector, the stepped tracker gears and the rate term of the ramp
    * - E-1
      - Counted by the chapters alone, the tracker's one-beat update needs 28-bit adders and the path from a beat's folds to ``REF`` eight beats later needs 11 to 13 stages, against one adder of 24 bits per stage and 8 clocks.
      - serious
-     - The tracker holds ``W + 7R`` in carry-save form and cuts its adders into 7-bit parts (tracker chapter of the microarchitecture). The loop stage still misses the clock, which is listed as a known issue.
+     - The tracker holds ``W + 7R`` in carry-save form and cuts its adders into 7-bit parts (tracker chapter of the microarchitecture). With the later retiming of the loops both builds meet the clock in ``make synth``.
      - ``make synth``, tracker unit tests
    * - E-2
      - A sweep of 80 GHz/µs from symbol 0 with an ideal measurement leaves a residual of up to 0.042 Rs in the first 34 beats, against a detector tolerance of about 0.008 Rs, whatever the acquisition pair, because the 8-beat lag alone gives 0.037 Rs before the rate is learned.
@@ -234,7 +234,7 @@ The three-pass detector, the stepped tracker gears and the rate term of the ramp
    * - E-13
      - Clipped QPSK symbols and clipped middle-ring symbols could still enter references.
      - minor
-     - Partly fixed. A clipped 16-QAM symbol takes class middle, so it stays out of the tracker's pairs and the pass-1 reference, and every clipped symbol gets reliability 0. Clipped QPSK symbols and clipped middle-ring taps of passes 2 and 3 still enter, which is listed as a known issue.
+     - A clipped 16-QAM symbol takes class middle, so it stays out of the tracker's pairs and the pass-1 reference, and every clipped symbol gets reliability 0. Clipped QPSK symbols and clipped middle-ring taps of passes 2 and 3 are kept out by the fix of R-6.
      - ``saturation_exact``, ``overdriven_pol``, ``burst_clipped_pol``
    * - E-14
      - The anchor starts at phase 0, while diagonal symbols at carrier phase 0 lie at 128, the worst start.
@@ -265,7 +265,7 @@ A read of the landed RTL, testbench and documents found the faults below. Each w
      - A noise-free 16-QAM payload of inner and middle symbols alone decodes wrongly, because the envelope is the mean magnitude, which sets the ring thresholds right only when the three rings are equally likely.
      - serious
      - The blind sample of 16-QAM is refined inside its own beat by two steps that classify each usable symbol against thresholds from the sample before and weight it by its ring, so two rings of any mix in which inner symbols take part set the amplitude from the first beat. After the blind start the envelope follows a sample formed from the slicer's decided rings, applied ``K`` beats later and bound to its beat. Middle and outer symbols alone at the run start still leave the sample 12 to 16 % high, and inner alone is the same signal as outer alone at a third of the amplitude. A run with middle-ring symbols alone keeps the pass-1 anchor of its last diagonal symbol while the phase drifts.
-     - ``dr02``, ``ring_subsets``, ``ring_mix_start`` (run 5 listed as failing), ``ring_mix_lead`` and ``middle_only`` (listed as failing), ``burst_ring_subsets``, ``burst_ring_mix``
+     - ``dr02``, ``ring_subsets``, ``ring_mix_start``, ``ring_mix_lead``, ``middle_only``, ``burst_ring_subsets``, ``burst_ring_mix``
    * - L-2
      - Saturated and zero-magnitude symbols moved the thresholds of their beat.
      - serious
@@ -299,7 +299,7 @@ A read of the landed RTL, testbench and documents found the faults below. Each w
    * - L-8
      - The burst gate missed 600 MHz by 208 ps (energy compare) and 144 ps (state), and the tracker's rate path by 14.6 ps.
      - serious
-     - The gate's sums, compare, lane positions and state each have a stage, and the tracker's ``W + 7R`` stays in carry-save form. A second round split the decided envelope sample, the detector's total weights, the preamble detection and seed, the APB decode and the gate's count compare, and gave the frequency unit's adders parallel-prefix carries. The continuous build now meets the clock (+48.5 ps), and the burst build misses it by 46.5 ps in the gate's count loop and four smaller paths, which is listed as a known issue.
+     - The gate's sums, compare, lane positions and state each have a stage, and the tracker's ``W + 7R`` stays in carry-save form. A second round split the decided envelope sample, the detector's total weights, the preamble detection and seed, the APB decode and the gate's count compare, and gave the frequency unit's adders parallel-prefix carries. The gate's count loop was then rebuilt around a registered gap, and both builds meet the clock in ``make synth``.
      - ``make synth``
    * - L-9
      - ``pcr_ingress.sv`` had 916 lines.
