@@ -95,15 +95,14 @@ Every figure below was produced by the make target named beside it. The performa
 | burst payload after the preamble at `SNR_ref`, steps of ±0.2 Rs, `CTRL.RATE_SEED` clear (reset value), 16-QAM / QPSK | BER at most 2e-3 | 1.75e-3 and 1.77e-3 / 1.53e-3 and 1.49e-3 | `acquisition` |
 | the same two targets with `CTRL.RATE_SEED` set: bursts swept at 80 GHz/µs with a run above 16, and acquisition BER, 16-QAM / QPSK | as above | 3 of 768, longest 27, BER 6.73e-3 and 6.88e-3 / none, longest 4, BER 2.36e-3 and 2.35e-3 | `burst_chirp` and `acquisition` with `PERF_OPTIONS=--rate-seed` |
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.040 times the bypassed block | `review` |
-| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +55.7 ps / +34.9 ps in the netlist report, met with 137 ps / 135 ps to spare by the layout estimate, no failing endpoint, on commit `ff4452d`; earlier runs and the fixes behind them in `syn/README.rst` | `synth` |
-| size at 48 lanes, continuous / burst build | | 2,081,559 cells, 335,238 flip-flops, 285,925 um2 / 2,380,622 cells, 394,761 flip-flops, 328,571 um2 | `synth` |
+| worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +55.7 ps on commit `ff4452d` / +50.5 ps on commit `da9f9ba`, in the netlist report, met with 137 ps / 137 ps to spare by the layout estimate, no failing endpoint. The continuous build's RTL has not changed since `ff4452d`. Earlier runs and the fixes behind them in `syn/README.rst` | `synth` |
+| size at 48 lanes, continuous / burst build | | 2,081,559 cells, 335,238 flip-flops, 285,925 um2 / 2,375,343 cells, 394,674 flip-flops, 328,321 um2 | `synth` |
 | formal proofs at 4 lanes | every proof decided and passed | every proof of the 20 proof files passed in one run of `.ci/run` on commit `7f372e2` | `formal` |
-| layout at 4 lanes after extraction, worst setup slack at WC and hold slack at BC, continuous / burst build | no negative slack | +139.1 ps and +25.8 ps / +119.9 ps and +19.9 ps, commit `9272c8e` | `pnr` |
-| layout at 4 lanes, setup slack at BC and hold slack at WC, continuous / burst build | | +810.6 ps and +60.0 ps / +807.2 ps and +43.7 ps, commit `9272c8e` | `pnr` |
-| layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 233,732, 32,292 um2, 46.9 % / 289,566, 40,493 um2, 47.1 %, commit `9272c8e` | `pnr` |
-| layout at 4 lanes, router DRC violations and unrouted nets, both builds | none | 0 and 0 / 0 and 0, commit `9272c8e` | `pnr` |
-| routed netlist at 4 lanes against its RTL, continuous / burst build | proved, exit 0 | no answer (exit 2) after 3,134 s / 2,923 s, two threads each, commit `9272c8e` | `pnr` |
-| synthesized netlist at 4 lanes from X, one top-level test, continuous (`smoke`) / burst (`burst_basic`) | test passes, control outputs known out of reset | passed, known on 344 / 1,411 edges, commit `9272c8e` | `pnr` |
+| layout at 4 lanes after extraction, worst setup and hold slack at WC and at BC, continuous / burst build | no negative slack at either corner | setup +242.8 ps (WC) and +859.9 ps (BC), hold +60.3 ps (WC) and +26.0 ps (BC), commit `86c006e` / setup +139.6 ps and +786.1 ps, hold +48.5 ps and +20.2 ps, commit `da9f9ba`. The continuous build's RTL is the same on both commits, and the rows below are from the same runs | `pnr` |
+| layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 234,429, 32,507 um2, 46.9 % / 307,240, 42,721 um2, 47.0 % | `pnr` |
+| layout at 4 lanes, router DRC violations and unrouted nets, both builds | none | 0 and 0 / 0 and 0 | `pnr` |
+| routed netlist at 4 lanes against its RTL, continuous / burst build | proved, exit 0 | proved (exit 0) in 217 s / 212 s | `pnr` |
+| synthesized netlist at 4 lanes from X, one top-level test, continuous (`smoke`) / burst (`burst_basic`) | test passes, control outputs known out of reset | passed, known on 344 / 1,411 edges | `pnr` |
 | mutants | 30 rows, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every point hit | 98.8 % lines, 97.3 % branches, every cover point hit, in one run of `.ci/run` on commit `7f372e2` | `coverage` |
 
@@ -118,8 +117,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | rate seed when the gate opens far from the preamble start | with `CTRL.RATE_SEED` set both seeds come from the fit over the symbols 33 to 128 after the gate-opening symbol, which lie in part A only when the gate opens between 32 symbols before and 63 symbols after the first preamble symbol. Loud noise right ahead of a burst or a weak burst start can break that, and no test drives it. No performance target runs with the bit set at its reset value |
 | test `dr10` | symbol error rate at 18 dB above twice the Cartesian known-carrier receiver, from the reference noise of the L = 8 detector and the tracker |
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
-| layout not rerun on the landing RTL (`pnr`) | the layout, equivalence and gate-level figures come from commit `9272c8e`. The preamble fit and the retiming of the detector and the tracker landed after it, and `make pnr` was not run on them, because the machine had no memory for the layout beside the CI run |
-| equivalence of the routed netlists not proved (`pnr`) | on commit `9272c8e` the checker found no relation between the registers of the RTL and of the routed netlist (70,477 against 41,321 registers in the continuous build, 83,809 against 55,477 in the burst build) and gave no answer (exit 2) in either build. It asks for the reset to be named, so that the netlist cannot start in a state that the RTL lacks. The same job proved both builds on the RTL before the tracker and detector redesign |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation limits | every unit that holds state across beats has a single-copy property proved at 4 lanes (`formal`). The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation. The proof of the envelope's decided-ring queue assumes that every sample returns a fixed number of clocks after its update, which the burst tests check but no proof shows |
 | CI run time on 8 cores | the specification's 30 minutes is missed. A clean `.ci/run` on commit `7f372e2`, with two synthesis runs and three proofs of a later commit beside it for its first 40 minutes, passed in 3,868 s. The compile of the 48-lane top-level and burst testbenches took 25 and 21 minutes, for much of that time with only two compiler processes, and the run ended with make reporting 3 of its 8 job tokens returned, so a runner keeps tokens it has taken. Neither cause was fixed (`doc/verification/plan.rst`) |
