@@ -122,7 +122,7 @@ The burst chapter leaves the following open, and the model makes the choices bel
    * - ``GATE_HOLD`` below LANES - 1
      - a close in the beat of the opening ends the new burst in that beat, and the second event is not deferred
    * - run start in the burst build
-     - alignment and gate restart, and a burst cut off by the drain ends without a report
+     - alignment, gate and envelope restart, and a burst cut by the disable ends in the slot after the last beat with the report of the burst chapter's table
    * - sync search
      - symbols before ``kd`` + 65 never match, and with no sync the search stops at ``kd`` + 64 + ``SYNC_TIMEOUT``
    * - events after the end of the search
