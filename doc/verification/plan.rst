@@ -381,4 +381,6 @@ A clean ``.ci/run`` of commit 9272c8e, the schedule before the changes above, wa
 
 A clean ``.ci/run`` of the new schedule on commit ``7f372e2``, on the same machine, with two synthesis runs and three proofs of a later commit beside it during its first 40 minutes, passed in 3,868 s, against the specification's 30 minutes. The Verilator builds started 12 minutes in, behind the lint, formal and mutant steps that took the job slots first. The compile of the burst testbench then took 25 minutes and that of the top-level testbench 21 minutes, for much of that time with two compiler processes, and make reported at its end that only 3 of its 8 job tokens had come back, so one of the runners keeps tokens that it takes. Both are open.
 
+A clean ``.ci/run`` on commit ``0e23fd0``, with an empty HOME and the machine mostly to itself, passed in 2,238 s of CI steps. The Verilator builds of the burst and top-level testbenches started 3 minutes in and were done 22 and 25 minutes after their verilation started, the mutants, proofs and lint ran beside them, and make again reported 3 of its 8 job tokens returned.
+
 Before that run the figure was estimated as follows. The 8-core time is at least the longer of two figures: the CPU time of all steps divided by 8, and the chain of the burst verilation, its compile, its Verilator runs and the merge of ``coverage``.

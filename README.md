@@ -97,14 +97,14 @@ Every figure below was produced by the make target named beside it. The performa
 | 16-QAM, L = 8, tracking, zero offset, continuous build at `SNR_ref` | 2e-3 | 1.79e-3, 1.040 times the bypassed block | `review` |
 | worst setup slack at 1667 ps, ASAP7 slow corner, 48 lanes, continuous / burst build | no negative slack | +55.7 ps on commit `ff4452d` / +50.5 ps on commit `da9f9ba`, in the netlist report, met with 137 ps / 137 ps to spare by the layout estimate, no failing endpoint. The continuous build's RTL has not changed since `ff4452d`. Earlier runs and the fixes behind them in `syn/README.rst` | `synth` |
 | size at 48 lanes, continuous / burst build | | 2,081,559 cells, 335,238 flip-flops, 285,925 um2 / 2,375,343 cells, 394,674 flip-flops, 328,321 um2 | `synth` |
-| formal proofs at 4 lanes | every proof decided and passed | every proof of the 20 proof files passed in one run of `.ci/run` on commit `7f372e2` | `formal` |
+| formal proofs at 4 lanes | every proof decided and passed | every proof of the 20 proof files passed in one run of `.ci/run` on commit `0e23fd0` | `formal` |
 | layout at 4 lanes after extraction, worst setup and hold slack at WC and at BC, continuous / burst build | no negative slack at either corner | setup +242.8 ps (WC) and +859.9 ps (BC), hold +60.3 ps (WC) and +26.0 ps (BC), commit `86c006e` / setup +139.6 ps and +786.1 ps, hold +48.5 ps and +20.2 ps, commit `da9f9ba`. The continuous build's RTL is the same on both commits, and the rows below are from the same runs | `pnr` |
 | layout at 4 lanes, cells without fill and taps, cell area, utilization, continuous / burst build | | 234,429, 32,507 um2, 46.9 % / 307,240, 42,721 um2, 47.0 % | `pnr` |
 | layout at 4 lanes, router DRC violations and unrouted nets, both builds | none | 0 and 0 / 0 and 0 | `pnr` |
 | routed netlist at 4 lanes against its RTL, continuous / burst build | proved, exit 0 | proved (exit 0) in 217 s / 212 s | `pnr` |
 | synthesized netlist at 4 lanes from X, one top-level test, continuous (`smoke`) / burst (`burst_basic`) | test passes, control outputs known out of reset | passed, known on 344 / 1,411 edges | `pnr` |
 | mutants | 30 rows, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `mutants` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every point hit | 98.8 % lines, 97.3 % branches, every cover point hit, in one run of `.ci/run` on commit `7f372e2` | `coverage` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every point hit | 98.8 % lines, 97.4 % branches, every cover point hit, in one run of `.ci/run` on commit `0e23fd0` | `coverage` |
 
 ## Known issues
 
@@ -119,6 +119,6 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation limits | every unit that holds state across beats has a single-copy property proved at 4 lanes (`formal`). The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation. The proof of the envelope's decided-ring queue assumes that every sample returns a fixed number of clocks after its update, which the burst tests check but no proof shows |
-| CI run time on 8 cores | the specification's 30 minutes is missed. A clean `.ci/run` on commit `7f372e2`, with two synthesis runs and three proofs of a later commit beside it for its first 40 minutes, passed in 3,868 s. The compile of the 48-lane top-level and burst testbenches took 25 and 21 minutes, for much of that time with only two compiler processes, and the run ended with make reporting 3 of its 8 job tokens returned, so a runner keeps tokens it has taken. Neither cause was fixed (`doc/verification/plan.rst`) |
+| CI run time on 8 cores | the specification's 30 minutes is missed. A clean `.ci/run` on commit `0e23fd0` with an empty HOME passed in 2,238 s of CI steps, with the machine to itself for most of the run. The compile of the 48-lane top-level and burst testbenches took 25 and 22 minutes from the start of their verilation, and the run ended with make reporting 3 of its 8 job tokens returned, so a runner keeps tokens it has taken. Neither cause was fixed (`doc/verification/plan.rst`) |
 | layout at 4 lanes only (`pnr`) | the full block of about 2.1 million (continuous) and 2.3 million (burst) cells is not placed and routed, so the wiring of 48 lanes is known only from the estimate of `synth` |
 | equivalence proofs let an x of the RTL take any value (`pnr`) | the reciprocal table of `pcr_pkg.sv` is a `unique case`, and the burst build's report FIFO holds an unreachable x, so the job follows the checker's notes and a netlist that differs only where the reference has x still passes |
