@@ -119,6 +119,7 @@ Tests listed in `dv/known_failures.txt` run in every `make test` and are reporte
 | refined envelope sample at low SNR | on equiprobable 16-QAM 2 dB below `SNR_ref` it reads a few percent high, and the start-up error rate of the first beats at L = 8 there rose slightly in a model run that no make target repeats. The targets that start a run (`penalty`, `capture`, `review`) did not move |
 | mutant rows 16 and 35 are waived by argument | the proofs of row 16 did not finish (eqy left 36 of 1379 partitions undecided after 20 minutes, a two-copy miter did not finish its base case in 10 minutes), and the first-beat rule that its argument needs holds only in the continuous build. Row 35 reaches no port of the continuous build but is not proved |
 | burst isolation limits | every unit that holds state across beats has a single-copy property proved at 4 lanes (`formal`). The gate's energy history is kept on purpose and has no two-copy miter. The slicer's two-copy property has no single-copy form, so it does not run in simulation. The proof of the envelope's decided-ring queue assumes that every sample returns a fixed number of clocks after its update, which the burst tests check but no proof shows |
+| proof of the seed cancel (`formal`) | the seed-event proof takes the sync statistic of stage 7 as free values, which keeps it sound but leaves the statistic's arithmetic to simulation, and the check of the lane of `e` runs in simulation only. On a copy of the preamble unit without the seed cancel the proof had found no counterexample after 15 minutes (it needs a seed about 32 beats after the gate opening at 4 lanes), while seven unit tests failed on the simulator |
 | CI run time on 8 cores | the specification's 30 minutes is missed. A clean `.ci/run` on commit `0e23fd0` with an empty HOME passed in 2,238 s of CI steps, with the machine to itself for most of the run. The compile of the 48-lane top-level and burst testbenches took 25 and 22 minutes from the start of their verilation, and the run ended with make reporting 3 of its 8 job tokens returned, so a runner keeps tokens it has taken. Neither cause was fixed (`doc/verification/plan.rst`) |
 | layout at 4 lanes only (`pnr`) | the full block of about 2.1 million (continuous) and 2.3 million (burst) cells is not placed and routed, so the wiring of 48 lanes is known only from the estimate of `synth` |
 | equivalence proofs let an x of the RTL take any value (`pnr`) | the reciprocal table of `pcr_pkg.sv` is a `unique case`, and the burst build's report FIFO holds an unreachable x, so the job follows the checker's notes and a netlist that differs only where the reference has x still passes |
