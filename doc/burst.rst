@@ -33,7 +33,7 @@ Every burst starts with a preamble of 256 symbols on both polarizations, all on 
 Burst gate
 ----------
 
-The gate is part of the ingress and works on the aligned symbols. With ``a`` the magnitude estimate of the algorithm chapter, the energy of symbol ``k`` is the sum of ``a`` over both polarizations and the 32 symbols ``k-31 .. k``. An armed gate opens at the first symbol whose energy is at least ``GATE_OPEN``. An open gate closes at the symbol where the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, and is armed again from the beat after the closing beat, so an opening symbol that follows the close in the closing beat opens the gate at the first symbol of a later beat whose energy is at least ``GATE_OPEN``. A burst whose own energy stays below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 symbols is closed there, and its remainder opens the gate as a new burst without a preamble, which ends without sync. After reset and after enable the gate is not armed until the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, so a burst whose start was not seen is ignored and produces no report. It is then armed from the symbol after that wait, and opens there or later in the same beat.
+The gate is part of the ingress and works on the aligned symbols. With ``a`` the magnitude estimate of the algorithm chapter, the energy of symbol ``k`` is the sum of ``a`` over both polarizations and the 32 symbols ``k-31 .. k``. An armed gate opens at the first symbol whose energy is at least ``GATE_OPEN``. An open gate closes at the symbol where the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, and is armed again from the beat after the closing beat, so an opening symbol that follows the close in the closing beat opens the gate at the first symbol of a later beat whose energy is at least ``GATE_OPEN``. A burst whose own energy stays below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 symbols is closed there, and its remainder can open the gate again as a new burst without a preamble, which ends without sync. After reset and after enable the gate is not armed until the energy has been below ``GATE_CLOSE`` for ``GATE_HOLD`` + 1 consecutive symbols, so a burst whose start was not seen is ignored and produces no report. It is then armed from the symbol after that wait, and opens there or later in the same beat.
 
 A burst starts at the beat that contains the gate-opening symbol, called the burst-start beat, and its symbol index ``b`` counts from lane 0 of that beat. Every per-burst state is cleared on the burst-start beat as it passes each unit, exactly as the algorithm chapter clears it on beat 0 of a run: envelope, converter predecessor, tracker and ramp, preamble search, MSDD history and anchor, slicer predecessor, egress and the per-burst counters.
 
